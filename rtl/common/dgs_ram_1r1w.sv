@@ -1,0 +1,43 @@
+// Two-port RAM wrapper, one read and one write port, one-cycle read latency.
+`include "dgs_assert.svh"
+
+module dgs_ram_1r1w #(
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 256,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  // BEHAVIOURAL ARRAY, replaced by a register-file macro in the physical build
+  logic [Width-1:0] mem_q[Depth];
+  logic [Width-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      mem_q[waddr_i] <= wdata_i;
+    end
+  end
+
+  // A read of the address being written returns the old word
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_q <= mem_q[raddr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+  `DGS_ASSERT(waddr_in_range, we_i |-> (int'(waddr_i) < Depth), clk_i, rst_ni)
+  `DGS_ASSERT(raddr_in_range, re_i |-> (int'(raddr_i) < Depth), clk_i, rst_ni)
+  `DGS_ASSERT_KNOWN(we_known, we_i, clk_i, rst_ni)
+  `DGS_ASSERT_KNOWN(re_known, re_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,29 @@
++incdir+common
++incdir+top
+pkg/dgs_pkg.sv
+common/dgs_fifo.sv
+common/dgs_ram_1rw.sv
+common/dgs_ram_1r1w.sv
+common/dgs_rst_sync.sv
+fp/dgs_fp32_add.sv
+fp/dgs_fp32_mul.sv
+fp/dgs_fp32_madd.sv
+fp/dgs_fp32_cmp.sv
+fp/dgs_fp32_rcp.sv
+fp/dgs_fp32_rsqrt.sv
+fp/dgs_fp32_sqrt.sv
+fp/dgs_fp16_to_fp32.sv
+fp/dgs_fp32_to_fp16.sv
+fp/dgs_fp32_to_fix.sv
+fp/dgs_fix_to_fp32.sv
+ctrl/dgs_ctrl.sv
+mem/dgs_mem_port.sv
+front/dgs_fetch.sv
+front/dgs_project.sv
+front/dgs_sh.sv
+binner/dgs_binner.sv
+sorter/dgs_sorter.sv
+splat/dgs_splat_fetch.sv
+raster/dgs_raster.sv
+writer/dgs_tile_writer.sv
+top/dgs_top.sv

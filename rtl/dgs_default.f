@@ -1,0 +1,1 @@
+-F dgs_core.f

@@ -1,0 +1,2 @@
++define+DGS_LANES=128
+-F dgs_core.f

@@ -1,0 +1,11 @@
+// Binary32 reciprocal by table and Newton step.
+`include "dgs_assert.svh"
+
+module dgs_fp32_rcp (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  dgs_pkg::fp32_t a_i,
+    output dgs_pkg::fp32_t y_o
+);
+
+endmodule
