@@ -1,0 +1,361 @@
+Block specification
+===================
+
+Dubno-GSR renders one job at a time. A job draws one or two views of a scene of
+N Gaussians into linear output planes. Everything seen at the ports and
+registers is in :doc:`interface`. This note fixes each unit's function and the
+numerics that the reference model shares with the RTL.
+
+Job flow
+--------
+
+We split a job into a front end that runs once and a back end that runs once
+per band.
+
+1. Pass one. Fetch reads every 128-byte record once and issues it once per
+   view, view 0 first. Projection and SH color turn each Gaussian-view into a
+   projected splat. The binner packs it into a 32-byte 2D record, writes it to
+   the view's record array at the Gaussian's index and counts its tiles.
+2. Band planning. The binner walks the tile rows of view 0 and then view 1 and
+   closes a band when the next row would not fit a key-buffer half, or when the
+   band reaches the band-height cap. A band never spans two views.
+3. Pass two, per band. The binner builds the tile table, reads the view's
+   records back, recomputes coverage and scatters 64-bit keys into the lists.
+4. Back end, per band. The sorter visits the band's tiles, sorts each list and
+   streams keys to splat fetch. Splat fetch gathers the 2D records into the
+   ping-pong splat queue. The blend array renders the tile and the tile writer
+   composites and writes it.
+
+Pass two of band b+1 runs while the back end works on band b.
+
+Binary32 operators
+------------------
+
+All binary32 arithmetic in the design follows these rules:
+
+- Round to nearest, ties to even.
+- A subnormal operand is read as zero of the same sign. A result whose rounded
+  magnitude is below 2^-126 is returned as zero of the same sign.
+- An invalid operation returns the quiet NaN 0x7FC00000. Overflow returns
+  infinity.
+- Add, multiply and compare are exact to these rules. Multiply-add is a
+  multiply followed by an add, each rounded, never fused.
+- Reciprocal, reciprocal square root and square root are table-and-Newton
+  pipelines. Their error bound in ulps is given in `Operator bounds`_ and is
+  checked by the operator tests.
+- Binary16 to binary32 conversion is exact, binary16 subnormals included.
+- Binary32 to binary16 conversion rounds to nearest even. Results below 2^-14
+  in magnitude become zero of the same sign, and overflow becomes infinity.
+
+Operator bounds
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Latency (clocks)
+     - Bound
+   * - add, multiply
+     - 2, 2
+     - exact
+   * - reciprocal
+     - 5
+     - 1 ulp
+   * - reciprocal square root
+     - 5
+     - 2 ulp
+   * - square root
+     - 6
+     - 1 ulp
+
+Records
+-------
+
+A Gaussian record is 128 bytes. In the FP16 format every field is binary16. In
+the FP32 format every field is binary32 and only SH degree 0 and 1 fit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - FP16 bytes
+     - FP32 bytes
+   * - position x, y, z
+     - 0-5
+     - 0-11
+   * - scale x, y, z (linear)
+     - 6-11
+     - 12-23
+   * - rotation w, x, y, z (not normalized)
+     - 12-19
+     - 24-39
+   * - opacity (activated)
+     - 20-21
+     - 40-43
+   * - SH coefficient k of channel c at element 3k+c
+     - 22-117 (48 elements)
+     - 44-91 (12 elements)
+   * - reserved
+     - 118-127
+     - 92-127
+
+Coefficients past the job's SH degree are not read for color and are not
+checked. A record with an infinite or NaN value in any field that the job uses
+(position, scale, rotation, opacity and the coefficients up to the job's
+degree) is culled with reason NONFINITE and counted. A rotation whose squared
+length is zero is culled the same way.
+
+Projection
+----------
+
+Projection works on one Gaussian-view per clock in binary32. The view matrix
+M is 3x4, row-major, and maps world to view space. The view looks down +z.
+
+View depth is computed by exactly this sequence, each step rounded as a
+binary32 operation::
+
+    z = ((M[2][0]*px + M[2][1]*py) + M[2][2]*pz) + M[2][3]
+
+The products are rounded before each add. The key's depth is the bit pattern
+of this z. The reference model computes the same binary32 z and uses it only to
+order splats. All other model values are float64. x and y are computed with the
+same sequence on rows 0 and 1.
+
+The remaining steps are specified as real arithmetic. The RTL computes them in
+binary32 in any order, and the model in float64.
+
+1. Cull planes. For each enabled plane p with coefficients (nx, ny, nz, d),
+   the Gaussian is culled with reason PLANE when nx*px + ny*py + nz*pz + d < 0.
+   The planes are in world space and apply to both views.
+2. Near plane. Culled with reason NEAR when z < near.
+3. Mean. u = fx*x/z + cx and v = fy*y/z + cy, in pixels. Pixel (i, j) of the
+   view has its center at (i + 0.5, j + 0.5).
+4. Guard band. Culled with reason GUARD when u < -g, u > W + g, v < -g or
+   v > H + g, where g is the guard band in pixels and W x H the viewport.
+5. Covariance. The quaternion (w, x, y, z) is normalized. R is its rotation
+   matrix, S = diag(sx, sy, sz) and Sigma = R S S^T R^T. Sigma is computed
+   once per Gaussian and shared by both views.
+6. View transform. Sigma_v = W Sigma W^T, with W the left 3x3 block of M.
+7. Jacobian. J = [[fx/z, 0, -fx*x/z^2], [0, fy/z, -fy*y/z^2]] and
+   Sigma_2 = J Sigma_v J^T. The dilation is added to both diagonal entries.
+8. Determinant guard. D = Sxx*Syy - Sxy^2. Culled with reason DET when D is
+   not above zero or not finite.
+9. Conic, in factored form: a = Syy/D, r = -Sxy/Syy and e = 1/Syy. The
+   quadratic form of the inverse covariance is then
+   q(dx, dy) = a*(dx + r*dy)^2 + e*dy^2. This form stays well conditioned for
+   long thin splats, where a, 2b and c of the usual conic cancel.
+10. Radius. m = (Sxx + Syy)/2, lambda = m + sqrt(max(0.1, m^2 - D)) and the
+    radius is ceil(k*sqrt(lambda)) pixels, saturated at 2,047.
+11. Offscreen. Culled with reason OFFSCREEN when the square of half-side
+    radius around (u, v) misses [0, W] x [0, H].
+12. Alpha. Culled with reason ALPHA when opacity < alpha_min, because such a
+    splat can never reach the minimum alpha.
+
+The first reason that applies, in the order NONFINITE, PLANE, NEAR, GUARD,
+DET, ALPHA, OFFSCREEN, is the one reported. A culled Gaussian-view still gets
+a 2D record, with its valid bit clear.
+
+SH color
+--------
+
+The camera center of view v is c = -W^T t, with t the fourth column of M. The
+direction is d = normalize(p - c). The color of channel ch is::
+
+    s = sum over basis k up to the job's degree of Y_k(d) * sh[3k + ch]
+    color = min(max(s + 0.5, 0), 1)
+
+The basis Y_k is the real SH basis used by 3D Gaussian splatting, with
+constants C0 = 0.28209479177387814, C1 = 0.4886025119029199,
+C2 = (1.0925484305920792, -1.0925484305920792, 0.31539156525252005,
+-1.0925484305920792, 0.5462742152960396) and C3 = (-0.5900435899266435,
+2.890611442640554, -0.4570457994644658, 0.3731763325901154,
+-0.4570457994644658, 1.445305721320277, -0.5900435899266435)::
+
+    Y0  = C0
+    Y1  = -C1*y        Y2  = C1*z              Y3  = -C1*x
+    Y4  = C2[0]*x*y    Y5  = C2[1]*y*z         Y6  = C2[2]*(2zz - xx - yy)
+    Y7  = C2[3]*x*z    Y8  = C2[4]*(xx - yy)
+    Y9  = C3[0]*y*(3xx - yy)    Y10 = C3[1]*x*y*z
+    Y11 = C3[2]*y*(4zz - xx - yy)    Y12 = C3[3]*z*(2zz - 3xx - 3yy)
+    Y13 = C3[4]*x*(4zz - xx - yy)    Y14 = C3[5]*z*(xx - yy)
+    Y15 = C3[6]*x*(xx - 3yy)
+
+2D splat record
+---------------
+
+The record is 256 bits, bit 0 being bit 0 of byte 0. View v's record of
+Gaussian g is at rec2d_base(v) + 32*g.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 31:0
+     - mean x (u)
+     - binary32
+   * - 63:32
+     - mean y (v)
+     - binary32
+   * - 95:64
+     - view depth z
+     - binary32, the key's depth
+   * - 119:96
+     - conic a
+     - float24
+   * - 143:120
+     - conic r
+     - float24
+   * - 167:144
+     - conic e
+     - float24
+   * - 186:168
+     - opacity
+     - ufloat19
+   * - 205:187
+     - red
+     - ufloat19
+   * - 224:206
+     - green
+     - ufloat19
+   * - 243:225
+     - blue
+     - ufloat19
+   * - 254:244
+     - radius
+     - unsigned pixels, saturated
+   * - 255
+     - valid
+     - clear for a culled Gaussian-view
+
+float24 is the upper 24 bits of a binary32 value (sign, 8-bit exponent,
+15-bit fraction), rounded to nearest even from the binary32 value. ufloat19 is
+bits 30:12 of a non-negative binary32 value (8-bit exponent, 11-bit fraction),
+rounded the same way. A rounding carry propagates into the exponent. Fields of
+an invalid record are unspecified.
+
+Keys and the key buffer
+-----------------------
+
+A key is 64 bits: the depth bits in 63:32 and the Gaussian index in 31:0. Since
+every valid splat has z >= near > 0, an unsigned compare of keys gives the
+required (depth, index) order. Two splats with equal binary32 depth are
+blended in index order.
+
+The key buffer is split into two halves of keybuf_size/2 bytes. Half h starts
+at keybuf_base + h*keybuf_size/2. A half holds one band: the tile table and
+then the lists.
+
+- The band's tiles are numbered row-major, t = (ty - first_row)*TX + tx,
+  where TX = ceil(W/16) is the number of tile columns.
+- Tile table entry t is 8 bytes at the half base + 8t: the list's byte offset
+  from the half base in bits 31:0 and its key count in bits 63:32.
+- The table is padded to a multiple of 64 bytes. The lists follow in tile
+  order, each starting on a 64-byte boundary.
+- The order of keys inside a list is free. The sorter sorts them.
+
+A band fits a half when the table and the padded lists fit. A single tile row
+that does not fit a half ends the job with status KEYBUF after pass one, and
+nothing is written to the output planes.
+
+Coverage
+--------
+
+The binner emits one key for each tile that the splat covers. Coverage is
+exact and conservative:
+
+- The bounding rectangle is the mean plus and minus the radius, clamped to the
+  viewport's tiles.
+- For each tile row of the rectangle the binner computes the x-interval of the
+  ellipse q(dx, dy) <= k^2 over the row's strip of pixel centers and takes
+  every tile whose column meets the interval widened by the margin.
+- The margin covers all rounding, including the packing of the record. A tile
+  that contains a pixel center with q <= k^2 in the float64 model is never
+  dropped. Extra tiles cost only work, because every lane applies its own
+  support test.
+
+Pass one and pass two compute coverage in one shared block from the packed
+record, so their counts are equal.
+
+Tile order
+----------
+
+The sorter cuts each band into strips of H tile rows (the strip height, at
+least 1). Inside a strip the walk goes column by column and alternates down
+and up. Successive strips alternate direction. Every tile of the band is
+visited once, including tiles with empty lists, and every tile gets its tile
+start and tile end tokens. Tile sequence tags count from zero at job start in
+this order. The tile order has no effect on the output.
+
+Blending
+--------
+
+For each tile the blend array takes the splats of the tile in key order. Pixel
+(i, j) of the tile at tile coordinates (tx, ty) has its center at
+px = 16*tx + i + 0.5 and py = 16*ty + j + 0.5. With dx = px - u and
+dy = py - v the lane computes, from the packed record::
+
+    q = a*(dx + r*dy)^2 + e*dy^2
+    if q > k^2: the splat is skipped at this pixel
+    alpha = min(alpha_cap, opacity * exp(-q/2))
+    if alpha < alpha_min: the splat is skipped at this pixel
+    T_next = T * (1 - alpha)
+    if T_next < t_term: the pixel is done, and this splat is not blended
+    C += color * alpha * T
+    Dsum += z * alpha * T
+    T = T_next
+
+T starts at 1 and C and Dsum at 0. A done pixel takes no further splats. When
+every pixel of the tile is done, the tile terminates and the rest of its list
+is dropped.
+
+The lane computes exp(-q/2) from a table and a quadratic. Every pixel's
+arithmetic is the same sequence of operations on the same operands whatever the
+lane count, memory timing or band split, so the output is bit-identical for
+64, 128 and 256 lanes. The lane datapath, its exp table and its error budget
+are described with the blend array in :doc:`units`.
+
+Composition and output formats
+------------------------------
+
+The tile writer composites over the background color (R, G, B, A):
+
+- color = C + T * background, per channel R, G, B
+- alpha = (1 - T) + T * background_A
+- expected depth = Dsum / (1 - T) when T < 1, and 0 when T = 1
+- transmittance = T
+
+In RGBA8 each channel v becomes floor(min(max(v, 0), 1) * 255 + 0.5). In FP16
+each channel is converted to binary16 by the binary32 rule above, without a
+clamp. The depth and transmittance planes hold binary32 values.
+
+Accuracy targets
+----------------
+
+The model is float64 except for the depth key. Against it:
+
+- RGBA8: at least 99.9% of channels within 1 LSB and none beyond 4 LSB.
+- FP16: at least 99.9% of channels within 2 ulps.
+
+Measured scene
+--------------
+
+The throughput and gather targets are measured on one generated scene, fixed
+here before any figure was taken:
+
+- 256 x 256 pixels per view, two views, N = 20,000 Gaussians, FP16 records,
+  SH degree 3, RGBA8 output, default job parameters.
+- The two views are a stereo pair 0.064 units apart, looking down +z, with
+  fx = fy = 256 and the principal point at the viewport center.
+- Gaussian centers are uniform over the frustum between depths 2 and 10, so
+  that projected means are uniform over the viewport.
+- Scales are isotropic times a random aspect of 1 to 3, sized for projected
+  radii of 3 to 30 pixels at k = 3. Rotations are uniform.
+- Opacity is uniform in [0.3, 1.0]. SH coefficients are uniform in [-0.3, 0.3]
+  for the DC term and [-0.1, 0.1] for the rest.
+- Memory latency is 150 cycles with no backpressure.
+
+The generator and its seed are in the testbench. Keys K, evaluated pairs P and
+Gaussian-view projections G are read from the performance counters.
