@@ -1,0 +1,2 @@
+`verilator_config
+// Reasons are given per waiver.
