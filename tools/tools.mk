@@ -1,0 +1,13 @@
+# Commands of the simulator, synthesis and equivalence tools used by the Makefile.
+
+# $(call sim_run,FILELIST,TOP,SEED,EXTRA): compile and run a testbench
+sim_run = poppy sim -F $(1) --top $(2) --seed $(3) --error-exit 1 $(4)
+
+# $(call sim_lint,FILELIST,TOP,EXTRA): compile only
+sim_lint = poppy sim -F $(1) --top $(2) --lint-only $(3)
+
+# $(call elab_run,FILELIST,TOP): read the whole design, refuse latches, loops, undriven and multiply driven nets
+elab_run = gatesyn lint --top $(2) --rules chip --no-latches -F $(1)
+
+SIM_VERSION = poppy --version
+SYN_VERSION = gatesyn --version
