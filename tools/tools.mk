@@ -11,3 +11,9 @@ elab_run = gatesyn lint --top $(2) --rules chip --no-latches -F $(1)
 
 SIM_VERSION = poppy --version
 SYN_VERSION = gatesyn --version
+
+# $(call sim_random_init,SEED,MODULE): start MODULE's registers from random two-state values
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+
+# $(call sim_dpi_lib,LIB): load a shared object holding DPI-C functions
+sim_dpi_lib = -sv_lib $(1)
