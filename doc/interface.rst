@@ -1,0 +1,550 @@
+Interface
+=========
+
+Dubno-GSR has one clock, one reset and three ports: an AXI4-Lite subordinate
+for registers, an AXI4 manager for all memory traffic and a level interrupt.
+Software stages a job in registers, submits it to an 8-entry queue and reads
+one status word per job from a status FIFO. This note gives everything seen at
+the ports, registers and memory. The numerics behind the output values are in
+:doc:`spec`. The C header ``include/dgs_regs.h`` holds the same offsets and
+fields.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Function
+   * - ``clk_i``
+     - 1
+     - in
+     - the only clock, 480 MHz target
+   * - ``rst_ni``
+     - 1
+     - in
+     - asynchronous reset, active low
+   * - ``s_axil_*``
+     - 12-bit address, 32-bit data
+     - sub
+     - AXI4-Lite register port (AW, W, B, AR, R with PROT)
+   * - ``m_axi_*``
+     - 40-bit address, 512-bit data, 8-bit ID
+     - man
+     - AXI4 memory port (AW, W, B, AR, R; CACHE, PROT, no LOCK, QOS or USER)
+   * - ``irq_o``
+     - 1
+     - out
+     - level interrupt
+
+Build parameters of ``dgs_top`` are ``Lanes`` (256, 128 or 64),
+``SortEntries`` (4,096, 2,048 or 1,024) and ``ShDegreeMax`` (3 or 0). The
+file lists ``rtl/dgs_<build>.f`` set them. None of them changes the output
+values, except that a job asking for an SH degree above ``ShDegreeMax`` is
+refused.
+
+Memory port
+~~~~~~~~~~~
+
+- Every burst is INCR and aligned to its own size, so no burst crosses a
+  4 KB boundary. Bursts have 1, 2, 4, 8 or 16 beats of 64 bytes
+  (AxSIZE 6). Splat fetch also issues single 32-byte reads (ARSIZE 5,
+  ARLEN 0) at 32-byte aligned addresses. Writes are always full-size beats,
+  with byte strobes where only part of a beat is written.
+- AxCACHE is 0011 and AxPROT is 000.
+- Up to 128 reads and 32 writes are in flight. Read IDs are unique among reads
+  in flight, and responses may return in any order across IDs. Write IDs may
+  repeat.
+- W beats follow AW order at up to one beat per clock.
+- SLVERR or DECERR on any beat ends the job with status MEM after all
+  outstanding transfers have completed. The data of such a beat is never used.
+- A later job starts only after every write of the previous job has its
+  response, so it sees all of that job's memory writes.
+
+Reset
+-----
+
+``rst_ni`` resets all control state. It is released inside the block through
+a two-flop synchronizer. From reset assertion until two clocks after release
+the AXI4-Lite ready signals are low and no AXI4 valid signal is high. A reset
+in mid-traffic abandons outstanding transactions, so the interconnect and the
+memory must be reset with the block. The first access after reset completes
+normally. Registers take their reset values, the queue and status FIFO are
+empty, and no job runs.
+
+Registers
+---------
+
+Every register is 32 bits. Address bits 1:0 are ignored. A write changes only
+the bytes whose strobe is set, and a command or write-one-to-clear bit acts
+only when its byte's strobe is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x44475352
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - lanes 8:0, sort entries 27:12, SH degree maximum 29:28
+   * - 0x008
+     - CMD
+     - WO
+     - 
+     - bit 0 SUBMIT, bit 1 ABORT
+   * - 0x00C
+     - STATE
+     - RO
+     - 0
+     - bit 0 a job runs, 7:4 jobs queued, 11:8 unread status words
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 job done, bit 1 submit refused
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - enables for IRQ_STATUS bits 1:0
+   * - 0x018
+     - ERR_STICKY
+     - W1C
+     - 0
+     - bit 0 submit refused
+   * - 0x01C
+     - STAT_HEAD
+     - RO
+     - 0
+     - oldest unread status word: valid 31, code 19:16, tag 15:0
+   * - 0x020
+     - STAT_KEYS
+     - RO
+     - 0
+     - keys emitted by the job of STAT_HEAD
+   * - 0x024
+     - STAT_POP
+     - WO
+     - 
+     - bit 0 removes the oldest status word
+   * - 0x028
+     - MEMERR_INFO
+     - RO, bit 31 W1C
+     - 0
+     - valid 31, write 4, client 2:0
+   * - 0x02C
+     - MEMERR_ADDR_LO
+     - RO
+     - 0
+     - address bits 31:0 of the first failed transfer
+   * - 0x030
+     - MEMERR_ADDR_HI
+     - RO
+     - 0
+     - address bits 39:32
+   * - 0x034
+     - MEM_RD_WEIGHT
+     - RW
+     - 0x00014244
+     - read weight of client c in bits 4c+3:4c
+   * - 0x038
+     - MEM_WR_WEIGHT
+     - RW
+     - 0x00041241
+     - write weight of client c in bits 4c+3:4c
+   * - 0x040-0x070
+     - PERF_*
+     - RO
+     - 0
+     - performance counters, see below
+   * - 0x100-0x15C
+     - job fields
+     - RW
+     - see below
+     - staged job parameters
+   * - 0x160-0x19C
+     - PLANE(p, i)
+     - RW
+     - 0
+     - cull plane p, coefficient i (nx, ny, nz, d), binary32
+   * - 0x200-0x268, 0x280-0x2E8
+     - view fields
+     - RW
+     - 0
+     - staged parameters of view 0 and view 1
+
+The clients of the memory port are numbered fetch 0, binner 1, sorter 2,
+splat fetch 3 and tile writer 4. A weight of 0 acts as 1.
+
+Job fields
+~~~~~~~~~~
+
+Floating-point fields are binary32. Addresses are 40 bits, split into a low
+word and a high word whose bits 7:0 are used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Contents
+   * - 0x100
+     - JOB_TAG
+     - 0
+     - tag 15:0, returned in the status word
+   * - 0x104
+     - JOB_CFG
+     - 0x00000132
+     - view count 1:0, FP32 records 2, FP16 output 3, SH degree 5:4,
+       color plane 8, depth plane 9, transmittance plane 10, cull plane
+       enables 15:12
+   * - 0x108, 0x10C
+     - SCENE_BASE
+     - 0
+     - address of Gaussian record 0
+   * - 0x110
+     - GAUSS_COUNT
+     - 0
+     - N, 1 to 524,288
+   * - 0x114
+     - VIEWPORT
+     - 0
+     - width 10:0, height 26:16, each 1 to 1,440
+   * - 0x118-0x124
+     - BG_R, BG_G, BG_B, BG_A
+     - 0
+     - background color
+   * - 0x128
+     - DILATION
+     - 0.3
+     - added to the 2D covariance diagonal, pixels squared
+   * - 0x12C
+     - K_SIGMA
+     - 3.0
+     - support radius in standard deviations
+   * - 0x130
+     - ALPHA_CAP
+     - 0.99
+     - upper limit of alpha
+   * - 0x134
+     - ALPHA_MIN
+     - 1/255
+     - smaller alphas are skipped
+   * - 0x138
+     - T_TERM
+     - 1e-4
+     - termination transmittance
+   * - 0x13C
+     - NEAR
+     - 0.2
+     - near plane, view-space z
+   * - 0x140
+     - GUARD
+     - 256.0
+     - guard band in pixels
+   * - 0x144
+     - TILING
+     - 0x00C00400
+     - band-height cap 7:0 (0 is off), strip height 15:8, run-ahead cap
+       24:16
+   * - 0x148, 0x14C
+     - KEYBUF_BASE
+     - 0
+     - key buffer
+   * - 0x150
+     - KEYBUF_SIZE
+     - 0
+     - key buffer bytes, split into two halves
+   * - 0x154, 0x158
+     - SPILL_BASE
+     - 0
+     - sort spill area
+   * - 0x15C
+     - SPILL_SIZE
+     - 0
+     - spill area bytes
+
+The reset value of JOB_CFG gives two views, FP16 records, RGBA8 output, SH
+degree 3 and the color plane only. The per-view block of view v starts at
+0x200 + 0x80*v.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in block
+     - Name
+     - Contents
+   * - 0x00-0x2C
+     - MAT(r, c)
+     - world-to-view matrix, 3x4, element 4r+c at 0x00 + 4(4r+c)
+   * - 0x30, 0x34
+     - FX, FY
+     - focal lengths in pixels
+   * - 0x38, 0x3C
+     - CX, CY
+     - principal point in pixels
+   * - 0x40, 0x44
+     - REC2D_BASE
+     - 2D splat record array of the view
+   * - 0x48, 0x4C, 0x50
+     - COLOR_BASE, COLOR_STRIDE
+     - color plane and its row stride in bytes
+   * - 0x54, 0x58, 0x5C
+     - DEPTH_BASE, DEPTH_STRIDE
+     - expected-depth plane
+   * - 0x60, 0x64, 0x68
+     - TRANS_BASE, TRANS_STRIDE
+     - transmittance plane
+
+Access rules
+~~~~~~~~~~~~
+
+- Any offset not listed above, including 0x26C-0x27C, 0x2EC-0x2FC and every
+  offset from 0x300, reads as 0 with SLVERR, and a write there is ignored with
+  SLVERR.
+- A write to a read-only register is ignored with SLVERR. A write-only
+  register reads as 0 with OKAY.
+- AW and W may arrive in either order or together. The write takes effect when
+  both have been accepted, and B follows. The port handles one write and one
+  read at a time and may hold its ready signals low while a response waits.
+- When a read and a write of the same register are accepted in the same cycle,
+  the read returns the value from before the write.
+- When an event sets an IRQ_STATUS or ERR_STICKY bit in the same cycle as a
+  write clears it, the bit stays set.
+- Staging registers keep their values after a submit, so the next job needs
+  only the fields that change. Writing them never affects a queued or running
+  job.
+
+Job queue and status
+--------------------
+
+A write of CMD with bit 0 set copies every staging register into the job
+queue. The submit is accepted only while the queued jobs, the running job and
+the unread status words number fewer than nine. Otherwise the job is not
+queued and ERR_STICKY bit 0 and IRQ_STATUS bit 1 are set. Because every job
+posts exactly one status word and the status FIFO has nine entries, no status
+word is ever lost.
+
+Jobs run one at a time in submit order. The next job starts once the previous
+one has posted its status word. A starting job is validated first. An invalid
+job posts PARAM at once and accesses no memory. A job is invalid when:
+
+- the view count is not 1 or 2;
+- the SH degree is above the build's maximum, or above 1 with FP32 records;
+- the width or height is 0 or above 1,440;
+- GAUSS_COUNT is 0 or above 524,288;
+- SCENE_BASE is not a multiple of 64;
+- REC2D_BASE of a used view is not a multiple of 1,024;
+- KEYBUF_BASE is not a multiple of 256, or KEYBUF_SIZE is 0 or not a
+  multiple of 512;
+- SPILL_BASE is not a multiple of 64, or SPILL_SIZE is 0 or not a multiple
+  of 64;
+- for a used view and an enabled plane, the base or stride is not a multiple
+  of 64 (128 for the color plane with FP16 output), or the stride is below
+  ceil(width/16) x 64 bytes (x 128 for the color plane with FP16 output);
+- the strip height is 0.
+
+Each job posts one status word when it ends. STAT_HEAD and STAT_KEYS show the
+oldest unread word and have no read side effect. STAT_HEAD reads 0 when the
+FIFO is empty. A write of 1 to STAT_POP bit 0 removes the oldest word, and has
+no effect on an empty FIFO. Posting a word sets IRQ_STATUS bit 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - OK
+     - the job completed
+   * - 1
+     - PARAM
+     - invalid job fields, nothing was accessed
+   * - 2
+     - MEM
+     - a transfer returned SLVERR or DECERR
+   * - 3
+     - KEYBUF
+     - one tile row, or its tile table, does not fit a key-buffer half; no
+       output plane was written
+   * - 4
+     - SPILL
+     - the spill area is too small for a list
+   * - 5
+     - INTERNAL
+     - the binner's pass-two count differed from pass one
+   * - 6
+     - ABORTED
+     - the job was aborted while running or queued
+   * - 7
+     - LISTCAP
+     - a tile list is longer than the build's sort entries
+
+When several errors meet in one job, the first one detected sets the code. An
+ABORT changes the code only of a job that has no error yet. After any error the
+block issues no new work, completes every outstanding transfer and then posts
+the word. Output planes of a job that did not end with OK are partly written.
+
+Abort
+~~~~~
+
+A write of CMD with bit 1 set aborts the running job and every job queued at
+the time of the write. The running job drains its memory traffic and posts
+ABORTED, and then each queued job posts ABORTED in queue order. A write with
+both bits set performs the abort and ignores the submit bit. A submit written
+after the abort is queued normally and is not cancelled. An ABORT with nothing
+running or queued has no effect.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE, bit by bit. It is a level
+and falls when software clears the status bits or the enables.
+
+Memory error capture
+~~~~~~~~~~~~~~~~~~~~
+
+MEMERR_INFO, MEMERR_ADDR_LO and MEMERR_ADDR_HI capture the first transfer that
+returned SLVERR or DECERR while MEMERR_INFO bit 31 was clear: the client, read
+or write, and the request address of the burst. Software clears bit 31 by
+writing 1 to it, which arms the capture again.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The counters are 32 bits and wrap. They clear at each job start, count while
+the job runs and hold their values from the status post until the next job
+starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x040
+     - CYCLES
+     - clocks from job start to the status post
+   * - 0x044
+     - PASS1_CYCLES
+     - clocks of pass one
+   * - 0x048
+     - PROJECTED
+     - Gaussian-views leaving projection, culled or not
+   * - 0x04C
+     - CULLED
+     - culled Gaussian-views
+   * - 0x050
+     - NONFINITE
+     - records with a non-finite used field
+   * - 0x054
+     - KEYS
+     - keys emitted by the binner
+   * - 0x058
+     - BANDS
+     - bands
+   * - 0x05C
+     - WORK_CYCLES
+     - clocks in which the blend array's current tile had splats left to take
+   * - 0x060
+     - ACCEPT_CYCLES
+     - clocks in which the blend array took a new splat
+   * - 0x064
+     - PAIRS
+     - splat-tile pairs evaluated
+   * - 0x068
+     - TERMINATED
+     - tiles that terminated early
+   * - 0x06C
+     - GATHER_READS
+     - 32-byte record reads by splat fetch
+   * - 0x070
+     - TILES
+     - tiles written
+
+Only PROJECTED, CULLED, NONFINITE and TILES have values that a model of the
+specification predicts exactly. KEYS is at least the number of keys of the
+exact coverage, because coverage is conservative. The others measure the
+implementation.
+
+Memory formats
+--------------
+
+Byte order is little-endian everywhere. The Gaussian record, the 2D splat
+record, the key and the key buffer are given in :doc:`spec`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Object
+     - Address
+     - Size
+   * - Gaussian record g
+     - SCENE_BASE + 128g
+     - 128 bytes
+   * - 2D record of Gaussian g, view v
+     - REC2D_BASE(v) + 32g
+     - 32 bytes
+   * - key-buffer half h
+     - KEYBUF_BASE + h x KEYBUF_SIZE/2
+     - KEYBUF_SIZE/2 bytes
+   * - pixel (x, y) of a plane of view v
+     - BASE(v) + y x STRIDE(v) + x x bytes per pixel
+     - see below
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Bytes per pixel
+     - Contents
+   * - color, RGBA8
+     - 4
+     - R, G, B, A bytes in that order
+   * - color, FP16
+     - 8
+     - R, G, B, A binary16
+   * - expected depth
+     - 4
+     - binary32
+   * - transmittance
+     - 4
+     - binary32
+
+Only pixels inside the viewport are written. Other bytes of a plane, including
+the padding at the end of each row, are left untouched. The block writes each
+tile row of a plane as one burst with byte strobes for the pixels outside the
+viewport.
+
+The 2D record arrays, the key buffer and the spill area are scratch that the
+block writes and reads during a job. Software must not access them while the
+job runs, and their contents after the job are not specified.
+
+Where requests meet
+-------------------
+
+- Jobs never overlap, and a job starts after every write of the previous one
+  has its response.
+- Within a job every pixel of an enabled plane is written exactly once. The
+  order of the tile writes is free.
+- Two views, or two planes, that overlap in memory give undefined output.
+- A plane that overlaps the scene records, a record array, the key buffer or
+  the spill area gives undefined output.
+- A register read and write in the same cycle, an event and a clear of the
+  same status bit, and SUBMIT together with ABORT are covered under
+  `Access rules`_ and `Abort`_.
