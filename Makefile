@@ -9,7 +9,7 @@ TOP_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/top/top.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top tool-check clean
 
 all: lint elab test
 
@@ -37,11 +37,42 @@ elab:
 	done
 
 # TESTS
-test: test-unit test-top
+# Tests named in KNOWN_FAIL are listed known issues: they run and are reported,
+# and their failure does not fail the target.
+KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``\(test-[a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
+LOG_DIR := $(BUILD_DIR)/logs
+
+test:
+	@mkdir -p $(LOG_DIR)
+	@pass=0; fail=0; known=0; failed=""; knownlist=""; \
+	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$t > $(LOG_DIR)/$$t.log 2>&1; then \
+	    result=pass; pass=$$((pass + 1)); \
+	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
+	    result="fail (listed known issue)"; known=$$((known + 1)); knownlist="$$knownlist $$t"; \
+	  else \
+	    result=FAIL; fail=$$((fail + 1)); failed="$$failed $$t"; \
+	  fi; \
+	  echo "$$t: $$result ($$(( $$(date +%s) - start )) s)"; \
+	  grep -h '^METRIC' $(LOG_DIR)/$$t.log || true; \
+	done; \
+	for t in $$failed; do echo "--- tail of $$t"; tail -n 30 $(LOG_DIR)/$$t.log; done; \
+	if [ -n "$$knownlist" ]; then echo "listed known issues that failed:$$knownlist"; fi; \
+	echo "tests: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
 
 test-unit: $(UNIT_TESTS)
 
 test-top: $(TOP_TESTS)
 
+tool-check:
+	@for t in $(TOOL_COMMANDS); do \
+	  command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	done
+
 clean:
 	rm -rf $(BUILD_DIR)
+
+print-known:
+	@echo $(KNOWN_FAIL)
