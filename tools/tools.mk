@@ -17,3 +17,5 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
 # $(call sim_dpi_lib,LIB): load a shared object holding DPI-C functions
 sim_dpi_lib = -sv_lib $(1)
+
+TOOL_COMMANDS = poppy gatesyn
