@@ -9,6 +9,7 @@ TOP_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/top/top.mk
 
+.PHONY: mutants rtl-parse
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top tool-check clean
 
 all: lint elab test
@@ -65,6 +66,30 @@ test:
 test-unit: $(UNIT_TESTS)
 
 test-top: $(TOP_TESTS)
+
+# MUTANTS
+# Deliberate test bugs of dv/mutants/table.tsv, each applied to a copy of the
+# tree. Only units whose own tests pass are run. A survivor fails the target
+# unless doc/known_issues.rst lists it as ``M<nn>``.
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= 4
+MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1 } \
+  !/^\#/ && ($$2 in keep) { print $$1 }' dv/mutants/table.tsv)
+MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rst)
+
+mutants:
+	@mkdir -p $(BUILD_DIR)/mutants
+	@echo $(MUTANT_IDS) | tr ' ' '\n' | grep . | \
+	  xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh | sort > $(BUILD_DIR)/mutants/results.txt
+	@cat $(BUILD_DIR)/mutants/results.txt
+	@bad=$$(grep -v -E ' (killed|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \
+	  awk '{print $$1}' | grep -v -x -F -e x $(addprefix -e ,$(MUTANT_WAIVED)) || true); \
+	killed=$$(grep -c ' killed' $(BUILD_DIR)/mutants/results.txt || true); \
+	echo "mutants: $$killed killed of $$(wc -l < $(BUILD_DIR)/mutants/results.txt) run"; \
+	if [ -n "$$bad" ]; then echo "mutants not killed and not listed: $$bad"; exit 1; fi
+
+rtl-parse:
+	@slang --top dgs_top --error-limit 5 -q -F rtl/dgs_default.f
 
 tool-check:
 	@for t in $(TOOL_COMMANDS); do \

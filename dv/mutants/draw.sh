@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Draws mutant lines from the unit RTL and appends them to table.tsv.
+# Usage: draw.sh COUNT SEED  (half of COUNT from control lines, half from datapath lines)
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+count=${1:-30}
+seed=${2:-dgs}
+table=dv/mutants/table.tsv
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# CANDIDATE LINES
+# A candidate holds an operator of the fault list and is not a comment,
+# declaration, assertion or preprocessor line.
+for dir in ctrl mem fp front binner sorter splat raster writer; do
+  for file in rtl/$dir/*.sv; do
+    [ -e "$file" ] || continue
+    grep -n -E "( == | != | && | \|\| | < | > | \+ | - |1'b1|1'b0|!|~)" "$file" \
+      | grep -v -E "^[0-9]+:[[:space:]]*(//|\`|localparam|parameter|logic|typedef|input|output|import|module|endmodule)" \
+      | grep -v -E "DGS_ASSERT|DGS_COVER|assert|cover|\\\$(error|fatal|display)" \
+      | sed "s|^|$dir\t$file\t|" || true
+  done
+done > "$work/all"
+
+# Control lines steer flow: conditions, handshakes, states and counters
+grep -P "\t[0-9]+:.*(\bif\b|\bcase\b|valid|ready|state|count|ptr|credit|_q\b.*<=.*_q|last|done|idle|flush|start|grant|req)" "$work/all" > "$work/control" || true
+grep -v -F -x -f "$work/control" "$work/all" > "$work/data" || true
+
+# Lines already in the table are not drawn again
+touch "$table"
+grep -v '^#' "$table" | awk -F'\t' '{print $3"\t"$4"\t"}' > "$work/used"
+half=$((count / 2))
+pick() {
+  awk -F'\t' '{split($3, a, ":"); print $1"\t"$2"\t"a[1]"\t"}' "$1" \
+    | grep -v -F -f "$work/used" \
+    | shuf --random-source=<(yes "$seed") -n "$2"
+}
+{ pick "$work/control" "$half"; pick "$work/data" $((count - half)); } > "$work/drawn"
+
+# FAULT OPERATORS, the first one that applies to the line is used
+apply() {
+  local text=$1
+  local -a from=(' == ' ' != ' ' && ' ' || ' ' < ' ' > ' ' + ' ' - ' "1'b1" "1'b0" '!' '~')
+  local -a to=(' != ' ' == ' ' || ' ' && ' ' <= ' ' >= ' ' - ' ' + ' "1'b0" "1'b1" '' '')
+  for i in "${!from[@]}"; do
+    if [[ "$text" == *"${from[$i]}"* ]]; then
+      printf '%s' "${text/"${from[$i]}"/"${to[$i]}"}"
+      return
+    fi
+  done
+  printf '%s' "$text"
+}
+
+next=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
+[ -s "$table" ] || printf '# id\tunit\tfile\tline\told\tnew\ttest\n' > "$table"
+while IFS=$'\t' read -r unit file line _; do
+  old=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+  new=$(apply "$old")
+  [ "$old" != "$new" ] || continue
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$old" "$new" "test-$unit" >> "$table"
+  next=$((next + 1))
+done < "$work/drawn"

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Applies each listed mutant to a copy of the tree and runs its test.
+# Usage: run.sh ID...   Prints one line per mutant: killed, survived, no-build or line-gone.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+table=dv/mutants/table.tsv
+out=${MUTANT_DIR:-build/mutants}
+limit=${MUTANT_SECONDS:-600}
+mkdir -p "$out"
+
+for id in "$@"; do
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  [ -n "$row" ] || { echo "$id unknown"; exit 1; }
+  IFS=$'\t' read -r _ unit file line old new test <<< "$row"
+  copy="$out/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv include tools doc "$copy"/
+
+  # The line must still hold the old text
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "$id $unit line-gone"
+    continue
+  fi
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
+    'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' \
+    "$copy/$file"
+
+  if ! (cd "$copy" && make --no-print-directory -s rtl-parse > "$root/$out/$id.build.log" 2>&1); then
+    echo "$id $unit no-build"
+    continue
+  fi
+  (cd "$copy" && timeout "$limit" make --no-print-directory "$test") > "$out/$id.log" 2>&1
+  rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "$id $unit timeout"
+  elif [ $rc -ne 0 ]; then
+    echo "$id $unit killed by $test"
+  else
+    echo "$id $unit survived $test"
+  fi
+done
