@@ -1,0 +1,12 @@
+Dubno-GSR
+=========
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   spec
+   units
+   verification_plan
+   design_review
+   known_issues

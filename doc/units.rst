@@ -1,0 +1,8 @@
+Units
+=====
+
+.. toctree::
+   :maxdepth: 1
+   :glob:
+
+   units/*
