@@ -6,8 +6,10 @@ include tools/tools.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
+include dv/model/model.mk
+UNIT_TESTS += model-selftest
 include $(wildcard dv/unit/*/unit.mk)
--include dv/top/top.mk
+include $(wildcard dv/top/top.mk)
 
 .PHONY: mutants rtl-parse
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top tool-check clean
