@@ -35,17 +35,25 @@ All binary32 arithmetic in the design follows these rules:
 
 - Round to nearest, ties to even.
 - A subnormal operand is read as zero of the same sign. A result whose rounded
-  magnitude is below 2^-126 is returned as zero of the same sign.
-- An invalid operation returns the quiet NaN 0x7FC00000. Overflow returns
-  infinity.
+  magnitude is below 2^-126 is returned as zero of the same sign. The rounding
+  here is to 24 significant bits as if the exponent range were unbounded
+  (tininess after rounding), so a result that rounds up to 2^-126 is kept.
+- An invalid operation returns the quiet NaN 0x7FC00000. Every other NaN
+  result is 0x7FC00000 too, whatever NaN came in. Overflow returns infinity.
 - Add, multiply and compare are exact to these rules. Multiply-add is a
   multiply followed by an add, each rounded, never fused.
 - Reciprocal, reciprocal square root and square root are table-and-Newton
   pipelines. Their error bound in ulps is given in `Operator bounds`_ and is
-  checked by the operator tests.
+  checked by the operator tests. A bound of n ulp means that the result lies
+  within n units in the last place of the correctly rounded result, with the
+  flush rule applied to the result after that.
 - Binary16 to binary32 conversion is exact, binary16 subnormals included.
 - Binary32 to binary16 conversion rounds to nearest even. Results below 2^-14
-  in magnitude become zero of the same sign, and overflow becomes infinity.
+  in magnitude after rounding to 11 significant bits become zero of the same
+  sign, overflow becomes infinity and a NaN becomes 0x7E00.
+- Binary32 to signed fixed point rounds to nearest even at the last fraction
+  bit and saturates to the signed range. Infinities saturate and a NaN becomes
+  zero. Signed fixed point to binary32 rounds to nearest even.
 
 Operator bounds
 ~~~~~~~~~~~~~~~
@@ -64,7 +72,7 @@ Operator bounds
      - 1 ulp
    * - reciprocal square root
      - 5
-     - 2 ulp
+     - 1 ulp
    * - square root
      - 6
      - 1 ulp

@@ -5,6 +5,10 @@ common/dgs_fifo.sv
 common/dgs_ram_1rw.sv
 common/dgs_ram_1r1w.sv
 common/dgs_rst_sync.sv
+fp/dgs_fp_round.sv
+fp/dgs_fp_rcp_table.sv
+fp/dgs_fp_rsqrt_table.sv
+fp/dgs_fp_rsqrt_core.sv
 fp/dgs_fp32_add.sv
 fp/dgs_fp32_mul.sv
 fp/dgs_fp32_madd.sv

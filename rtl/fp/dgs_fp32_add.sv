@@ -2,11 +2,157 @@
 `include "dgs_assert.svh"
 
 module dgs_fp32_add (
-    input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic           clk_i,
+    input  logic           rst_ni,
     input  dgs_pkg::fp32_t a_i,
     input  dgs_pkg::fp32_t b_i,
     output dgs_pkg::fp32_t y_o
 );
+
+  localparam int unsigned SigW = 24;
+  localparam int unsigned SumW = SigW + 4;  // carry, significand, guard, round, sticky
+  localparam int unsigned ExpW = 10;
+
+  // UNPACK
+  logic a_sign, b_sign;
+  logic [7:0] a_exp, b_exp;
+  logic [SigW-1:0] a_sig, b_sig;
+  logic a_inf, b_inf, a_nan, b_nan;
+
+  assign a_sign = a_i[31];
+  assign b_sign = b_i[31];
+  assign a_exp  = a_i[30:23];
+  assign b_exp  = b_i[30:23];
+  assign a_sig  = (a_exp == 8'd0) ? '0 : {1'b1, a_i[22:0]};
+  assign b_sig  = (b_exp == 8'd0) ? '0 : {1'b1, b_i[22:0]};
+  assign a_inf  = (a_exp == 8'hff) && (a_i[22:0] == '0);
+  assign b_inf  = (b_exp == 8'hff) && (b_i[22:0] == '0);
+  assign a_nan  = (a_exp == 8'hff) && (a_i[22:0] != '0);
+  assign b_nan  = (b_exp == 8'hff) && (b_i[22:0] != '0);
+
+  // ORDER BY EXPONENT
+  logic swap;
+  logic subtract;
+  logic [7:0] exp_diff;
+  logic [7:0] big_exp;
+  logic big_sign;
+  logic [SigW-1:0] big_sig, small_sig;
+
+  assign subtract  = a_sign ^ b_sign;
+  assign swap      = b_exp > a_exp;
+  assign exp_diff  = swap ? (b_exp - a_exp) : (a_exp - b_exp);
+  assign big_exp   = swap ? b_exp : a_exp;
+  assign big_sign  = swap ? b_sign : a_sign;
+  assign big_sig   = swap ? b_sig : a_sig;
+  assign small_sig = swap ? a_sig : b_sig;
+
+  // ALIGN
+  logic [  SumW-2:0] big_ext;
+  logic [  SumW-2:0] small_ext;
+  logic [2*SumW-3:0] small_wide;
+
+  assign big_ext = {big_sig, 3'b000};
+  assign small_wide = {small_sig, 3'b000, {(SumW - 1) {1'b0}}} >> exp_diff;
+  assign small_ext = {small_wide[2*SumW-3:SumW], |small_wide[SumW-1:0]};
+
+  // FAR PATH
+  logic [SumW-1:0] far_sum;
+
+  assign far_sum = subtract ? ({1'b0, big_ext} - {1'b0, small_ext}) :
+                              ({1'b0, big_ext} + {1'b0, small_ext});
+
+  // NEAR PATH
+  // Equal exponents can leave b larger than a, so both differences are formed beside the far path.
+  logic [  SigW:0] near_ab;
+  logic [SigW-1:0] near_ba;
+
+  assign near_ab = {1'b0, a_sig} - {1'b0, b_sig};
+  assign near_ba = b_sig - a_sig;
+
+  // STAGE 1
+  logic [SumW-1:0] sum_d, sum_q;
+  logic sign_d, sign_q;
+  logic [7:0] exp_d, exp_q;
+  logic nan_d, nan_q;
+  logic inf_d, inf_q;
+
+  always_comb begin
+    sum_d  = far_sum;
+    sign_d = big_sign;
+    if (subtract && exp_diff == 8'd0) begin
+      if (near_ab[SigW]) begin
+        sum_d  = {1'b0, near_ba, 3'b000};
+        sign_d = b_sign;
+      end else begin
+        sum_d  = {1'b0, near_ab[SigW-1:0], 3'b000};
+        sign_d = a_sign;
+      end
+    end
+    // exact zero sum: +0 unless both operands are -0
+    if (sum_d == '0) begin
+      sign_d = a_sign & b_sign;
+    end
+    if (a_inf || b_inf) begin
+      sign_d = a_inf ? a_sign : b_sign;
+    end
+  end
+
+  assign exp_d = big_exp;
+  assign nan_d = a_nan || b_nan || (a_inf && b_inf && subtract);
+  assign inf_d = a_inf || b_inf;
+
+  always_ff @(posedge clk_i) begin
+    sum_q  <= sum_d;
+    sign_q <= sign_d;
+    exp_q  <= exp_d;
+    nan_q  <= nan_d;
+    inf_q  <= inf_d;
+  end
+
+  // NORMALIZE
+  logic [$clog2(SumW)-1:0] lead_zeros;
+  logic [SumW-1:0] sum_norm;
+  logic signed [ExpW-1:0] exp_norm;
+
+  always_comb begin
+    lead_zeros = '0;
+    for (int i = 0; i < SumW; i++) begin
+      if (sum_q[i]) begin
+        lead_zeros = ($clog2(SumW))'(SumW - 1 - i);
+      end
+    end
+  end
+
+  assign sum_norm = sum_q << lead_zeros;
+  assign exp_norm = $signed({2'b00, exp_q}) + ExpW'(1) - $signed(ExpW'(lead_zeros));
+
+  // ROUND AND PACK
+  dgs_pkg::fp32_t y_d, y_q;
+
+  dgs_fp_round #(
+      .ExpWidth(ExpW)
+  ) u_round (
+      .sign_i  (sign_q),
+      .exp_i   (exp_norm),
+      .sig_i   (sum_norm[SumW-1-:SigW]),
+      .guard_i (sum_norm[SumW-1-SigW]),
+      .sticky_i(|sum_norm[SumW-2-SigW:0]),
+      .zero_i  (sum_q == '0),
+      .inf_i   (inf_q),
+      .nan_i   (nan_q),
+      .f_o     (y_d)
+  );
+
+  always_ff @(posedge clk_i) begin
+    y_q <= y_d;
+  end
+
+  assign y_o = y_q;
+
+  // ASSERTIONS
+  `DGS_ASSERT(NormalizedLead, $isunknown(sum_q) || (sum_q == '0) || sum_norm[SumW-1], clk_i, rst_ni)
+  `DGS_ASSERT(NanCanonical, $isunknown(y_o)
+              || (y_o[30:23] != 8'hff) || (y_o[22:0] == '0) || (y_o == 32'h7fc0_0000), clk_i,
+              rst_ni)
 
 endmodule

@@ -2,12 +2,46 @@
 `include "dgs_assert.svh"
 
 module dgs_fp32_madd (
-    input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic           clk_i,
+    input  logic           rst_ni,
     input  dgs_pkg::fp32_t a_i,
     input  dgs_pkg::fp32_t b_i,
     input  dgs_pkg::fp32_t c_i,
     output dgs_pkg::fp32_t y_o
 );
+
+  // MULTIPLY
+  dgs_pkg::fp32_t product;
+
+  dgs_fp32_mul u_mul (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (a_i),
+      .b_i   (b_i),
+      .y_o   (product)
+  );
+
+  // ADDEND DELAY
+  dgs_pkg::fp32_t [dgs_pkg::FpMulLat-1:0] addend_q;
+
+  always_ff @(posedge clk_i) begin
+    addend_q[0] <= c_i;
+    for (int i = 1; i < dgs_pkg::FpMulLat; i++) begin
+      addend_q[i] <= addend_q[i-1];
+    end
+  end
+
+  // ADD
+  dgs_fp32_add u_add (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (product),
+      .b_i   (addend_q[dgs_pkg::FpMulLat-1]),
+      .y_o   (y_o)
+  );
+
+  // ASSERTIONS
+  `DGS_ASSERT_NEVER(ProductSubnormal, !$isunknown(product)
+                    && product[30:23] == 8'd0 && product[22:0] != '0, clk_i, rst_ni)
 
 endmodule

@@ -2,10 +2,136 @@
 `include "dgs_assert.svh"
 
 module dgs_fp32_sqrt (
-    input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic           clk_i,
+    input  logic           rst_ni,
     input  dgs_pkg::fp32_t a_i,
     output dgs_pkg::fp32_t y_o
 );
+
+  localparam int unsigned CoreLat = 4;
+  localparam int unsigned SideStages = CoreLat + 1;
+  localparam int unsigned XW = 25;
+  localparam int unsigned RsqrtW = 31;  // reciprocal root kept to 30 fraction bits
+  localparam int unsigned RootW = 35;  // one integer and 34 fraction bits
+  localparam int unsigned ExpW = 10;
+
+  typedef struct packed {
+    logic sign;
+    logic signed [ExpW-1:0] exp;  // biased exponent when the significand is exactly one
+    logic zero;
+    logic infinity;
+    logic nan;
+  } side_t;
+
+  // UNPACK
+  logic [7:0] a_exp;
+  logic signed [ExpW-1:0] half_exp;  // floor of the unbiased exponent over two
+  logic a_zero, a_inf, a_nan;
+  side_t side_d;
+
+  assign a_exp = a_i[30:23];
+  assign a_zero = a_exp == 8'd0;
+  assign a_inf = (a_exp == 8'hff) && (a_i[22:0] == '0);
+  assign a_nan = (a_exp == 8'hff) && (a_i[22:0] != '0);
+  assign half_exp = ($signed({2'b00, a_exp}) - ExpW'(127)) >>> 1;
+
+  assign side_d.sign = a_i[31];
+  assign side_d.exp = ExpW'(127) + half_exp;
+  assign side_d.zero = a_zero;
+  assign side_d.infinity = a_inf && !a_i[31];
+  assign side_d.nan = a_nan || (a_i[31] && !a_zero);
+
+  // RECIPROCAL ROOT
+  logic [RsqrtW-1:0] rsqrt;
+
+  dgs_fp_rsqrt_core u_core (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .man_i  (a_i[22:0]),
+      .odd_i  (!a_exp[0]),
+      .rsqrt_o(rsqrt)
+  );
+
+  // OPERAND DELAY
+  logic [CoreLat-1:0][XW-1:0] x_q;
+
+  always_ff @(posedge clk_i) begin
+    x_q[0] <= a_exp[0] ? {2'b01, a_i[22:0]} : {1'b1, a_i[22:0], 1'b0};
+    for (int i = 1; i < CoreLat; i++) begin
+      x_q[i] <= x_q[i-1];
+    end
+  end
+
+  // STAGE 5: ROOT x * y1
+  logic [XW+RsqrtW-1:0] root_full;
+  logic [RootW-1:0] root_q;
+
+  assign root_full = x_q[CoreLat-1] * rsqrt;
+
+  always_ff @(posedge clk_i) begin
+    root_q <= root_full[XW+RsqrtW-3-:RootW];
+  end
+
+  // SIDE BAND
+  side_t [SideStages-1:0] side_q;
+
+  always_ff @(posedge clk_i) begin
+    side_q[0] <= side_d;
+    for (int i = 1; i < SideStages; i++) begin
+      side_q[i] <= side_q[i-1];
+    end
+  end
+
+  // STAGE 6: NORMALIZE, ROUND AND PACK
+  side_t side_out;
+  logic [23:0] sig_norm;
+  logic guard;
+  logic sticky;
+  logic signed [ExpW-1:0] exp_norm;
+  dgs_pkg::fp32_t y_d, y_q;
+
+  assign side_out = side_q[SideStages-1];
+
+  always_comb begin
+    if (root_q[RootW-1]) begin
+      sig_norm = root_q[RootW-1-:24];
+      guard    = root_q[RootW-25];
+      sticky   = |root_q[RootW-26:0];
+      exp_norm = side_out.exp;
+    end else begin
+      sig_norm = root_q[RootW-2-:24];
+      guard    = root_q[RootW-26];
+      sticky   = |root_q[RootW-27:0];
+      exp_norm = side_out.exp - ExpW'(1);
+    end
+  end
+
+  dgs_fp_round #(
+      .ExpWidth(ExpW)
+  ) u_round (
+      .sign_i  (side_out.sign),
+      .exp_i   (exp_norm),
+      .sig_i   (sig_norm),
+      .guard_i (guard),
+      .sticky_i(sticky),
+      .zero_i  (side_out.zero),
+      .inf_i   (side_out.infinity),
+      .nan_i   (side_out.nan),
+      .f_o     (y_d)
+  );
+
+  always_ff @(posedge clk_i) begin
+    y_q <= y_d;
+  end
+
+  assign y_o = y_q;
+
+  // ASSERTIONS
+  `DGS_ASSERT(RootBelowTwo, $isunknown(root_full) || (root_full[XW+RsqrtW-1-:2] == 2'b00), clk_i,
+              rst_ni)
+
+  if (dgs_pkg::FpSqrtLat != SideStages + 1) begin : g_latency_check
+    $error("dgs_fp32_sqrt: pipeline depth differs from FpSqrtLat");
+  end
 
 endmodule
