@@ -20,7 +20,17 @@ fp/dgs_fp16_to_fp32.sv
 fp/dgs_fp32_to_fp16.sv
 fp/dgs_fp32_to_fix.sv
 fp/dgs_fix_to_fp32.sv
+ctrl/dgs_ctrl_axil.sv
+ctrl/dgs_ctrl_regs.sv
+ctrl/dgs_ctrl_check.sv
+ctrl/dgs_ctrl_queue.sv
+ctrl/dgs_ctrl_seq.sv
+ctrl/dgs_ctrl_perf.sv
 ctrl/dgs_ctrl.sv
+mem/dgs_mem_arb.sv
+mem/dgs_mem_rob.sv
+mem/dgs_mem_rd.sv
+mem/dgs_mem_wr.sv
 mem/dgs_mem_port.sv
 front/dgs_fetch.sv
 front/dgs_project.sv

@@ -1,0 +1,408 @@
+// Write side of the memory port: AW issue, W beats in AW order and response routing.
+`include "dgs_assert.svh"
+
+module dgs_mem_wr
+  import dgs_pkg::*;
+(
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // AXI4 AW, W and B
+    output logic                                          m_axi_awvalid_o,
+    input  logic                                          m_axi_awready_i,
+    output logic     [    AxiIdW-1:0]                     m_axi_awid_o,
+    output addr_t                                         m_axi_awaddr_o,
+    output logic     [           7:0]                     m_axi_awlen_o,
+    output logic                                          m_axi_wvalid_o,
+    input  logic                                          m_axi_wready_i,
+    output logic     [  AxiDataW-1:0]                     m_axi_wdata_o,
+    output logic     [  AxiStrbW-1:0]                     m_axi_wstrb_o,
+    output logic                                          m_axi_wlast_o,
+    input  logic                                          m_axi_bvalid_i,
+    output logic                                          m_axi_bready_o,
+    input  logic     [    AxiIdW-1:0]                     m_axi_bid_i,
+    input  logic     [           1:0]                     m_axi_bresp_i,
+    // clients
+    input  logic     [NumClients-1:0]                     wr_req_valid_i,
+    output logic     [NumClients-1:0]                     wr_req_ready_o,
+    input  wr_req_t  [NumClients-1:0]                     wr_req_i,
+    input  logic     [NumClients-1:0]                     wr_valid_i,
+    output logic     [NumClients-1:0]                     wr_ready_o,
+    input  wr_beat_t [NumClients-1:0]                     wr_beat_i,
+    output logic     [NumClients-1:0]                     wr_resp_valid_o,
+    output logic     [NumClients-1:0]                     wr_resp_err_o,
+    output logic     [NumClients-1:0][WrOutstandingW-1:0] wr_outstanding_o,
+    input  logic     [NumClients-1:0][       WeightW-1:0] weight_i,
+    // error responses
+    output logic                                          err_valid_o,
+    output client_e                                       err_client_o,
+    output addr_t                                         err_addr_o,
+    output logic                                          idle_o
+);
+
+  localparam int unsigned ClientW = 3;
+  localparam int unsigned BeatIdxW = 4;
+  localparam int unsigned SlotW = $clog2(MaxWritesInFlight);
+  localparam int unsigned TotalW = $clog2(MaxWritesInFlight + 1);
+  localparam int unsigned AddrSlots = NumClients * MaxWritesInFlight;
+
+  typedef struct packed {
+    logic [ClientW-1:0]  client;
+    addr_t               addr;
+    logic [BeatIdxW-1:0] len;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [ClientW-1:0]  client;
+    logic [BeatIdxW-1:0] len;
+  } w_order_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+  } w_entry_t;
+
+  // REQUEST ARBITRATION
+  logic [NumClients-1:0] eligible, grant;
+  logic [ClientW-1:0] grant_idx;
+  logic grant_valid;
+  logic [TotalW-1:0] total_d, total_q;
+  logic aw_room, order_room;
+  wr_req_t granted_req;
+  logic [SlotW-1:0] granted_push_ptr;
+  logic [NumClients-1:0][SlotW-1:0] push_ptr_q, pop_ptr_d, pop_ptr_q;
+  logic [1:0] aw_count, w_count;
+  logic [$clog2(MaxWritesInFlight+1)-1:0] order_count;
+  logic unused_inputs;
+
+  // Nothing is accepted in reset or in the first clock after it
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      eligible[c] = active_q && wr_req_valid_i[c] && aw_room && order_room &&
+          (total_q < TotalW'(MaxWritesInFlight));
+    end
+  end
+
+  dgs_mem_arb #(
+      .Clients(NumClients),
+      .WeightW(WeightW)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .weight_i   (weight_i),
+      .grant_o    (grant),
+      .grant_idx_o(grant_idx),
+      .valid_o    (grant_valid)
+  );
+
+  assign wr_req_ready_o = grant;
+
+  always_comb begin
+    granted_req = '0;
+    granted_push_ptr = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      granted_req = granted_req | (grant[c] ? wr_req_i[c] : '0);
+      granted_push_ptr = granted_push_ptr | (grant[c] ? push_ptr_q[c] : '0);
+    end
+  end
+
+  // AW QUEUE, the client index is the AXI ID so that responses of a client stay in order
+  aw_entry_t aw_in, aw_out;
+  logic aw_fifo_valid;
+
+  assign aw_in = '{client: grant_idx, addr: granted_req.addr, len: BeatIdxW'(granted_req.len)};
+
+  dgs_fifo #(
+      .Width($bits(aw_entry_t)),
+      .Depth(2)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (grant_valid),
+      .in_ready_o (aw_room),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_fifo_valid),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o (aw_out),
+      .count_o    (aw_count)
+  );
+
+  assign m_axi_awvalid_o = aw_fifo_valid;
+  assign m_axi_awid_o = AxiIdW'(aw_out.client);
+  assign m_axi_awaddr_o = aw_out.addr;
+  assign m_axi_awlen_o = 8'(aw_out.len);
+
+  // W ORDER
+  w_order_t order_in, order_head;
+  logic order_valid;
+  logic order_pop;
+  logic w_room;
+  logic w_take;
+  logic [BeatIdxW-1:0] beat_d, beat_q;
+  logic beat_final;
+  w_entry_t w_in, w_out;
+  logic w_fifo_valid;
+
+  assign order_in = '{client: grant_idx, len: BeatIdxW'(granted_req.len)};
+
+  dgs_fifo #(
+      .Width($bits(w_order_t)),
+      .Depth(MaxWritesInFlight)
+  ) u_order_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (grant_valid),
+      .in_ready_o (order_room),
+      .in_data_i  (order_in),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .count_o    (order_count)
+  );
+
+  logic [NumClients-1:0] head_sel;
+  wr_beat_t head_beat;
+
+  always_comb begin
+    head_beat = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      head_sel[c] = (order_head.client == ClientW'(c));
+      head_beat   = head_beat | (head_sel[c] ? wr_beat_i[c] : '0);
+    end
+  end
+
+  assign wr_ready_o = (order_valid && w_room) ? head_sel : '0;
+  assign w_take = order_valid && w_room && ((head_sel & wr_valid_i) != '0);
+  assign beat_final = (beat_q == order_head.len);
+  assign order_pop = w_take && beat_final;
+  assign beat_d = w_take ? (beat_final ? '0 : beat_q + 1'b1) : beat_q;
+  assign w_in = '{data: head_beat.data, strb: head_beat.strb, last: beat_final};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else begin
+      beat_q <= beat_d;
+    end
+  end
+
+  dgs_fifo #(
+      .Width($bits(w_entry_t)),
+      .Depth(2)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (w_take),
+      .in_ready_o (w_room),
+      .in_data_i  (w_in),
+      .out_valid_o(w_fifo_valid),
+      .out_ready_i(m_axi_wready_i),
+      .out_data_o (w_out),
+      .count_o    (w_count)
+  );
+
+  assign m_axi_wvalid_o = w_fifo_valid;
+  assign m_axi_wdata_o  = w_out.data;
+  assign m_axi_wstrb_o  = w_out.strb;
+  assign m_axi_wlast_o  = w_out.last;
+
+  // REQUEST ADDRESSES PER CLIENT, in issue order
+  addr_t resp_addr;
+  logic b0_valid_q;
+  logic [ClientW-1:0] b0_client_q;
+  logic b0_err_q;
+
+  logic [SlotW-1:0] bid_pop_ptr;
+
+  always_comb begin
+    pop_ptr_d   = pop_ptr_q;
+    bid_pop_ptr = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      if (b0_valid_q && (b0_client_q == ClientW'(c))) begin
+        pop_ptr_d[c] = pop_ptr_q[c] + 1'b1;
+      end
+      if (m_axi_bid_i[ClientW-1:0] == ClientW'(c)) begin
+        bid_pop_ptr = pop_ptr_d[c];
+      end
+    end
+  end
+
+  dgs_ram_1r1w #(
+      .Width(AddrW),
+      .Depth(AddrSlots)
+  ) u_addr_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (grant_valid),
+      .waddr_i({grant_idx, granted_push_ptr}),
+      .wdata_i(granted_req.addr),
+      .re_i   (m_axi_bvalid_i && active_q),
+      .raddr_i({m_axi_bid_i[ClientW-1:0], bid_pop_ptr}),
+      .rdata_o(resp_addr)
+  );
+
+  // B STAGE, routed by ID
+  assign m_axi_bready_o = active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b0_valid_q <= 1'b0;
+    end else begin
+      b0_valid_q <= m_axi_bvalid_i && active_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_bvalid_i && active_q) begin
+      b0_client_q <= m_axi_bid_i[ClientW-1:0];
+      b0_err_q <= m_axi_bresp_i[1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      wr_resp_valid_o[c] = b0_valid_q && (b0_client_q == ClientW'(c));
+      wr_resp_err_o[c]   = wr_resp_valid_o[c] && b0_err_q;
+    end
+  end
+
+  assign err_valid_o  = b0_valid_q && b0_err_q;
+  assign err_client_o = client_e'(b0_client_q);
+  assign err_addr_o   = resp_addr;
+
+  // OUTSTANDING COUNTS
+  logic [NumClients-1:0][WrOutstandingW-1:0] outstanding_d, outstanding_q;
+
+  always_comb begin
+    outstanding_d = outstanding_q;
+    total_d = total_q;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      if (grant[c] && !(wr_resp_valid_o[c])) begin
+        outstanding_d[c] = outstanding_q[c] + 1'b1;
+      end else if (!grant[c] && wr_resp_valid_o[c]) begin
+        outstanding_d[c] = outstanding_q[c] - 1'b1;
+      end
+    end
+    if (grant_valid && !b0_valid_q) begin
+      total_d = total_q + 1'b1;
+    end else if (!grant_valid && b0_valid_q) begin
+      total_d = total_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      total_q <= '0;
+      push_ptr_q <= '0;
+      pop_ptr_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_d;
+      total_q <= total_d;
+      pop_ptr_q <= pop_ptr_d;
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        if (grant[c]) begin
+          push_ptr_q[c] <= push_ptr_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wr_outstanding_o = outstanding_q;
+
+  logic [NumClients-1:0] outstanding_nonzero;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      outstanding_nonzero[c] = (outstanding_q[c] != '0);
+    end
+  end
+  assign idle_o = (total_q == '0) && (aw_count == '0) && (order_count == '0) && (w_count == '0) &&
+      !b0_valid_q;
+
+  // IDs above the client range and bit 0 of BRESP carry nothing here
+  assign unused_inputs = ^{m_axi_bid_i[AxiIdW-1:ClientW], m_axi_bresp_i[0]};
+
+  // CHECKS
+`ifndef SYNTHESIS
+  // Burst lengths in AW order, kept only to check WLAST on the bus
+  int unsigned check_lens [$];
+  int unsigned check_beat;
+  int unsigned check_len;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_lens.delete();
+      check_beat <= 0;
+    end else begin
+      if (grant_valid) begin
+        check_lens.push_back(int'(granted_req.len));
+      end
+      if (m_axi_wvalid_o && m_axi_wready_i) begin
+        if (m_axi_wlast_o) begin
+          check_beat <= 0;
+          void'(check_lens.pop_front());
+        end else begin
+          check_beat <= check_beat + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    check_len = (check_lens.size() != 0) ? check_lens[0] : 0;
+  end
+
+  `DGS_ASSERT(
+      wlast_on_last_beat,
+      m_axi_wvalid_o |-> ((check_lens.size() != 0) && (m_axi_wlast_o == (check_beat == check_len))),
+      clk_i, rst_ni)
+`endif
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
+    `DGS_ASSERT_HANDSHAKE(client_req, wr_req_valid_i[c], wr_req_ready_o[c], wr_req_i[c], clk_i,
+                          rst_ni)
+    `DGS_ASSERT_HANDSHAKE(client_beat, wr_valid_i[c], wr_ready_o[c], wr_beat_i[c], clk_i, rst_ni)
+    `DGS_ASSERT(req_len_legal,
+                wr_req_valid_i[c] |-> (wr_req_i[c].len inside {8'd0, 8'd1, 8'd3, 8'd7, 8'd15}),
+                clk_i, rst_ni)
+    `DGS_ASSERT(req_aligned,
+                wr_req_valid_i[c] |->
+                ((wr_req_i[c].addr[11:0] & {2'b00, wr_req_i[c].len[3:0], 6'h3f}) == '0),
+                clk_i, rst_ni)
+  end
+
+  `DGS_ASSERT(client_last_matches, w_take |-> (head_beat.last == beat_final), clk_i, rst_ni)
+  `DGS_ASSERT_HANDSHAKE(axi_aw, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
+                                                                   m_axi_awlen_o}, clk_i, rst_ni)
+  `DGS_ASSERT_HANDSHAKE(axi_w, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
+                                                                m_axi_wlast_o}, clk_i, rst_ni)
+  `DGS_ASSERT(
+      aw_no_4k_cross,
+      m_axi_awvalid_o |-> ((13'(m_axi_awaddr_o[11:0]) + ((13'(m_axi_awlen_o) + 13'd1) << 6)) <= 13'h1000),
+      clk_i, rst_ni)
+  `DGS_ASSERT(
+      aw_aligned,
+      m_axi_awvalid_o |-> ((m_axi_awaddr_o[11:0] & {2'b00, m_axi_awlen_o[3:0], 6'h3f}) == '0),
+      clk_i, rst_ni)
+  `DGS_ASSERT(bid_in_flight, b0_valid_q |-> ((wr_resp_valid_o & ~outstanding_nonzero) == '0),
+              clk_i, rst_ni)
+  `DGS_ASSERT(bid_range, (m_axi_bvalid_i && active_q) |-> (int'(m_axi_bid_i) < NumClients), clk_i,
+              rst_ni)
+  `DGS_ASSERT(total_in_range, total_q <= TotalW'(MaxWritesInFlight), clk_i, rst_ni)
+
+endmodule
