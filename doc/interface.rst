@@ -325,6 +325,8 @@ Access rules
   the read returns the value from before the write.
 - When an event sets an IRQ_STATUS or ERR_STICKY bit in the same cycle as a
   write clears it, the bit stays set.
+- Read-write registers hold all 32 bits and read back what was written. Bits
+  that a field does not use are ignored by the job.
 - Staging registers keep their values after a submit, so the next job needs
   only the fields that change. Writing them never affects a queued or running
   job.
@@ -419,10 +421,12 @@ and falls when software clears the status bits or the enables.
 Memory error capture
 ~~~~~~~~~~~~~~~~~~~~
 
-MEMERR_INFO, MEMERR_ADDR_LO and MEMERR_ADDR_HI capture the first transfer that
-returned SLVERR or DECERR while MEMERR_INFO bit 31 was clear: the client, read
-or write, and the request address of the burst. Software clears bit 31 by
-writing 1 to it, which arms the capture again.
+MEMERR_INFO, MEMERR_ADDR_LO and MEMERR_ADDR_HI capture the first transfer of
+a job that returned SLVERR or DECERR, provided MEMERR_INFO bit 31 is clear at
+that time: the client, read or write, and the request address of the burst.
+Software clears bit 31 by writing 1 to it, which arms the capture for the next
+job that sees an error. When a read and a write fail in the same clock, the
+read is captured.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
