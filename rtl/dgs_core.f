@@ -36,7 +36,18 @@ front/dgs_fetch.sv
 front/dgs_project.sv
 front/dgs_sh.sv
 binner/dgs_binner.sv
+sorter/dgs_sorter_pkg.sv
+sorter/dgs_sorter_seq.sv
+sorter/dgs_sorter_merge_core.sv
+sorter/dgs_sorter_merge4.sv
+sorter/dgs_sorter_pass.sv
+sorter/dgs_sorter_merge_node.sv
+sorter/dgs_sorter_merger.sv
+sorter/dgs_sorter_load.sv
 sorter/dgs_sorter.sv
+splat/dgs_splat_pkg.sv
+splat/dgs_splat_lookup.sv
+splat/dgs_splat_queue.sv
 splat/dgs_splat_fetch.sv
 raster/dgs_raster.sv
 writer/dgs_tile_writer.sv

@@ -2,29 +2,653 @@
 `include "dgs_assert.svh"
 
 module dgs_splat_fetch (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  dgs_pkg::job_t job_i,
-    input  logic job_start_i,
-    input  logic job_flush_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input dgs_pkg::job_t job_i,
+    input logic job_start_i,
+    input logic job_flush_i,
     output logic idle_o,
-    input  logic [1:0] key_valid_i,
+    input logic [1:0] key_valid_i,
     output logic [1:0] key_ready_o,
-    input  dgs_pkg::key_tok_t [1:0] key_tok_i,
+    input dgs_pkg::key_tok_t [1:0] key_tok_i,
     // memory port client, reads
     output logic mem_rd_req_valid_o,
-    input  logic mem_rd_req_ready_i,
+    input logic mem_rd_req_ready_i,
     output dgs_pkg::rd_req_t mem_rd_req_o,
-    input  logic mem_rd_valid_i,
+    input logic mem_rd_valid_i,
     output logic mem_rd_ready_o,
-    input  dgs_pkg::rd_beat_t mem_rd_beat_i,
+    input dgs_pkg::rd_beat_t mem_rd_beat_i,
     // ping-pong splat queue, half p holds tiles whose sequence tag has parity p
     output logic [1:0] splat_valid_o,
-    input  logic [1:0] splat_ready_i,
+    input logic [1:0] splat_ready_i,
     output dgs_pkg::splat_tok_t [1:0] splat_tok_o,
-    input  logic term_valid_i,
-    input  dgs_pkg::tile_seq_t term_seq_i,
+    input logic term_valid_i,
+    input dgs_pkg::tile_seq_t term_seq_i,
     output logic perf_gather_o
 );
+
+  import dgs_pkg::*;
+  import dgs_splat_pkg::*;
+
+  localparam int unsigned HalfEntries = 256;
+  localparam int unsigned HalfCountW = $clog2(HalfEntries + 1);
+  localparam int unsigned MissDepth = 8;
+  localparam int unsigned FillDepth = 128;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned BankSets = Sets / 2;
+  localparam int unsigned BankSetW = SetW - 1;
+
+  typedef struct packed {
+    addr_t            addr;
+    logic [LineW-1:0] line;
+  } miss_t;
+
+  typedef struct packed {
+    logic             lane;
+    logic [LineW-1:0] line;
+  } fill_t;
+
+  logic clear;
+  assign clear = job_start_i || job_flush_i;
+
+  // RASTER POSITION
+  tile_seq_t cur_seq_q;
+  logic [ItemW-1:0] consumed_q;
+  logic [1:0] take, take_item, take_end;
+  logic advance, drop_now;
+  logic [1:0] drop_half;
+
+  for (genvar h = 0; h < 2; h++) begin : g_take
+    assign take[h] = splat_valid_o[h] && splat_ready_i[h];
+    assign take_item[h] = take[h] && (splat_tok_o[h].kind == TokItem) &&
+        (splat_tok_o[h].tile.seq == cur_seq_q);
+    assign take_end[h] = take[h] && (splat_tok_o[h].kind == TokEnd) &&
+        (splat_tok_o[h].tile.seq == cur_seq_q);
+    assign drop_half[h] = drop_now && (cur_seq_q[0] == 1'(h));
+  end
+
+  assign drop_now = term_valid_i && (term_seq_i == cur_seq_q) && !clear;
+  assign advance  = drop_now || (take_end != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_seq_q  <= '0;
+      consumed_q <= '0;
+    end else if (clear) begin
+      cur_seq_q  <= '0;
+      consumed_q <= '0;
+    end else if (advance) begin
+      cur_seq_q  <= cur_seq_q + 1'b1;
+      consumed_q <= '0;
+    end else if (take_item != '0) begin
+      consumed_q <= consumed_q + 1'b1;
+    end
+  end
+
+  // FILL COUNTERS, fills return in issue order
+  logic [FillW-1:0] issued_q, returned_q;
+
+  // STREAM INPUTS, tokens of a terminated tile are dropped
+  logic [1:0] drop_active_q;
+  tile_seq_t [1:0] drop_seq_q;
+  logic [1:0] in_valid, in_pop, in_discard, in_space, seen_drop, new_drop;
+  key_tok_t [1:0] in_tok;
+  logic [1:0][1:0] in_count_unused;
+
+  for (genvar p = 0; p < 2; p++) begin : g_in
+    dgs_fifo #(
+        .Width($bits(key_tok_t)),
+        .Depth(2)
+    ) u_in (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (clear),
+        .in_valid_i (key_valid_i[p] && !job_flush_i),
+        .in_ready_o (in_space[p]),
+        .in_data_i  (key_tok_i[p]),
+        .out_valid_o(in_valid[p]),
+        .out_ready_i(in_pop[p]),
+        .out_data_o (in_tok[p]),
+        .count_o    (in_count_unused[p])
+    );
+
+    assign key_ready_o[p] = in_space[p] || job_flush_i;
+    assign seen_drop[p] = drop_active_q[p] && (in_tok[p].tile.seq == drop_seq_q[p]);
+    assign new_drop[p] = drop_half[p] && (in_tok[p].tile.seq == term_seq_i);
+    assign in_discard[p] = in_valid[p] && (seen_drop[p] || new_drop[p]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drop_active_q[p] <= 1'b0;
+        drop_seq_q[p] <= '0;
+      end else if (clear) begin
+        drop_active_q[p] <= 1'b0;
+      end else if (drop_half[p]) begin
+        drop_active_q[p] <= 1'b1;
+        drop_seq_q[p] <= term_seq_i;
+      end else if (in_valid[p] && (in_tok[p].tile.seq != drop_seq_q[p])) begin
+        drop_active_q[p] <= 1'b0;
+      end
+    end
+  end
+
+  // HALF OCCUPANCY AND RUN-AHEAD
+  logic [1:0][HalfCountW-1:0] used_q;
+  logic [1:0] issue_half;
+  logic [9:0] cap;
+
+  assign cap = (job_i.run_ahead == '0) ? 10'd1 :
+      (job_i.run_ahead > 9'(HalfEntries - 2)) ? 10'(HalfEntries - 2) : 10'(job_i.run_ahead);
+
+  for (genvar h = 0; h < 2; h++) begin : g_used
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        used_q[h] <= '0;
+      end else if (clear || drop_half[h]) begin
+        used_q[h] <= '0;
+      end else begin
+        used_q[h] <= used_q[h] + HalfCountW'(issue_half[h]) - HalfCountW'(take[h]);
+      end
+    end
+  end
+
+  // TAG SWEEP AT JOB START, both banks at once
+  logic sweep_q;
+  logic [BankSetW-1:0] sweep_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b0;
+      sweep_set_q <= '0;
+    end else if (job_start_i) begin
+      sweep_q <= 1'b1;
+      sweep_set_q <= '0;
+    end else if (sweep_q) begin
+      sweep_set_q <= sweep_set_q + 1'b1;
+      if (sweep_set_q == BankSetW'(BankSets - 1)) begin
+        sweep_q <= 1'b0;
+      end
+    end
+  end
+
+  // LOOKUP ISSUE, one slot per stream, two lookups per clock when the sets sit in different banks
+  logic [1:0] slot_valid_q, slot_fresh_q, slot_fwd_q, slot_go, slot_bounce, slot_dropped;
+  logic [1:0] slot_item, slot_head, slot_hit, slot_pin_ok, slot_victim, slot_can, slot_write;
+  logic [1:0] slot_miss, slot_lose;
+  lookup_t [1:0] slot_q;
+  logic [1:0][SetW-1:0] slot_set_q;
+  set_t [1:0] slot_tags_q, slot_tags, slot_fwd_data_q, slot_next;
+  entry_t [1:0] slot_entry;
+  logic [1:0] held_valid_q, want, issue, slot_free, clash;
+  lookup_t [1:0] held_q, source;
+  logic [1:0][ItemW-1:0] item_count_q;
+  logic [1:0][SetW-1:0] source_set;
+  logic first;
+  logic [WayW-1:0] rot_q;
+  logic miss_space;
+  logic [1:0] queue_push;
+
+  // tag banks
+  logic [1:0] tag_we, tag_re;
+  logic [1:0][BankSetW-1:0] tag_waddr, tag_raddr;
+  set_t [1:0] tag_wdata, tag_rdata;
+
+  assign first = cur_seq_q[0];
+
+  for (genvar p = 0; p < 2; p++) begin : g_source
+    tile_seq_t seq;
+    logic in_window, room;
+
+    assign source[p].tok = held_valid_q[p] ? held_q[p].tok : in_tok[p];
+    assign source[p].idx = held_valid_q[p] ? held_q[p].idx :
+        ((in_tok[p].kind == TokItem) ? item_count_q[p] : '0);
+    assign source_set[p] = set_of(source[p].tok.tile.view, source[p].tok.key[SetW-1:0]);
+    assign seq = source[p].tok.tile.seq;
+    assign in_window = (seq == cur_seq_q) || (seq == cur_seq_q + 1'b1);
+    // A held token already has its place in the half
+    assign room = held_valid_q[p] || ((source[p].tok.kind == TokItem) ? (10'(used_q[p]) < cap) :
+        (used_q[p] < HalfCountW'(HalfEntries)));
+    assign want[p] = (held_valid_q[p] || (in_valid[p] && !in_discard[p])) && in_window && room &&
+        !drop_half[p] && !sweep_q && !clear;
+    // A bounced lookup goes back through the held register before the next token of its stream
+    assign slot_free[p] = !slot_valid_q[p] || slot_go[p];
+    // The other slot must not hold the same set, or one of the two updates would be lost
+    assign clash[p] = slot_valid_q[!p] && (slot_set_q[!p] == source_set[p]);
+  end
+
+  // Both streams may issue in one clock unless they read the same bank
+  always_comb begin
+    issue[first] = want[first] && slot_free[first] && !clash[first];
+    issue[!first] = want[!first] && slot_free[!first] && !clash[!first] &&
+        !(issue[first] && (source_set[first][0] == source_set[!first][0]));
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_pop
+    assign in_pop[p] = in_discard[p] || (issue[p] && !held_valid_q[p]);
+    assign issue_half[p] = issue[p] && !held_valid_q[p];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_count_q <= '0;
+      held_valid_q <= '0;
+    end else if (clear) begin
+      item_count_q <= '0;
+      held_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (issue[p] && !held_valid_q[p]) begin
+          if (in_tok[p].kind == TokStart) begin
+            item_count_q[p] <= '0;
+          end else if (in_tok[p].kind == TokItem) begin
+            item_count_q[p] <= item_count_q[p] + 1'b1;
+          end
+        end
+        if (issue[p]) begin
+          held_valid_q[p] <= 1'b0;
+        end
+        if (drop_half[p] && held_valid_q[p] && (held_q[p].tok.tile.seq == term_seq_i)) begin
+          held_valid_q[p] <= 1'b0;
+        end
+        if (slot_bounce[p]) begin
+          held_valid_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      if (slot_bounce[p]) begin
+        held_q[p] <= slot_q[p];
+      end
+    end
+  end
+
+  // TAG STORE, banked by the low set bit
+  for (genvar b = 0; b < 2; b++) begin : g_tags
+    logic [1:0] writer;
+
+    assign tag_re[b] = (issue[0] && (source_set[0][0] == 1'(b))) ||
+        (issue[1] && (source_set[1][0] == 1'(b)));
+    assign tag_raddr[b] = (issue[1] && (source_set[1][0] == 1'(b))) ? source_set[1][SetW-1:1] :
+        source_set[0][SetW-1:1];
+    assign writer[0] = slot_write[0] && (slot_set_q[0][0] == 1'(b));
+    assign writer[1] = slot_write[1] && (slot_set_q[1][0] == 1'(b));
+    assign tag_we[b] = sweep_q || (writer != '0);
+    assign tag_waddr[b] = sweep_q ? sweep_set_q : writer[1] ? slot_set_q[1][SetW-1:1] :
+        slot_set_q[0][SetW-1:1];
+    assign tag_wdata[b] = sweep_q ? '0 : writer[1] ? slot_next[1] : slot_next[0];
+
+    dgs_ram_1r1w #(
+        .Width($bits(set_t)),
+        .Depth(BankSets)
+    ) u_tags (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (tag_we[b]),
+        .waddr_i(tag_waddr[b]),
+        .wdata_i(tag_wdata[b]),
+        .re_i   (tag_re[b]),
+        .raddr_i(tag_raddr[b]),
+        .rdata_o(tag_rdata[b])
+    );
+
+    `DGS_ASSERT_NEVER(two_writers, writer == 2'b11, clk_i, rst_ni)
+  end
+
+  // LOOKUP SLOTS
+  for (genvar p = 0; p < 2; p++) begin : g_slot
+    logic bank;
+
+    assign bank = slot_set_q[p][0];
+    assign slot_tags[p] = !slot_fresh_q[p] ? slot_tags_q[p] :
+        slot_fwd_q[p] ? slot_fwd_data_q[p] : tag_rdata[bank];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[p] <= 1'b0;
+        slot_fresh_q[p] <= 1'b0;
+        slot_fwd_q[p]   <= 1'b0;
+      end else if (clear) begin
+        slot_valid_q[p] <= 1'b0;
+        slot_fresh_q[p] <= 1'b0;
+        slot_fwd_q[p]   <= 1'b0;
+      end else begin
+        slot_fresh_q[p] <= issue[p];
+        if (issue[p]) begin
+          slot_valid_q[p] <= 1'b1;
+          // A write to the same set in this clock is not seen by the read
+          slot_fwd_q[p] <= tag_we[source_set[p][0]] &&
+              (tag_waddr[source_set[p][0]] == source_set[p][SetW-1:1]);
+        end else if (slot_go[p] || slot_bounce[p]) begin
+          slot_valid_q[p] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      slot_tags_q[p] <= slot_tags[p];
+      if (issue[p]) begin
+        slot_q[p] <= source[p];
+        slot_set_q[p] <= source_set[p];
+        slot_fwd_data_q[p] <= tag_wdata[source_set[p][0]];
+      end
+    end
+
+    dgs_splat_lookup u_lookup (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .valid_i       (slot_valid_q[p]),
+        .tags_i        (slot_tags[p]),
+        .look_i        (slot_q[p]),
+        .set_i         (slot_set_q[p]),
+        .rotate_i      (rot_q),
+        .cur_seq_i     (cur_seq_q),
+        .consumed_i    (consumed_q),
+        .issued_i      (issued_q),
+        .returned_i    (returned_q),
+        .head_o        (slot_head[p]),
+        .hit_o         (slot_hit[p]),
+        .pin_ok_o      (slot_pin_ok[p]),
+        .victim_valid_o(slot_victim[p]),
+        .tags_next_o   (slot_next[p]),
+        .entry_o       (slot_entry[p])
+    );
+
+    assign slot_item[p] = (slot_q[p].tok.kind == TokItem);
+    assign slot_dropped[p] = (drop_active_q[p] && (slot_q[p].tok.tile.seq == drop_seq_q[p])) ||
+        (drop_half[p] && (slot_q[p].tok.tile.seq == term_seq_i));
+    assign slot_can[p] = slot_valid_q[p] && (slot_dropped[p] || !slot_item[p] ||
+        (slot_pin_ok[p] && (slot_hit[p] || (slot_victim[p] && miss_space))));
+    assign slot_miss[p] = slot_can[p] && !slot_dropped[p] && slot_item[p] && !slot_hit[p];
+    assign slot_bounce[p] = slot_valid_q[p] && !slot_can[p] && slot_head[p];
+  end
+
+  // One tag write per bank and one miss per clock, the current tile's stream first
+  always_comb begin
+    slot_lose = '0;
+    if (slot_can[0] && slot_can[1] && slot_item[0] && slot_item[1] && !slot_dropped[0] &&
+        !slot_dropped[1] && ((slot_set_q[0][0] == slot_set_q[1][0]) ||
+        (slot_miss[0] && slot_miss[1]))) begin
+      slot_lose[!first] = 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_go
+    assign slot_go[p] = slot_can[p] && !slot_lose[p];
+    assign slot_write[p] = slot_go[p] && slot_item[p] && !slot_dropped[p];
+    assign queue_push[p] = slot_go[p] && !slot_dropped[p];
+  end
+
+  // MISS ALLOCATION
+  logic miss_push;
+  logic miss_port;
+  miss_t miss_in;
+  addr_t rec_base;
+  logic miss_view;
+  gauss_idx_t miss_index;
+
+  assign miss_push = (slot_miss & slot_go) != '0;
+  assign miss_port = slot_miss[1] && slot_go[1];
+  assign miss_view = slot_q[miss_port].tok.tile.view;
+  assign miss_index = slot_q[miss_port].tok.key[GaussIdxW-1:0];
+  assign rec_base = job_i.view[miss_view].rec2d_base;
+  assign miss_in.addr = rec_base + addr_t'({miss_index, 5'b0});
+  assign miss_in.line = slot_entry[miss_port].line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_q <= '0;
+      issued_q <= '0;
+    end else if (job_start_i) begin
+      rot_q <= '0;
+      issued_q <= '0;
+    end else if (miss_push) begin
+      rot_q <= rot_q + 1'b1;
+      issued_q <= issued_q + 1'b1;
+    end
+  end
+
+  // MISS READS
+  logic miss_valid, fill_space, fill_valid, req_fire, beat_fire;
+  logic [$clog2(MissDepth+1)-1:0] miss_count_unused;
+  logic [$clog2(FillDepth+1)-1:0] fill_count;
+  miss_t miss_head;
+  fill_t fill_head, fill_in;
+
+  dgs_fifo #(
+      .Width($bits(miss_t)),
+      .Depth(MissDepth)
+  ) u_miss (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear),
+      .in_valid_i (miss_push),
+      .in_ready_o (miss_space),
+      .in_data_i  (miss_in),
+      .out_valid_o(miss_valid),
+      .out_ready_i(req_fire),
+      .out_data_o (miss_head),
+      .count_o    (miss_count_unused)
+  );
+
+  assign mem_rd_req_valid_o = miss_valid && fill_space && !job_flush_i;
+  assign mem_rd_req_o.addr = miss_head.addr;
+  assign mem_rd_req_o.len = '0;
+  assign mem_rd_req_o.narrow = 1'b1;
+  assign req_fire = mem_rd_req_valid_o && mem_rd_req_ready_i;
+  assign perf_gather_o = req_fire;
+
+  assign fill_in.lane = miss_head.addr[5];
+  assign fill_in.line = miss_head.line;
+
+  dgs_fifo #(
+      .Width($bits(fill_t)),
+      .Depth(FillDepth)
+  ) u_fill (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (job_start_i),
+      .in_valid_i (req_fire),
+      .in_ready_o (fill_space),
+      .in_data_i  (fill_in),
+      .out_valid_o(fill_valid),
+      .out_ready_i(beat_fire),
+      .out_data_o (fill_head),
+      .count_o    (fill_count)
+  );
+
+  assign mem_rd_ready_o = 1'b1;
+  assign beat_fire = mem_rd_valid_i && fill_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q <= '0;
+    end else if (job_start_i) begin
+      returned_q <= '0;
+    end else if (beat_fire) begin
+      returned_q <= returned_q + 1'b1;
+    end
+  end
+
+  // RECORD STORE, two banks by the low set bit so that both halves can read in one clock
+  logic [1:0] data_re;
+  logic [1:0][LineW-2:0] data_raddr;
+  rec2d_t [1:0] data_rdata;
+
+  function automatic logic [LineW-2:0] bank_line(logic [LineW-1:0] line);
+    logic bank_unused;
+    bank_unused = line[WayW];
+    return {line[LineW-1:WayW+1], line[WayW-1:0]};
+  endfunction
+
+  for (genvar b = 0; b < 2; b++) begin : g_data
+    dgs_ram_1r1w #(
+        .Width(Rec2dW),
+        .Depth(Records / 2)
+    ) u_data (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .we_i(beat_fire && !mem_rd_beat_i.err && !job_flush_i && (fill_head.line[WayW] == 1'(b))),
+        .waddr_i(bank_line(fill_head.line)),
+        .wdata_i(mem_rd_beat_i.data[Rec2dW*fill_head.lane+:Rec2dW]),
+        .re_i(data_re[b]),
+        .raddr_i(data_raddr[b]),
+        .rdata_o(data_rdata[b])
+    );
+  end
+
+  // SPLAT QUEUE HALVES
+  logic [1:0] head_valid, head_pop, head_ready, read_want, read_grant, o1_valid_q, o1_item_q;
+  logic [1:0] o1_bank_q;
+  logic [1:0] queue_space;
+  entry_t [1:0] head;
+  entry_t [1:0] o1_q;
+  logic [1:0][$clog2(OutDepth+1)-1:0] out_count;
+  logic [1:0] out_space_unused;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    logic flush, push_q;
+    entry_t push_entry_q;
+    splat_tok_t out_tok;
+
+    assign flush = clear || drop_half[h];
+
+    // Entries are registered before the queue write to keep the lookup out of the RAM path
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        push_q <= 1'b0;
+      end else begin
+        push_q <= queue_push[h] && !flush;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      push_entry_q <= slot_entry[h];
+    end
+
+    dgs_splat_queue #(
+        .Width($bits(entry_t)),
+        .Depth(HalfEntries)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush),
+        .in_valid_i (push_q && !flush),
+        .in_ready_o (queue_space[h]),
+        .in_data_i  (push_entry_q),
+        .out_valid_o(head_valid[h]),
+        .out_ready_i(head_pop[h]),
+        .out_data_o (head[h])
+    );
+
+    // Entries leave only once their record is present
+    assign head_ready[h] = head_valid[h] && !flush &&
+        ((32'(out_count[h]) + 32'(o1_valid_q[h])) < OutDepth) &&
+        !(head[h].wait_fill && fill_busy(
+        head[h].fill, issued_q, returned_q
+    ));
+    assign read_want[h] = head_ready[h] && (head[h].kind == TokItem);
+    assign head_pop[h] = head_ready[h] && ((head[h].kind != TokItem) || read_grant[h]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        o1_valid_q[h] <= 1'b0;
+      end else begin
+        o1_valid_q[h] <= head_pop[h] && !flush;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (head_pop[h]) begin
+        o1_q[h] <= head[h];
+        o1_item_q[h] <= (head[h].kind == TokItem);
+        o1_bank_q[h] <= head[h].line[WayW];
+      end
+    end
+
+    always_comb begin
+      out_tok.kind = o1_q[h].kind;
+      out_tok.tile = o1_q[h].tile;
+      out_tok.rec  = o1_item_q[h] ? data_rdata[o1_bank_q[h]] : '0;
+    end
+
+    dgs_fifo #(
+        .Width($bits(splat_tok_t)),
+        .Depth(OutDepth)
+    ) u_out (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush),
+        .in_valid_i (o1_valid_q[h] && !flush),
+        .in_ready_o (out_space_unused[h]),
+        .in_data_i  (out_tok),
+        .out_valid_o(splat_valid_o[h]),
+        .out_ready_i(splat_ready_i[h]),
+        .out_data_o (splat_tok_o[h]),
+        .count_o    (out_count[h])
+    );
+
+    `DGS_ASSERT_NEVER(queue_overflow, push_q && !queue_space[h], clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(out_overflow, o1_valid_q[h] && !flush && (32'(out_count[h]) == OutDepth),
+                      clk_i, rst_ni)
+    `DGS_ASSERT(half_hold,
+                (splat_valid_o[h] && !splat_ready_i[h] && !flush) |=> (flush || $past(
+                    drop_half[h]
+                ) || (splat_valid_o[h] && $stable(
+                    splat_tok_o[h]
+                ))),
+                clk_i, rst_ni)
+  end
+
+  // Record reads, the current half first and the other half on the other bank
+  logic cur_half;
+
+  assign cur_half = cur_seq_q[0];
+
+  always_comb begin
+    read_grant = '0;
+    read_grant[cur_half] = read_want[cur_half];
+    read_grant[!cur_half] = read_want[!cur_half] &&
+        !(read_want[cur_half] && (head[cur_half].line[WayW] == head[!cur_half].line[WayW]));
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_read
+    logic [1:0] user;
+
+    assign user[0] = read_grant[0] && (head[0].line[WayW] == 1'(b));
+    assign user[1] = read_grant[1] && (head[1].line[WayW] == 1'(b));
+    assign data_re[b] = (user != '0);
+    assign data_raddr[b] = user[1] ? bank_line(head[1].line) : bank_line(head[0].line);
+
+    `DGS_ASSERT_NEVER(two_readers, user == 2'b11, clk_i, rst_ni)
+  end
+
+  // IDLE
+  assign idle_o = !sweep_q && (in_valid == '0) && (held_valid_q == '0) && (slot_valid_q == '0) &&
+      (used_q == '0) && !miss_valid && !fill_valid && (fill_count == '0);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{job_i, mem_rd_beat_i.last, miss_count_unused, in_count_unused,
+                          out_space_unused};
+
+  // ASSERTIONS
+  logic req_stall;
+  assign req_stall = mem_rd_req_valid_o && !mem_rd_req_ready_i && !job_flush_i;
+  `DGS_ASSERT(req_hold, req_stall |=> (job_flush_i || (mem_rd_req_valid_o && $stable(mem_rd_req_o)
+                        )), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(beat_unexpected, mem_rd_valid_i && !fill_valid, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(fill_overrun, FillW'(issued_q - returned_q) > FillW'(MissDepth + FillDepth + 1),
+                    clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(issue_during_sweep, (issue != '0) && sweep_q, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(same_set_in_slots, (slot_valid_q == 2'b11) && (slot_set_q[0] == slot_set_q[1]),
+                    clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(used_underflow,
+                    ((take[0] && used_q[0] == '0) || (take[1] && used_q[1] == '0)) && !clear,
+                    clk_i, rst_ni)
+  `DGS_ASSERT(used_in_range,
+              (used_q[0] <= HalfCountW'(HalfEntries)) && (used_q[1] <= HalfCountW'(HalfEntries)),
+              clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,14 @@
++incdir+../../../rtl/common
+../../../rtl/pkg/dgs_pkg.sv
+../../../rtl/common/dgs_fifo.sv
+../../../rtl/common/dgs_ram_1rw.sv
+../../../rtl/sorter/dgs_sorter_pkg.sv
+../../../rtl/sorter/dgs_sorter_seq.sv
+../../../rtl/sorter/dgs_sorter_merge_core.sv
+../../../rtl/sorter/dgs_sorter_merge4.sv
+../../../rtl/sorter/dgs_sorter_pass.sv
+../../../rtl/sorter/dgs_sorter_merge_node.sv
+../../../rtl/sorter/dgs_sorter_merger.sv
+../../../rtl/sorter/dgs_sorter_load.sv
+../../../rtl/sorter/dgs_sorter.sv
+tb_sorter.sv
