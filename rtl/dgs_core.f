@@ -1,6 +1,7 @@
 +incdir+common
 +incdir+top
 pkg/dgs_pkg.sv
+front/dgs_front_pkg.sv
 common/dgs_fifo.sv
 common/dgs_ram_1rw.sv
 common/dgs_ram_1r1w.sv
@@ -32,6 +33,12 @@ mem/dgs_mem_rob.sv
 mem/dgs_mem_rd.sv
 mem/dgs_mem_wr.sv
 mem/dgs_mem_port.sv
+front/dgs_front_delay.sv
+front/dgs_front_outbuf.sv
+front/dgs_project_world.sv
+front/dgs_project_view.sv
+front/dgs_project_cov.sv
+front/dgs_sh_basis.sv
 front/dgs_fetch.sv
 front/dgs_project.sv
 front/dgs_sh.sv

@@ -1,0 +1,330 @@
+Front end: fetch, projection and SH color
+=========================================
+
+The front end turns the scene's 128-byte records into projected splats and
+their colors during pass one. Fetch reads each record once and issues it once
+per view, view 0 first. Projection and SH color each take one Gaussian-view
+per clock and keep the order in which fetch issued them, so the binner can
+join the two output streams by position. Every arithmetic step uses the
+binary32 operators of ``rtl/fp``, whose latencies are always taken from the
+``FpXxxLat`` names of the package, so the schedules below follow any change
+of an operator latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dgs_fetch.sv``
+     - read requests, beat pairing, unpack, non-finite check, fork
+   * - ``dgs_project.sv``
+     - input, credits, job constants, cull tests, output buffer
+   * - ``dgs_project_world.sv``
+     - quaternion normalization, R times S, cull planes
+   * - ``dgs_project_view.sv``
+     - view-space position, mean, J times W
+   * - ``dgs_project_cov.sv``
+     - screen covariance, determinant, conic, radius
+   * - ``dgs_sh.sv``
+     - camera centres, input, coefficient delay, products, sums, clamp
+   * - ``dgs_sh_basis.sv``
+     - view direction and basis functions of degree 1 to 3
+   * - ``dgs_front_pkg.sv``
+     - schedules, binary32 constants, exact sign and power-of-two helpers
+   * - ``dgs_front_delay.sv``
+     - fixed delay line of datapath flops
+   * - ``dgs_front_outbuf.sv``
+     - RAM queue with a 4-entry head FIFO behind a non-stalling pipeline
+
+Fetch
+-----
+
+At job start fetch loads the scene base and twice the Gaussian count as the
+number of beats to read. Each request is the longest burst of 16, 8, 4, 2 or
+1 beats that is aligned to its own size and does not run past the last
+record. A base that is only 64-byte aligned therefore starts with a one-beat
+burst, and the tail steps down the same way. A new request can leave every
+clock, and fetch has no limit of its own on reads in flight because the port
+raises ready only when it has reserved the beats. An outstanding-beat counter
+tells when the last beat is back.
+
+Beats are paired by a parity bit that counts every beat, error beats
+included. The first beat of a record waits in a register and the pair moves
+into a 1,024-bit raw register. From there the record is unpacked in one
+clock: 59 binary16 conversions and the binary32 fields are selected by the
+job's format, and every used field is checked for an all-ones exponent. A
+record is marked non-finite when a used field is infinite or NaN, or when all
+four rotation components read as zero (zero or subnormal), which is the case
+where the squared length is zero once projection has prescaled the
+quaternion. ``perf_nonfinite_o`` pulses once for such a record. A record
+with an error beat is dropped, because the job is then being flushed.
+
+The unpacked record is held in one register and issued once per view. Each
+issue writes both the geometry FIFO and the SH FIFO (two entries each), so
+one consumer can run two items ahead of the other before it blocks. Unpacking
+can take a record every clock. The port delivers one every two clocks, which
+with two views is one Gaussian-view per clock.
+
+Projection
+----------
+
+Projection accepts an item only when its output buffer has a free entry for
+it and for every item in flight, because no operator can stall. A credit
+counter counts items from acceptance until they leave the output buffer. The
+buffer holds ``1 << clog2(ProjLat + 8)`` entries (128), enough to run at one
+item per clock with no backpressure. It is a two-port RAM through
+``dgs_ram_1r1w`` with a 4-entry flop FIFO at its head.
+
+The world-space part (quaternion, rotation, R times diag(scale) and the cull
+planes) reads operand registers that load only for a view-0 item. A view-1
+item meets the held operands, so the world pipe hands it the result of its
+own Gaussian's view 0 without a new computation and without its datapath
+toggling. With one view every item is view 0 and the world pipe takes one
+Gaussian per clock. The same structure therefore runs one Gaussian-view per
+clock with one or two views.
+
+Before it is normalized, the quaternion is scaled by the power of two that
+brings its largest component into [1, 2). The scaling is exact and does not
+change the normalized result, but without it a quaternion with components
+below 2^-63 or above 2^63 loses some of its squares to underflow or overflow
+and gives a rotation that is not orthonormal.
+
+The view part computes x, y and z with the specified sequence
+``((m0*px + m1*py) + m2*pz) + m3``, each step a rounded binary32 operation,
+so the depth is bit-exact to the specification. Then follow 1/z by the
+reciprocal, the mean ``u = (fx/z)*x + cx`` by multiply-add, and the two rows
+of J times W. The covariance part forms N = (J W)(R S), a 2x3 matrix, so that
+Sigma_2 = N N^T. We compute the determinant as the sum of the squared 2x2
+minors of N plus ``d*(Sxx + Syy) + d^2`` for the dilation d, with Sxx and
+Syy taken before the dilation is added. Every term is non-negative, so a needle-thin splat does not lose its small eigenvalue to
+the cancellation of ``Sxx*Syy - Sxy^2``. For the same reason ``m^2 - D`` is
+computed as ``h^2 + Sxy^2`` with h half the difference of the diagonal. The
+conic follows as ``e = 1/Syy``, ``r = -Sxy*e`` and ``a = Syy*(1/D)``, and
+the radius as the ceiling of ``k*sqrt(m + sqrt(max(0.1, h^2 + Sxy^2)))``,
+saturated at 2,047. The specification leaves the order of these steps free.
+
+Job constants (W + g, H + g, d^2 and the viewport in binary32) come from
+operators with static inputs. The unit holds ``geo_ready_o`` low for
+``max(FpCvtLat + FpAddLat, FpMulLat) + 1`` clocks after job start while they
+settle. The offscreen test compares the mean with the integers -r, W + r and
+H + r converted to binary32, which is exact. The cull reason is chosen at the
+output in the order NONFINITE, PLANE, NEAR, GUARD, DET, ALPHA, OFFSCREEN.
+
+SH color
+--------
+
+At job start a sequencer with one multiply-add computes ``W^T t`` for both
+views (18 chained terms, one every ``FpMaddLat + 1`` clocks, 90 clocks with
+the present latencies) and keeps it as the negated camera centre. The unit
+holds ``sh_ready_o`` low until then. The first record comes back from memory
+later than that at the measured scene's 150-cycle latency.
+
+Per item, ``p - c`` is normalized with the reciprocal square root and the
+basis is built from the direction by products, sums and multiply-adds, with
+every basis function aligned to one latency. The coefficients wait for the
+basis in a 32-entry RAM whose read address trails a free-running write
+pointer by that latency, so the 1,536 coefficient bits are not carried
+through flops. Then 48 multipliers form the products, products past the job's
+degree are replaced by +0, three adder trees of 16 leaves sum each channel,
+and 0.5 is added. The clamp sends negative values and NaN to +0 and values of
+1.0 and above to 1.0. With ``ShDegreeMax = 0`` only the DC term is built: no
+camera sequencer, basis or coefficient RAM.
+
+Flush, idle and reset
+---------------------
+
+On ``job_flush_i`` fetch stops issuing requests and work, drops its raw and
+record registers and FIFOs, and keeps taking beats until none is outstanding.
+Projection and SH clear their valid pipes, credits and output buffers and
+take and discard their inputs. Each ``idle_o`` is high when the unit holds no
+work of the job: for fetch no request to issue, no beat outstanding and all
+stages empty, for projection and SH no credit in use and no job setup
+running. Control state has an asynchronous reset. Datapath flops and RAMs
+have none, and nothing depends on their initial value.
+
+Latencies and rates
+-------------------
+
+The figures are for the present operator latencies (add and multiply 2,
+multiply-add 4, reciprocal and reciprocal square root 5, square root 6,
+conversion 1). The measured ones were taken by ``make test-front``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Latency (clocks)
+     - Rate
+   * - Fetch
+     - 4 from the first beat of a record to its first Gaussian-view,
+       measured
+     - 1,000 Gaussian-views in 1,004 clocks after the first beat (two views,
+       no backpressure, 150-cycle memory), measured
+   * - Projection
+     - 65 from input handshake to output valid, measured (``ProjLat`` = 61
+       inside)
+     - 600 Gaussian-views in 665 clocks with one view and none refused,
+       measured
+   * - SH color
+     - 42, measured (``ShLat`` = 38 inside), and 9 with ``ShDegreeMax = 0``
+     - 600 Gaussian-views in 642 clocks with one view and none refused,
+       measured
+   * - SH camera
+     - 18 x (``FpMaddLat`` + 1) = 90 after job start
+     - once per job
+
+Error bounds against float64
+----------------------------
+
+The testbench compares every Gaussian-view with a float64 reference written
+from the specification, which computes the depth with the specified binary32
+sequence and everything else in float64. A value is checked only when both
+sides report no cull, because the fields of a culled record are unspecified.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bound
+     - Worst seen, seeds 1 to 3
+   * - depth
+     - bit-exact
+     - bit-exact
+   * - mean u, v
+     - 1e-4 px + 4e-6 x (abs(u) + abs(v))
+     - 6e-5 px
+   * - conic a, e
+     - 2e-3 relative
+     - 3.6e-6
+   * - conic r
+     - 2e-3 x max(abs(r), 1)
+     - 7.6e-6
+   * - radius
+     - within 1
+     - 1
+   * - color
+     - 1e-5 absolute
+     - 6.9e-8
+   * - opacity
+     - exact
+     - exact
+   * - cull reason
+     - equal, except when the reference is within 1e-4 (relative) of a plane,
+       near, guard or determinant threshold, or when the edge of the
+       radius square is within 1.01 px of a viewport edge
+     - up to 16 per job, all in the job without dilation, where flat splats
+       have a determinant of exactly zero and the reference a rounding residue
+
+Over the sweep of seeds 10 to 50 the worst values were 6.8e-5 px for the
+mean, 4.3e-6 for conic a and e, 8.8e-5 for r and 8.2e-8 for color, with up
+to 19 threshold cases in the job without dilation and none elsewhere.
+
+The conic bounds were set well above the errors seen, so that they hold for
+needle-thin splats in other scenes too. In the job made only of needles the
+error of a stayed below 4e-6, which the minor form of the determinant makes
+possible.
+
+Tests
+-----
+
+``make test-front`` runs ``tb_front`` three times: seed 1, seed 2 with
+``ShDegreeMax = 0`` and seed 3. Each run takes a few seconds in the
+simulator and checks these jobs in turn.
+
+- Projection and SH driven directly from the testbench with one view and no
+  backpressure, counting refused inputs and cycles, then two views with 30%
+  corner cases.
+- Fetch at 150-cycle memory latency with no backpressure, for the rate.
+- Every Gaussian a needle (eigenvalues 20,000 to 90,000 and 0.5 px^2 at 40
+  to 50 degrees), and every Gaussian straddling the near plane.
+- Fetch with FP16 records from a base that is only 64-byte aligned, random
+  request and data stalls, random memory latency of 4 to 60 clocks and
+  random output backpressure. Fetch with FP32 records and one view.
+- One job for each SH degree up to ``ShDegreeMax``.
+- A job without dilation, which must show determinant culls.
+- A flush after an error beat in mid-job, which must drain every unit to
+  idle, then a normal job. A reset in mid-job, then a job that starts in the
+  first clock after reset.
+
+The corner cases are Gaussians near or behind the near plane, outside the
+guard band, just offscreen, below the minimum opacity, tiny, with saturated
+radius, flat (two zero scales), culled by the enabled plane, and non-finite
+(infinite position, scale, rotation or opacity, an infinite coefficient below
+or above the job's degree, and a zero rotation), and quaternions with
+components near 2^-64, 2^-126 or 2^70. The testbench checks every fetch
+output field bit for bit against its own decoding of the record, the order
+and ``last`` marking of all four streams, and the ``perf_proj_o``,
+``perf_cull_o`` and ``perf_nonfinite_o`` counts. The memory model checks
+burst length, alignment and range. A cycle watchdog ends a hung run.
+
+The testbench also builds and passes in Verilator 5 with ``--binary --assert
+--timing -Wall`` and ``dv/unit/front/tb.vlt``, whose waivers cover testbench
+code only, each with its reason. A sweep of seeds 10 to 40, and of seeds 41
+to 50 with ``ShDegreeMax = 0``, passed in the simulator of record. Synthesis
+lint of ``dgs_fetch``, ``dgs_project`` and ``dgs_sh`` found no latch, loop,
+undriven or multiply driven net.
+
+To see that the testbench notices faults, we applied the deliberate test
+bugs below one at a time to a copy of ``rtl/front`` and ran seed 1. None of
+them is a switch in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Deliberate test bug
+     - Result
+   * - ``dgs_project_view.sv``
+     - depth sums ``m0*px + m2*pz`` first
+     - depth mismatch
+   * - ``dgs_project.sv``
+     - GUARD before NEAR in the reason order
+     - cull reason mismatch
+   * - ``dgs_project.sv``
+     - left offscreen edge tested as ``u < r``
+     - cull reason mismatch
+   * - ``dgs_project.sv``
+     - credit limit ``<=`` instead of ``<``
+     - ``CreditInRange`` assertion
+   * - ``dgs_project_cov.sv``
+     - minor as a sum instead of a difference
+     - conic mismatch
+   * - ``dgs_project_world.sv``
+     - no quaternion prescale
+     - conic mismatch on a tiny quaternion
+   * - ``dgs_fetch.sv``
+     - burst length may pass the last record
+     - memory model range check
+   * - ``dgs_fetch.sv``
+     - last used coefficient not checked for non-finite
+     - non-finite flag mismatch
+   * - ``dgs_fetch.sv``
+     - rotation counted as zero up to exponent 1
+     - non-finite flag mismatch
+   * - ``dgs_fetch.sv``
+     - ``last`` one record early
+     - ``last`` flag mismatch
+   * - ``dgs_fetch.sv``
+     - beat parity frozen during flush
+     - not caught, because job start clears the parity before any later job
+   * - ``dgs_sh.sv``
+     - products past the job's degree not masked
+     - color mismatch
+   * - ``dgs_front_outbuf.sv``
+     - head FIFO read ahead by two more entries
+     - ``HeadOverflow`` assertion
+
+Known weaknesses
+----------------
+
+- Neither timing nor area was measured. The projection holds about 107
+  multipliers, 75 adders, 3 reciprocals, a reciprocal square root and two
+  square roots, and its delay lines hold several thousand flops. The radius
+  ceiling is a 24-bit shift and increment in one clock.
+- Records with binary32 subnormal fields are read as zero, as the operators
+  do, so a rotation of subnormal components is culled as non-finite where a
+  float64 model would project it.
+- When p equals the camera centre, the SH direction is undefined and the
+  color is whatever the NaN clamp gives (0).
+- The flush test cannot choose how many reads are still in flight, because
+  fetch issues requests faster than the memory model answers them.
