@@ -1,6 +1,7 @@
 +incdir+common
 +incdir+top
 pkg/dgs_pkg.sv
+binner/dgs_binner_pkg.sv
 front/dgs_front_pkg.sv
 common/dgs_fifo.sv
 common/dgs_ram_1rw.sv
@@ -42,6 +43,20 @@ front/dgs_sh_basis.sv
 front/dgs_fetch.sv
 front/dgs_project.sv
 front/dgs_sh.sv
+binner/dgs_binner_delay.sv
+binner/dgs_binner_recip.sv
+binner/dgs_binner_sqrt.sv
+binner/dgs_binner_cover_row.sv
+binner/dgs_binner_cover.sv
+binner/dgs_binner_pack.sv
+binner/dgs_binner_join.sv
+binner/dgs_binner_recwr.sv
+binner/dgs_binner_count.sv
+binner/dgs_binner_plan.sv
+binner/dgs_binner_table.sv
+binner/dgs_binner_readback.sv
+binner/dgs_binner_wcb.sv
+binner/dgs_binner_scatter.sv
 binner/dgs_binner.sv
 sorter/dgs_sorter_pkg.sv
 sorter/dgs_sorter_seq.sv

@@ -1,0 +1,4 @@
+-F rtl.f
+binner_ref_pkg.sv
+splat_gen_pkg.sv
+tb_binner.sv

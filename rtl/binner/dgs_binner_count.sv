@@ -1,0 +1,254 @@
+// Banked tile counters: span-difference counts in pass one, counts after conversion.
+`include "dgs_assert.svh"
+
+module dgs_binner_count
+  import dgs_pkg::*;
+#(
+    parameter int unsigned RowLanes = 4,
+    parameter int unsigned CountW   = 20
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       sweep_start_i,
+    output logic                       sweep_done_o,
+    input  tile_coord_t                tiles_x_i,
+    input  tile_coord_t                tiles_y_i,
+    // span differences
+    input  logic                       upd_valid_i,
+    input  logic                       upd_view_i,
+    input  logic        [RowLanes-1:0] upd_span_valid_i,
+    input  tile_coord_t [RowLanes-1:0] upd_ty_i,
+    input  tile_coord_t [RowLanes-1:0] upd_tx_lo_i,
+    input  tile_coord_t [RowLanes-1:0] upd_tx_hi_i,
+    output logic                       upd_busy_o,
+    // row scans
+    input  logic                       scan_valid_i,
+    input  logic                       scan_convert_i,
+    input  logic                       scan_first_i,
+    input  logic                       scan_view_i,
+    input  tile_coord_t                scan_ty_i,
+    input  tile_coord_t                scan_tx_i,
+    output logic                       scan_valid_o,
+    output logic        [  CountW-1:0] scan_count_o
+);
+
+  localparam int unsigned BankBits = $clog2(RowLanes);
+  localparam int unsigned RowsPerBank = (MaxTilesDim + RowLanes - 1) / RowLanes;
+  localparam int unsigned Depth = 2 * RowsPerBank * MaxTilesDim;
+  localparam int unsigned SlotAddrW = $clog2(Depth);
+
+  // Row pair index times 90 as shifts and adds
+  function automatic logic [SlotAddrW-1:0] tile_addr(input logic view, input tile_coord_t ty,
+                                                     input tile_coord_t tx);
+    logic [SlotAddrW-1:0] pair;
+    pair = SlotAddrW'({ty >> BankBits, view});
+    return (pair << 6) + (pair << 4) + (pair << 3) + (pair << 1) + SlotAddrW'(tx);
+  endfunction
+
+  // SWEEP
+  logic sweeping_q;
+  logic [SlotAddrW-1:0] sweep_pair_q;
+  tile_coord_t sweep_tx_q;
+  logic [SlotAddrW-1:0] sweep_pairs;
+  assign sweep_pairs = SlotAddrW'(tile_coord_t'(tiles_y_i + tile_coord_t'(RowLanes - 1)) >> BankBits) << 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweeping_q   <= 1'b0;
+      sweep_pair_q <= '0;
+      sweep_tx_q   <= '0;
+    end else if (sweep_start_i) begin
+      sweeping_q   <= 1'b1;
+      sweep_pair_q <= '0;
+      sweep_tx_q   <= '0;
+    end else if (sweeping_q) begin
+      if (sweep_tx_q == tiles_x_i - 1'b1) begin
+        sweep_tx_q   <= '0;
+        sweep_pair_q <= sweep_pair_q + 1'b1;
+        if (sweep_pair_q == sweep_pairs - 1'b1) begin
+          sweeping_q <= 1'b0;
+        end
+      end else begin
+        sweep_tx_q <= sweep_tx_q + 1'b1;
+      end
+    end
+  end
+
+  logic [SlotAddrW-1:0] sweep_addr;
+  assign sweep_addr = (sweep_pair_q << 6) + (sweep_pair_q << 4) + (sweep_pair_q << 3) +
+      (sweep_pair_q << 1) + SlotAddrW'(sweep_tx_q);
+  assign sweep_done_o = !sweeping_q && !sweep_start_i;
+
+  // SCAN PIPELINE
+  logic scan1_valid_q, scan1_convert_q, scan1_first_q;
+  logic [BankBits-1:0] scan1_bank_q;
+  logic [SlotAddrW-1:0] scan1_addr_q;
+  logic [CountW-1:0] run_q;
+  logic [CountW-1:0] scan_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan1_valid_q <= 1'b0;
+    end else begin
+      scan1_valid_q <= scan_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scan1_convert_q <= scan_convert_i;
+    scan1_first_q <= scan_first_i;
+    scan1_bank_q <= scan_ty_i[BankBits-1:0];
+    scan1_addr_q <= tile_addr(scan_view_i, scan_ty_i, scan_tx_i);
+  end
+
+  // BANKS
+  logic [RowLanes-1:0][CountW-1:0] start_rdata, end_rdata;
+  logic [RowLanes-1:0] bank_busy;
+
+  for (genvar b = 0; b < RowLanes; b++) begin : g_bank
+    logic s_hit, e_hit;
+    logic [SlotAddrW-1:0] s_addr, e_addr;
+    logic s1_valid_q, e1_valid_q;
+    logic [SlotAddrW-1:0] s1_addr_q, e1_addr_q;
+    logic s_fwd_valid_q, e_fwd_valid_q;
+    logic [SlotAddrW-1:0] s_fwd_addr_q, e_fwd_addr_q;
+    logic [CountW-1:0] s_fwd_q, e_fwd_q, s_new, e_new;
+    logic s_we, e_we;
+    logic [SlotAddrW-1:0] s_waddr, e_waddr;
+    logic [CountW-1:0] s_wdata, e_wdata;
+    logic re;
+    logic [SlotAddrW-1:0] raddr;
+
+    // Lane whose row falls in this bank
+    always_comb begin
+      s_hit  = 1'b0;
+      e_hit  = 1'b0;
+      s_addr = '0;
+      e_addr = '0;
+      for (int l = 0; l < RowLanes; l++) begin
+        if (upd_valid_i && upd_span_valid_i[l] && (upd_ty_i[l][BankBits-1:0] == BankBits'(b))) begin
+          s_hit  = 1'b1;
+          e_hit  = 1'b1;
+          s_addr = tile_addr(upd_view_i, upd_ty_i[l], upd_tx_lo_i[l]);
+          e_addr = tile_addr(upd_view_i, upd_ty_i[l], upd_tx_hi_i[l]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s1_valid_q <= 1'b0;
+        e1_valid_q <= 1'b0;
+        s_fwd_valid_q <= 1'b0;
+        e_fwd_valid_q <= 1'b0;
+      end else begin
+        s1_valid_q <= s_hit;
+        e1_valid_q <= e_hit;
+        if (sweep_start_i) begin
+          s_fwd_valid_q <= 1'b0;
+          e_fwd_valid_q <= 1'b0;
+        end else begin
+          if (s1_valid_q) s_fwd_valid_q <= 1'b1;
+          if (e1_valid_q) e_fwd_valid_q <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      s1_addr_q <= s_addr;
+      e1_addr_q <= e_addr;
+      if (s1_valid_q) begin
+        s_fwd_addr_q <= s1_addr_q;
+        s_fwd_q <= s_new;
+      end
+      if (e1_valid_q) begin
+        e_fwd_addr_q <= e1_addr_q;
+        e_fwd_q <= e_new;
+      end
+    end
+
+    // The write of the previous clock is not yet visible to this clock's read
+    assign s_new = ((s_fwd_valid_q && s_fwd_addr_q == s1_addr_q) ? s_fwd_q : start_rdata[b]) + 1'b1;
+    assign e_new = ((e_fwd_valid_q && e_fwd_addr_q == e1_addr_q) ? e_fwd_q : end_rdata[b]) + 1'b1;
+
+    // Port sharing: sweep, span updates and conversion never overlap
+    assign re = s_hit || (scan_valid_i && scan_ty_i[BankBits-1:0] == BankBits'(b));
+    assign raddr = s_hit ? s_addr : tile_addr(scan_view_i, scan_ty_i, scan_tx_i);
+
+    always_comb begin
+      s_we = 1'b0;
+      s_waddr = s1_addr_q;
+      s_wdata = s_new;
+      e_we = 1'b0;
+      e_waddr = e1_addr_q;
+      e_wdata = e_new;
+      if (sweeping_q) begin
+        s_we = 1'b1;
+        e_we = 1'b1;
+        s_waddr = sweep_addr;
+        e_waddr = sweep_addr;
+        s_wdata = '0;
+        e_wdata = '0;
+      end else if (s1_valid_q) begin
+        s_we = 1'b1;
+        e_we = 1'b1;
+      end else if (scan1_valid_q && scan1_convert_q && scan1_bank_q == BankBits'(b)) begin
+        s_we = 1'b1;
+        s_waddr = scan1_addr_q;
+        s_wdata = scan_count;
+      end
+    end
+
+    dgs_ram_1r1w #(
+        .Width(CountW),
+        .Depth(Depth)
+    ) u_start (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (s_we),
+        .waddr_i(s_waddr),
+        .wdata_i(s_wdata),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(start_rdata[b])
+    );
+
+    dgs_ram_1r1w #(
+        .Width(CountW),
+        .Depth(Depth)
+    ) u_end (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (e_we),
+        .waddr_i(e_waddr),
+        .wdata_i(e_wdata),
+        .re_i   (re),
+        .raddr_i(s_hit ? e_addr : raddr),
+        .rdata_o(end_rdata[b])
+    );
+
+    assign bank_busy[b] = s1_valid_q;
+
+    `DGS_ASSERT_NEVER(update_during_sweep, sweeping_q && s_hit, clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(update_during_scan, s_hit && scan_valid_i, clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(count_wrap, s1_valid_q && (s_new == '0), clk_i, rst_ni)
+  end
+
+  // RUNNING SUM along the row
+  logic [CountW-1:0] start_word, end_word, run_base;
+  assign start_word = start_rdata[scan1_bank_q];
+  assign end_word   = end_rdata[scan1_bank_q];
+  assign run_base   = scan1_first_q ? '0 : run_q;
+  assign scan_count = scan1_convert_q ? run_base + start_word : start_word;
+
+  always_ff @(posedge clk_i) begin
+    if (scan1_valid_q && scan1_convert_q) begin
+      run_q <= scan_count - end_word;
+    end
+  end
+
+  assign scan_valid_o = scan1_valid_q;
+  assign scan_count_o = scan_count;
+  assign upd_busy_o   = upd_valid_i || (bank_busy != '0);
+
+endmodule

@@ -1,0 +1,187 @@
+// Reads a view's 2D records back for the scatter and hands them over one per clock.
+`include "dgs_assert.svh"
+
+module dgs_binner_readback
+  import dgs_pkg::*;
+#(
+    parameter int unsigned BufBeats = 128
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       stop_i,          // no new requests
+    input  logic                       start_i,
+    input  addr_t                      base_i,
+    input  logic       [GaussCntW-1:0] gauss_count_i,
+    output logic                       done_o,          // every record handed over
+    output logic                       idle_o,          // no read outstanding
+    output logic                       rd_req_valid_o,
+    input  logic                       rd_req_ready_i,
+    output rd_req_t                    rd_req_o,
+    input  logic                       rd_valid_i,
+    output logic                       rd_ready_o,
+    input  rd_beat_t                   rd_beat_i,
+    output logic                       out_valid_o,
+    input  logic                       out_ready_i,
+    output rec2d_t                     out_rec_o,
+    output gauss_idx_t                 out_idx_o
+);
+
+  localparam int unsigned PtrW = $clog2(BufBeats);
+  localparam int unsigned CreditW = PtrW + 1;
+  localparam int unsigned BeatIdxW = GaussIdxW;
+
+  // REQUESTS, 16-beat bursts and a falling-power tail
+  logic [BeatIdxW-1:0] total_beats, req_beat_q;
+  logic [BeatIdxW-1:0] beats_left;
+  logic [4:0] burst_len;
+  logic issuing_q;
+  logic [CreditW-1:0] credits_q;  // buffer beats not promised to a read
+  logic [CreditW-1:0] outstanding_q;
+
+  assign total_beats = BeatIdxW'((gauss_count_i + 1'b1) >> 1);
+  assign beats_left  = total_beats - req_beat_q;
+
+  always_comb begin
+    burst_len = 5'd1;
+    if (beats_left >= BeatIdxW'(16)) burst_len = 5'd16;
+    else if (beats_left[3]) burst_len = 5'd8;
+    else if (beats_left[2]) burst_len = 5'd4;
+    else if (beats_left[1]) burst_len = 5'd2;
+  end
+
+  assign rd_req_valid_o = issuing_q && !stop_i && (beats_left != '0) &&
+      (credits_q >= CreditW'(burst_len));
+  assign rd_req_o.addr = base_i + (addr_t'(req_beat_q) << 6);
+  assign rd_req_o.len = BurstLenW'(burst_len - 1'b1);
+  assign rd_req_o.narrow = 1'b0;
+
+  // BEAT BUFFER
+  logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
+  logic [CreditW-1:0] stored_q;
+  logic push, ram_re, head_valid_q, head_pop;
+  logic [AxiDataW-1:0] head_data;
+  logic [BeatIdxW-1:0] beat_seen_q, head_beat_q, next_read_beat_q;
+  logic [BeatIdxW-1:0] push_beat;
+
+  // Beats are counted, so the last flag is not needed
+  logic unused_last;
+  assign unused_last = rd_beat_i.last;
+
+  assign rd_ready_o = 1'b1;
+  assign push = rd_valid_i && !rd_beat_i.err && !clear_i;
+
+  dgs_ram_1r1w #(
+      .Width(AxiDataW),
+      .Depth(BufBeats)
+  ) u_buf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (push),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(rd_beat_i.data),
+      .re_i   (ram_re),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(head_data)
+  );
+
+  // Beat numbers go with the stored beats so that dropped error beats leave a gap
+  logic [BeatIdxW-1:0] beat_num_q[BufBeats];
+  assign push_beat = beat_seen_q;
+  always_ff @(posedge clk_i) begin
+    if (push) beat_num_q[wr_ptr_q] <= push_beat;
+    if (ram_re) next_read_beat_q <= beat_num_q[rd_ptr_q];
+  end
+
+  assign ram_re = (stored_q != '0) && (!head_valid_q || head_pop);
+
+  // SPLIT, one record per clock, skipping culled records and the odd tail
+  logic [1:0] left_q;
+  logic sel;
+  rec2d_t rec_lo, rec_hi;
+  gauss_idx_t idx_lo;
+  logic [1:0] live;
+
+  assign rec_lo = head_data[Rec2dW-1:0];
+  assign rec_hi = head_data[2*Rec2dW-1:Rec2dW];
+  assign idx_lo = gauss_idx_t'({head_beat_q, 1'b0});
+  assign live[0] = left_q[0] && rec_lo.valid;
+  assign live[1] = left_q[1] && rec_hi.valid &&
+      ({1'b0, idx_lo} + 1'b1 < (GaussIdxW + 1)'(gauss_count_i));
+  assign sel = !live[0];
+  assign out_valid_o = head_valid_q && (live != '0);
+  assign out_rec_o = sel ? rec_hi : rec_lo;
+  assign out_idx_o = idx_lo | gauss_idx_t'(sel);
+  assign head_pop = head_valid_q && ((live == '0) || (out_ready_i && (live != 2'b11 || sel)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issuing_q <= 1'b0;
+      req_beat_q <= '0;
+      credits_q <= CreditW'(BufBeats);
+      outstanding_q <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      stored_q <= '0;
+      head_valid_q <= 1'b0;
+      beat_seen_q <= '0;
+      left_q <= '0;
+    end else if (clear_i) begin
+      issuing_q <= 1'b0;
+      credits_q <= CreditW'(BufBeats);
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      stored_q <= '0;
+      head_valid_q <= 1'b0;
+      left_q <= '0;
+      outstanding_q <= outstanding_q - CreditW'(rd_valid_i);
+    end else begin
+      if (start_i) begin
+        issuing_q   <= 1'b1;
+        req_beat_q  <= '0;
+        beat_seen_q <= '0;
+      end
+      if (rd_req_valid_o && rd_req_ready_i) begin
+        req_beat_q <= req_beat_q + BeatIdxW'(burst_len);
+      end
+      outstanding_q <= outstanding_q + ((rd_req_valid_o && rd_req_ready_i) ? CreditW'(burst_len) : '0)
+          - CreditW'(rd_valid_i);
+      credits_q <= credits_q - ((rd_req_valid_o && rd_req_ready_i) ? CreditW'(burst_len) : '0)
+          + CreditW'(rd_valid_i && rd_beat_i.err) + CreditW'(head_pop);
+      if (rd_valid_i) begin
+        beat_seen_q <= beat_seen_q + 1'b1;
+      end
+      if (push) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (ram_re) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      stored_q <= stored_q + CreditW'(push) - CreditW'(ram_re);
+      if (ram_re) begin
+        head_valid_q <= 1'b1;
+        left_q <= 2'b11;
+      end else if (head_pop) begin
+        head_valid_q <= 1'b0;
+        left_q <= '0;
+      end else if (out_valid_o && out_ready_i) begin
+        left_q[sel] <= 1'b0;
+      end
+    end
+  end
+
+  assign head_beat_q = next_read_beat_q;
+
+  assign done_o = !issuing_q || ((beats_left == '0) && (outstanding_q == '0) && (stored_q == '0) &&
+      !head_valid_q);
+  assign idle_o = (outstanding_q == '0);
+
+  `DGS_ASSERT(req_hold, (rd_req_valid_o && !rd_req_ready_i) |=> ((rd_req_valid_o && $stable
+                        (rd_req_o)) || stop_i || $past(clear_i)), clk_i, rst_ni)
+  `DGS_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> ((out_valid_o && $stable
+                        ({out_rec_o, out_idx_o})) || $past(clear_i)), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(buffer_overflow, push && (stored_q == CreditW'(BufBeats)), clk_i, rst_ni)
+  `DGS_ASSERT(burst_aligned, rd_req_valid_o |-> ((req_beat_q & BeatIdxW'(burst_len - 1'b1)) == '0),
+              clk_i, rst_ni)
+
+endmodule
