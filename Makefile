@@ -1,6 +1,8 @@
 BUILD_DIR ?= build
 SEED ?= 1
+LOG_DIR := $(BUILD_DIR)/logs
 BUILDS := default lanes128 lanes64 sort2048 sort1024 sh0
+LINT_JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
@@ -20,11 +22,11 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall --top-module dgs_top rtl/lint/verilator.vlt \
-	    -F rtl/dgs_$$b.f || exit 1; \
-	done
+	@mkdir -p $(LOG_DIR)
+	@echo $(BUILDS) | tr ' ' '\n' | xargs -P $(LINT_JOBS) -I{} sh -c \
+	  'verilator --lint-only -Wall --top-module dgs_top rtl/lint/verilator.vlt \
+	     -F rtl/dgs_{}.f > $(LOG_DIR)/lint-{}.log 2>&1 && echo "verilator lint: {} clean" || \
+	   { echo "verilator lint: {} FAILED"; cat $(LOG_DIR)/lint-{}.log; exit 255; }'
 
 lint-slang:
 	@for b in $(BUILDS); do \
@@ -43,7 +45,6 @@ elab:
 # Tests named in KNOWN_FAIL are listed known issues: they run and are reported,
 # and their failure does not fail the target.
 KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``\(test-[a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
-LOG_DIR := $(BUILD_DIR)/logs
 
 test:
 	@mkdir -p $(LOG_DIR)

@@ -14,7 +14,6 @@ package dgs_pkg;
   localparam int unsigned TileSeqW = 16;
   localparam int unsigned RadiusW = 11;
   localparam int unsigned ShCoeffs = 48;
-  localparam int unsigned ShBasis = 16;
   localparam int unsigned CullPlanes = 4;
   localparam int unsigned JobQueueDepth = 8;
   localparam int unsigned StatusFifoDepth = 9;
@@ -37,8 +36,6 @@ package dgs_pkg;
   localparam int unsigned AxilDataW = 32;
 
   // MEMORY OBJECTS
-  localparam int unsigned RecordBytes = 128;
-  localparam int unsigned Rec2dBytes = 32;
   localparam int unsigned Rec2dW = 256;
   localparam int unsigned KeyW = 64;
   localparam int unsigned KeyBytes = 8;

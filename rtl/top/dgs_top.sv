@@ -133,6 +133,24 @@ module dgs_top
   assign wr_valid[ClientSplat] = 1'b0;
   assign wr_beat[ClientSplat] = '0;
 
+  // Lines of the unused client sides, kept for one client port shape
+  logic unused_client_lines;
+  assign unused_client_lines = ^{
+    rd_req_ready[ClientWriter],
+    rd_valid[ClientWriter],
+    rd_beat[ClientWriter],
+    wr_req_ready[ClientFetch],
+    wr_ready[ClientFetch],
+    wr_resp_valid[ClientFetch],
+    wr_resp_err[ClientFetch],
+    wr_outstanding[ClientFetch],
+    wr_req_ready[ClientSplat],
+    wr_ready[ClientSplat],
+    wr_resp_valid[ClientSplat],
+    wr_resp_err[ClientSplat],
+    wr_outstanding[ClientSplat]
+  };
+
   // CONTROL UNIT
   dgs_ctrl #(
       .Lanes      (Lanes),
