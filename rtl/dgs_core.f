@@ -7,6 +7,7 @@ common/dgs_fifo.sv
 common/dgs_ram_1rw.sv
 common/dgs_ram_1r1w.sv
 common/dgs_rst_sync.sv
+common/dgs_delay.sv
 fp/dgs_fp_round.sv
 fp/dgs_fp_rcp_table.sv
 fp/dgs_fp_rsqrt_table.sv
@@ -22,6 +23,13 @@ fp/dgs_fp16_to_fp32.sv
 fp/dgs_fp32_to_fp16.sv
 fp/dgs_fp32_to_fix.sv
 fp/dgs_fix_to_fp32.sv
+raster/dgs_raster_pkg.sv
+raster/dgs_exp_table.sv
+raster/dgs_raster_scale.sv
+raster/dgs_raster_setup.sv
+raster/dgs_raster_lane.sv
+raster/dgs_raster_ctrl.sv
+raster/dgs_raster_out.sv
 ctrl/dgs_ctrl_axil.sv
 ctrl/dgs_ctrl_regs.sv
 ctrl/dgs_ctrl_check.sv
@@ -34,7 +42,6 @@ mem/dgs_mem_rob.sv
 mem/dgs_mem_rd.sv
 mem/dgs_mem_wr.sv
 mem/dgs_mem_port.sv
-front/dgs_front_delay.sv
 front/dgs_front_outbuf.sv
 front/dgs_project_world.sv
 front/dgs_project_view.sv
@@ -72,5 +79,6 @@ splat/dgs_splat_lookup.sv
 splat/dgs_splat_queue.sv
 splat/dgs_splat_fetch.sv
 raster/dgs_raster.sv
+writer/dgs_writer_format.sv
 writer/dgs_tile_writer.sv
 top/dgs_top.sv

@@ -193,7 +193,7 @@ module dgs_project
       .jw_o  (jw)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(9 * 32),
       .Depth(ProjMergeLat - ProjWorldLat)
   ) u_rs_merge (
@@ -202,7 +202,7 @@ module dgs_project
       .q_o  (rs_merge)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(6 * 32),
       .Depth(ProjMergeLat - ProjJacobianLat)
   ) u_jw_merge (
@@ -325,7 +325,7 @@ module dgs_project
       .f_o   (reach_y_f)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(64),
       .Depth(ProjRadiusLat + 1 + FpCvtLat - ProjMeanLat)
   ) u_mean_to_reach (
@@ -360,7 +360,7 @@ module dgs_project
   logic [RadiusW-1:0] radius_out;
   meta_t meta_out;
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(ProjLat - ProjPlaneLat)
   ) u_plane_out (
@@ -369,7 +369,7 @@ module dgs_project
       .q_o  (plane_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(ProjLat - ProjXyzLat - 1)
   ) u_near_out (
@@ -378,7 +378,7 @@ module dgs_project
       .q_o  (near_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(ProjLat - ProjMeanLat - 1)
   ) u_guard_out (
@@ -387,7 +387,7 @@ module dgs_project
       .q_o  (guard_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(ProjLat - ProjMergeLat - CovDetLat - 1)
   ) u_det_out (
@@ -396,7 +396,7 @@ module dgs_project
       .q_o  (det_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(ProjLat - 1)
   ) u_alpha_out (
@@ -405,7 +405,7 @@ module dgs_project
       .q_o  (alpha_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(ProjLat - ProjXyzLat)
   ) u_depth_out (
@@ -414,7 +414,7 @@ module dgs_project
       .q_o  (depth_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(64),
       .Depth(1)
   ) u_mean_out (
@@ -423,7 +423,7 @@ module dgs_project
       .q_o  ({v_out, u_out})
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(ProjLat - ProjMergeLat - CovALat)
   ) u_conic_a_out (
@@ -432,7 +432,7 @@ module dgs_project
       .q_o  (conic_a_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(ProjLat - ProjMergeLat - CovRLat)
   ) u_conic_r_out (
@@ -441,7 +441,7 @@ module dgs_project
       .q_o  (conic_r_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(ProjLat - ProjMergeLat - CovELat)
   ) u_conic_e_out (
@@ -450,7 +450,7 @@ module dgs_project
       .q_o  (conic_e_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(RadiusW),
       .Depth(ProjLat - ProjRadiusLat)
   ) u_radius_out (
@@ -459,7 +459,7 @@ module dgs_project
       .q_o  (radius_out)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width($bits(meta_t)),
       .Depth(ProjLat)
   ) u_meta_out (

@@ -47,7 +47,7 @@ module dgs_project_cov
           .y_o   (n_pair[a][c])
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(FpAddLat)
       ) u_last_delay (
@@ -96,7 +96,7 @@ module dgs_project_cov
         .y_o   (s_pair[e])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(FpAddLat)
     ) u_last_delay (
@@ -164,7 +164,7 @@ module dgs_project_cov
       .y_o   (minor_pair)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(FpAddLat)
   ) u_minor_last (
@@ -228,7 +228,7 @@ module dgs_project_cov
       .y_o   (dilation_term)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(CovDetInLat - CovMinorSqLat)
   ) u_minor_align (
@@ -237,7 +237,7 @@ module dgs_project_cov
       .q_o  (minor_aligned)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(CovDetInLat - CovDilTermLat)
   ) u_dilation_align (
@@ -264,7 +264,7 @@ module dgs_project_cov
       .y_o   (conic_e_o)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(CovELat - CovSigmaLat)
   ) u_sxy_to_e (
@@ -290,7 +290,7 @@ module dgs_project_cov
       .y_o   (inv_det)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(CovDetLat + FpRcpLat - CovDiagLat)
   ) u_syy_to_a (
@@ -326,7 +326,7 @@ module dgs_project_cov
 
   assign half_diff = fp_scale(diff_raw, -1);
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(FpAddLat)
   ) u_sxy_to_diff (
@@ -380,7 +380,7 @@ module dgs_project_cov
       .y_o   (root)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(CovLambdaLat - FpAddLat - CovTraceLat)
   ) u_mean_align (
@@ -391,7 +391,7 @@ module dgs_project_cov
 
   fp32_t root_aligned;
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(CovLambdaLat - FpAddLat - CovRootLat)
   ) u_root_align (

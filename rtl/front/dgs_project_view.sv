@@ -22,7 +22,7 @@ module dgs_project_view
   // VIEW SELECT PER STEP
   logic view_offset, view_iz, view_mean, view_rows;
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(FpMulLat + 2 * FpAddLat)
   ) u_view_offset (
@@ -31,7 +31,7 @@ module dgs_project_view
       .q_o  (view_offset)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(ProjIzLat - FpMulLat - 2 * FpAddLat)
   ) u_view_iz (
@@ -40,7 +40,7 @@ module dgs_project_view
       .q_o  (view_iz)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(IzToMean)
   ) u_view_mean (
@@ -49,7 +49,7 @@ module dgs_project_view
       .q_o  (view_mean)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(1),
       .Depth(IzToRows - IzToMean)
   ) u_view_rows (
@@ -82,7 +82,7 @@ module dgs_project_view
         .y_o   (pair_sum[r])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(FpAddLat)
     ) u_last_delay (
@@ -123,7 +123,7 @@ module dgs_project_view
   fp32_t [1:0] xy_iz, xy_mean;
 
   for (genvar a = 0; a < 2; a++) begin : g_xy_delay
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(FpRcpLat)
     ) u_to_iz (
@@ -132,7 +132,7 @@ module dgs_project_view
         .q_o  (xy_iz[a])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(IzToMean)
     ) u_to_mean (
@@ -174,7 +174,7 @@ module dgs_project_view
         .y_o   (j_cross[a])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(IzToRows - IzToMean)
     ) u_diag_delay (

@@ -83,7 +83,7 @@ module dgs_project_world
   // NORMALIZE
   fp32_t [3:0] rot_delayed, unit;
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(128),
       .Depth(FpMulLat + 2 * FpAddLat + FpRsqrtLat)
   ) u_rot_delay (
@@ -196,7 +196,7 @@ module dgs_project_world
             .y_o   (rot[r][c])
         );
       end else begin : g_off
-        dgs_front_delay #(
+        dgs_delay #(
             .Width(32),
             .Depth(FpAddLat)
         ) u_off_delay (
@@ -211,7 +211,7 @@ module dgs_project_world
   // SCALE COLUMNS
   fp32_t [2:0] scale_delayed;
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(96),
       .Depth(RotLat)
   ) u_scale_delay (
@@ -258,7 +258,7 @@ module dgs_project_world
         .y_o   (plane_pair[p])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(FpAddLat)
     ) u_last_delay (

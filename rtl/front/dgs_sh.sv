@@ -330,7 +330,7 @@ module dgs_sh
   logic buf_valid;
   logic [CreditW-1:0] buf_count;
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width($bits(meta_t)),
       .Depth(ShLat)
   ) u_meta_out (

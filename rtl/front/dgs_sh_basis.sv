@@ -39,7 +39,7 @@ module dgs_sh_basis
         .y_o   (delta_sq[i])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(FpMulLat + 2 * FpAddLat + FpRsqrtLat)
     ) u_delta_delay (
@@ -65,7 +65,7 @@ module dgs_sh_basis
       .y_o   (pair_sq)
   );
 
-  dgs_front_delay #(
+  dgs_delay #(
       .Width(32),
       .Depth(FpAddLat)
   ) u_last_sq (
@@ -121,7 +121,7 @@ module dgs_sh_basis
   );
 
   for (genvar k = 1; k < 4; k++) begin : g_first_align
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(BasisLat - FpMulLat)
     ) u_align (
@@ -203,7 +203,7 @@ module dgs_sh_basis
         .y_o   (sum_xy)
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(FpAddLat)
     ) u_zz2_delay (
@@ -261,7 +261,7 @@ module dgs_sh_basis
         .y_o   (second[8])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(3 * 32),
         .Depth(BasisLat - 2 * FpMulLat)
     ) u_align_457 (
@@ -270,7 +270,7 @@ module dgs_sh_basis
         .q_o  ({basis_o[7], basis_o[5], basis_o[4]})
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(BasisLat - 2 * FpMulLat - 2 * FpAddLat)
     ) u_align_6 (
@@ -279,7 +279,7 @@ module dgs_sh_basis
         .q_o  (basis_o[6])
     );
 
-    dgs_front_delay #(
+    dgs_delay #(
         .Width(32),
         .Depth(BasisLat - 2 * FpMulLat - FpAddLat)
     ) u_align_8 (
@@ -351,7 +351,7 @@ module dgs_sh_basis
           .y_o   (cxy)
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(2 * FpMulLat)
       ) u_z_delay (
@@ -370,7 +370,7 @@ module dgs_sh_basis
           .y_o   (u9)
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(FpAddLat)
       ) u_zz4_delay (
@@ -406,7 +406,7 @@ module dgs_sh_basis
       );
 
       // FACTOR ALIGNMENT
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(2 * 32),
           .Depth(FpMaddLat)
       ) u_c9_c15_align (
@@ -415,7 +415,7 @@ module dgs_sh_basis
           .q_o  ({c15_at_u, c9_at_u})
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(2 * 32),
           .Depth(2 * FpAddLat)
       ) u_c11_c13_align (
@@ -424,7 +424,7 @@ module dgs_sh_basis
           .q_o  ({c13_at_u, c11_at_u})
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(FpAddLat + FpMaddLat)
       ) u_c12_align (
@@ -433,7 +433,7 @@ module dgs_sh_basis
           .q_o  (c12_at_u)
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(FpAddLat)
       ) u_c14_align (
@@ -499,7 +499,7 @@ module dgs_sh_basis
           .y_o   (third[15])
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(2 * 32),
           .Depth(BasisLat - 2 * FpMulLat - FpMaddLat)
       ) u_align_9_15 (
@@ -508,7 +508,7 @@ module dgs_sh_basis
           .q_o  ({basis_o[15], basis_o[9]})
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(BasisLat - 3 * FpMulLat)
       ) u_align_10 (
@@ -517,7 +517,7 @@ module dgs_sh_basis
           .q_o  (basis_o[10])
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(2 * 32),
           .Depth(BasisLat - 2 * FpMulLat - 2 * FpAddLat)
       ) u_align_11_13 (
@@ -526,7 +526,7 @@ module dgs_sh_basis
           .q_o  ({basis_o[13], basis_o[11]})
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(BasisLat - 2 * FpMulLat - FpAddLat - FpMaddLat)
       ) u_align_12 (
@@ -535,7 +535,7 @@ module dgs_sh_basis
           .q_o  (basis_o[12])
       );
 
-      dgs_front_delay #(
+      dgs_delay #(
           .Width(32),
           .Depth(BasisLat - 2 * FpMulLat - FpAddLat)
       ) u_align_14 (

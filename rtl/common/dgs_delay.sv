@@ -1,7 +1,7 @@
 // Fixed delay line of datapath flops without reset.
 `include "dgs_assert.svh"
 
-module dgs_front_delay #(
+module dgs_delay #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 1
 ) (

@@ -1,0 +1,624 @@
+// Blend array testbench: three lane counts on one stimulus, float64 reference per pixel.
+module tb_raster;
+  import dgs_pkg::*;
+
+  localparam int unsigned Builds = 3;
+  localparam int unsigned MaxTiles = 96;
+  localparam int unsigned MaxSplats = 4096;
+  localparam int unsigned Watchdog = 400000;
+  localparam int LaneCount[Builds] = '{256, 128, 64};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // JOB
+  job_t job;
+  logic job_start, job_flush;
+  real k_sigma, alpha_cap, alpha_min, t_term;
+
+  // STIMULUS
+  int unsigned num_tiles;
+  tile_t tiles[MaxTiles];
+  int unsigned tile_first[MaxTiles];
+  int unsigned tile_count[MaxTiles];
+  rec2d_t recs[MaxSplats];
+  int unsigned num_recs;
+
+  // REFERENCE RESULT per tile and pixel: red, green, blue, trans, depth sum
+  real ref_pix[MaxTiles][TilePixels][5];
+  bit ref_term[MaxTiles];
+  int ref_done_at[MaxTiles];  // splat that completes the tile, -1 when it never does
+  // Splats left after completion that make a term certain: the pipeline to the
+  // termination test is about 40 clocks deep, and a splat takes 256/Lanes clocks.
+  localparam int TermClocks = 48;
+
+  // DUT RESULTS
+  logic [31:0] dut_pix[Builds][MaxTiles][TilePixels][5];
+  int unsigned rows_seen[Builds];
+  bit term_seen[Builds][MaxTiles];
+  int unsigned errors;
+
+  // FIELD ENCODING
+  // binary32 conversions by bit manipulation, since not every simulator keeps shortreal
+  function automatic logic [31:0] f32(input real x);
+    logic [63:0] d;
+    logic [28:0] rest;
+    logic [31:0] b;
+    int e;
+    d = $realtobits(x);
+    e = int'(d[62:52]) - 1023 + 127;
+    if (d[62:52] == 11'd0 || e <= 0) return {d[63], 31'b0};
+    if (e >= 255) return {d[63], 8'hff, 23'b0};
+    b = {d[63], 8'(e), d[51:29]};
+    rest = d[28:0];
+    if (rest[28] && ((rest[27:0] != 0) || b[0])) b = b + 1;
+    return b;
+  endfunction
+
+  function automatic real from32(input logic [31:0] b);
+    if (b[30:23] == 8'd0) return 0.0;
+    return $bitstoreal({b[31], 11'(int'(b[30:23]) - 127 + 1023), b[22:0], 29'b0});
+  endfunction
+
+  function automatic logic [23:0] to_f24(input real x);
+    logic [31:0] b;
+    b = f32(x);
+    b = b + 32'h7f + {31'b0, b[8]};
+    return b[31:8];
+  endfunction
+
+  function automatic logic [18:0] to_uf19(input real x);
+    logic [31:0] b;
+    b = f32(x);
+    b = b + 32'h7ff + {31'b0, b[12]};
+    return b[30:12];
+  endfunction
+
+  function automatic real urand();
+    return real'($urandom) / 4294967296.0;
+  endfunction
+
+  // One splat around a tile, with the 0.3 pixel dilation of the projection
+  task automatic add_splat(input int unsigned tx, input int unsigned ty, input real depth,
+                           input real size_lo, input real size_hi, input real opa_lo,
+                           input real opa_hi, input real reach);
+    real u, v, sx, sy, th, cs, sn, sxx, syy, sxy, det;
+    rec2d_t rec;
+    u = 16.0 * tx + 8.0 + (urand() * 2.0 - 1.0) * reach;
+    v = 16.0 * ty + 8.0 + (urand() * 2.0 - 1.0) * reach;
+    sx = size_lo + urand() * (size_hi - size_lo);
+    sy = size_lo + urand() * (size_hi - size_lo);
+    th = urand() * 3.14159265358979;
+    cs = $cos(th);
+    sn = $sin(th);
+    sxx = cs * cs * sx * sx + sn * sn * sy * sy + 0.3;
+    syy = sn * sn * sx * sx + cs * cs * sy * sy + 0.3;
+    sxy = cs * sn * (sx * sx - sy * sy);
+    det = sxx * syy - sxy * sxy;
+    rec = '0;
+    rec.valid = 1'b1;
+    rec.radius = 11'd100;
+    rec.mean_x = f32(u);
+    rec.mean_y = f32(v);
+    rec.depth = f32(depth);
+    rec.conic_a = to_f24(syy / det);
+    rec.conic_r = to_f24(-sxy / syy);
+    rec.conic_e = to_f24(1.0 / syy);
+    rec.opacity = to_uf19(opa_lo + urand() * (opa_hi - opa_lo));
+    rec.red = to_uf19(urand());
+    rec.green = to_uf19(urand());
+    rec.blue = to_uf19(urand());
+    recs[num_recs] = rec;
+    num_recs++;
+  endtask
+
+  // Tile kinds: 0 random, 1 empty, 2 whole-tile opaque (terminates), 3 equal depths,
+  // 4 termination in mid-list, 5 thin long splats
+  task automatic add_tile(input int unsigned kind);
+    int unsigned s, n, tx, ty;
+    real depth;
+    s = num_tiles;
+    tx = $urandom_range(89, 0);
+    ty = $urandom_range(89, 0);
+    tiles[s] = '0;
+    tiles[s].tx = tile_coord_t'(tx);
+    tiles[s].ty = tile_coord_t'(ty);
+    tiles[s].seq = tile_seq_t'(s);
+    tile_first[s] = num_recs;
+    depth = 2.0;
+    case (kind)
+      1: n = 0;
+      2: n = 12;
+      3: n = $urandom_range(30, 8);
+      4: n = $urandom_range(60, 30);
+      default: n = $urandom_range(48, 1);
+    endcase
+    for (int unsigned k = 0; k < n; k++) begin
+      if (kind != 3 || (k % 4) == 0) begin
+        depth = depth + urand() * 0.5;
+      end
+      case (kind)
+        2: add_splat(tx, ty, depth, 30.0, 40.0, 0.995, 1.0, 2.0);
+        4: begin
+          if (k < 20) add_splat(tx, ty, depth, 1.0, 8.0, 0.2, 0.9, 14.0);
+          else add_splat(tx, ty, depth, 25.0, 40.0, 0.9, 1.0, 3.0);
+        end
+        5: add_splat(tx, ty, depth, 0.05, 60.0, 0.3, 1.0, 10.0);
+        default: add_splat(tx, ty, depth, 0.5, 12.0, 0.05, 1.0, 20.0);
+      endcase
+    end
+    tile_count[s] = n;
+    num_tiles++;
+  endtask
+
+  // FLOAT64 REFERENCE from the packed record values
+  task automatic reference(input int unsigned s);
+    real px, py, dx, dy, q, alpha, tn, u, v, a, r, e, opa, z, col[3];
+    real c[3], t, dsum;
+    bit done;
+    int unsigned all_done;
+    all_done = 0;
+    ref_done_at[s] = -1;
+    for (int unsigned p = 0; p < TilePixels; p++) begin
+      px = 16.0 * tiles[s].tx + (p % 16) + 0.5;
+      py = 16.0 * tiles[s].ty + (p / 16) + 0.5;
+      c = '{0.0, 0.0, 0.0};
+      t = 1.0;
+      dsum = 0.0;
+      done = 1'b0;
+      for (int unsigned k = 0; k < tile_count[s] && !done; k++) begin
+        rec2d_t rec;
+        rec = recs[tile_first[s]+k];
+        u = from32(rec.mean_x);
+        v = from32(rec.mean_y);
+        a = from32({rec.conic_a, 8'b0});
+        r = from32({rec.conic_r, 8'b0});
+        e = from32({rec.conic_e, 8'b0});
+        opa = from32({1'b0, rec.opacity, 12'b0});
+        col[0] = from32({1'b0, rec.red, 12'b0});
+        col[1] = from32({1'b0, rec.green, 12'b0});
+        col[2] = from32({1'b0, rec.blue, 12'b0});
+        z = from32(rec.depth);
+        dx = px - u;
+        dy = py - v;
+        q = a * (dx + r * dy) * (dx + r * dy) + e * dy * dy;
+        if (q > k_sigma * k_sigma) continue;
+        alpha = opa * $exp(-q / 2.0);
+        if (alpha > alpha_cap) alpha = alpha_cap;
+        if (alpha < alpha_min) continue;
+        tn = t * (1.0 - alpha);
+        if (tn < t_term) begin
+          done = 1'b1;
+          if (int'(k) > ref_done_at[s]) ref_done_at[s] = int'(k);
+          break;
+        end
+        for (int ch = 0; ch < 3; ch++) c[ch] += col[ch] * alpha * t;
+        dsum += z * alpha * t;
+        t = tn;
+      end
+      if (done) all_done++;
+      ref_pix[s][p][0] = c[0];
+      ref_pix[s][p][1] = c[1];
+      ref_pix[s][p][2] = c[2];
+      ref_pix[s][p][3] = t;
+      ref_pix[s][p][4] = dsum;
+    end
+    ref_term[s] = (all_done == TilePixels);
+  endtask
+
+  // DUTS
+  logic [Builds-1:0][1:0] splat_valid, splat_ready;
+  splat_tok_t [Builds-1:0][1:0] splat_tok;
+  logic [Builds-1:0] term_valid, pix_valid, pix_ready, idle;
+  tile_seq_t [Builds-1:0] term_seq;
+  pix_row_t  [Builds-1:0] pix;
+  logic [Builds-1:0] perf_work, perf_accept, perf_pair, perf_term;
+
+  for (genvar d = 0; d < Builds; d++) begin : g_dut
+    dgs_raster #(
+        .Lanes(LaneCount[d])
+    ) u_dut (
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .job_i        (job),
+        .job_start_i  (job_start),
+        .job_flush_i  (job_flush),
+        .idle_o       (idle[d]),
+        .splat_valid_i(splat_valid[d]),
+        .splat_ready_o(splat_ready[d]),
+        .splat_tok_i  (splat_tok[d]),
+        .term_valid_o (term_valid[d]),
+        .term_seq_o   (term_seq[d]),
+        .pix_valid_o  (pix_valid[d]),
+        .pix_ready_i  (pix_ready[d]),
+        .pix_o        (pix[d]),
+        .perf_work_o  (perf_work[d]),
+        .perf_accept_o(perf_accept[d]),
+        .perf_pair_o  (perf_pair[d]),
+        .perf_term_o  (perf_term[d])
+    );
+  end
+
+  // STREAM DRIVERS: tile, position (0 start, 1..n items, n+1 end)
+  int unsigned drv_tile[Builds][2];
+  int unsigned drv_pos[Builds][2];
+  bit skip_rest[Builds][MaxTiles];
+  int unsigned valid_pct, ready_pct;
+  longint unsigned work_cycles[Builds], accept_cycles[Builds];
+
+  function automatic splat_tok_t token(input int unsigned s, input int unsigned pos);
+    splat_tok_t tok;
+    tok = '0;
+    tok.tile = tiles[s];
+    if (pos == 0) tok.kind = TokStart;
+    else if (pos > tile_count[s]) tok.kind = TokEnd;
+    else begin
+      tok.kind = TokItem;
+      tok.rec  = recs[tile_first[s]+pos-1];
+    end
+    return tok;
+  endfunction
+
+  task automatic advance(input int d, input int h);
+    drv_pos[d][h]++;
+    if (drv_pos[d][h] > tile_count[drv_tile[d][h]] + 1 ||
+        (skip_rest[d][drv_tile[d][h]] && drv_pos[d][h] > 0)) begin
+      drv_tile[d][h] += 2;
+      drv_pos[d][h] = 0;
+    end
+  endtask
+
+  bit started;
+
+  always @(posedge clk) begin
+    if (rst_n && started) begin
+      for (int d = 0; d < Builds; d++) begin
+        for (int h = 0; h < 2; h++) begin
+          if (splat_valid[d][h] && splat_ready[d][h]) begin
+            advance(d, h);
+            splat_valid[d][h] <= 1'b0;
+          end
+          if ((!splat_valid[d][h] || splat_ready[d][h]) && drv_tile[d][h] < num_tiles &&
+              ($urandom_range(
+                  99, 0
+              ) < valid_pct)) begin
+            splat_valid[d][h] <= 1'b1;
+            splat_tok[d][h]   <= token(drv_tile[d][h], drv_pos[d][h]);
+          end
+        end
+        pix_ready[d] <= ($urandom_range(99, 0) < ready_pct);
+        if (term_valid[d]) begin
+          term_seen[d][term_seq[d]] = 1'b1;
+          // upstream drops the rest of the tile on some tiles, on others it keeps sending
+          if (term_seq[d] % 3 != 0) skip_rest[d][term_seq[d]] = 1'b1;
+        end
+        if (perf_work[d]) work_cycles[d]++;
+        if (perf_accept[d]) accept_cycles[d]++;
+      end
+    end
+  end
+
+  // ROW MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int d = 0; d < Builds; d++) begin
+        if (pix_valid[d] && pix_ready[d]) begin
+          automatic int unsigned s = rows_seen[d] / 16;
+          automatic int unsigned row = rows_seen[d] % 16;
+          if (pix[d].tile.seq != tile_seq_t'(s) || pix[d].row != 4'(row)) begin
+            $error("build %0d: row %0d of tile %0d arrived as row %0d of tile %0d", LaneCount[d],
+                   row, s, pix[d].row, pix[d].tile.seq);
+            errors++;
+          end
+          for (int unsigned c = 0; c < 16; c++) begin
+            dut_pix[d][s][row*16+c][0] = pix[d].pix[c].red;
+            dut_pix[d][s][row*16+c][1] = pix[d].pix[c].green;
+            dut_pix[d][s][row*16+c][2] = pix[d].pix[c].blue;
+            dut_pix[d][s][row*16+c][3] = pix[d].pix[c].trans;
+            dut_pix[d][s][row*16+c][4] = pix[d].pix[c].depth_sum;
+          end
+          rows_seen[d]++;
+        end
+      end
+    end
+  end
+
+  // OUTPUT FORMAT MODELS
+  function automatic int rgba8(input real x);
+    if (x < 0.0) x = 0.0;
+    if (x > 1.0) x = 1.0;
+    return int'($floor(x * 255.0 + 0.5));
+  endfunction
+
+  function automatic int fp16_code(input real x);
+    real m;
+    int  ex;
+    if (x < 0.0) x = -x;
+    if (x < 6.103515625e-05) return 0;
+    ex = 0;
+    m  = x;
+    while (m >= 2.0) begin
+      m = m / 2.0;
+      ex++;
+    end
+    while (m < 1.0) begin
+      m = m * 2.0;
+      ex--;
+    end
+    // round to nearest even on 10 fraction bits
+    m = (m - 1.0) * 1024.0;
+    if (m - $floor(m) > 0.5 || (m - $floor(m) == 0.5 && (int'($floor(m)) % 2 == 1))) begin
+      m = $floor(m) + 1.0;
+    end else begin
+      m = $floor(m);
+    end
+    return (ex + 15) * 1024 + int'(m);
+  endfunction
+
+  // SCORING
+  real background[4];
+  int unsigned rgba_total, rgba_over1, rgba_over4, half_total, half_over2, worst_lsb, worst_ulp;
+  int unsigned term_mismatch, term_tiles;
+  real worst_trans, worst_depth;
+
+  bit verbose;
+  int unsigned shown;
+
+  task automatic score();
+    real dv, rv, t_d, t_r;
+    int a, b;
+    verbose = $test$plusargs("verbose");
+    shown   = 0;
+    for (int unsigned s = 0; s < num_tiles; s++) begin
+      for (int unsigned p = 0; p < TilePixels; p++) begin
+        t_d = from32(dut_pix[0][s][p][3]);
+        t_r = ref_pix[s][p][3];
+        if ((t_d - t_r > worst_trans) || (t_r - t_d > worst_trans))
+          worst_trans = (t_d > t_r) ? t_d - t_r : t_r - t_d;
+        dv = from32(dut_pix[0][s][p][4]);
+        rv = ref_pix[s][p][4];
+        if (rv > 0.0 && ((dv - rv) / rv > worst_depth || (rv - dv) / rv > worst_depth))
+          worst_depth = (dv > rv) ? (dv - rv) / rv : (rv - dv) / rv;
+        for (int ch = 0; ch < 4; ch++) begin
+          if (ch < 3) begin
+            dv = from32(dut_pix[0][s][p][ch]) + t_d * background[ch];
+            rv = ref_pix[s][p][ch] + t_r * background[ch];
+          end else begin
+            dv = (1.0 - t_d) + t_d * background[3];
+            rv = (1.0 - t_r) + t_r * background[3];
+          end
+          a = rgba8(dv);
+          b = rgba8(rv);
+          if (verbose && ((a - b > 1) || (b - a > 1)) && shown < 12) begin
+            shown++;
+            $display("tile %0d px %0d ch %0d: dut %f ref %f, T dut %f ref %f", s, p, ch, from32(
+                     dut_pix[0][s][p][ch]), ref_pix[s][p][ch], t_d, t_r);
+          end
+          rgba_total++;
+          if ((a - b > 1) || (b - a > 1)) rgba_over1++;
+          if ((a - b > 4) || (b - a > 4)) rgba_over4++;
+          if (a - b > int'(worst_lsb)) worst_lsb = a - b;
+          if (b - a > int'(worst_lsb)) worst_lsb = b - a;
+          a = fp16_code(dv);
+          b = fp16_code(rv);
+          half_total++;
+          if ((a - b > 2) || (b - a > 2)) half_over2++;
+          if (a - b > int'(worst_ulp)) worst_ulp = a - b;
+          if (b - a > int'(worst_ulp)) worst_ulp = b - a;
+        end
+      end
+      for (int d = 0; d < Builds; d++) begin
+        if ((term_seen[d][s] && !ref_term[s]) || (!term_seen[d][s] && ref_term[s] &&
+            (int'(tile_count[s]) - 1 - ref_done_at[s] >= TermClocks * LaneCount[d] / 256))) begin
+          term_mismatch++;
+          $display("tile %0d at %0d lanes: term %0d, reference %0d at splat %0d of %0d", s,
+                   LaneCount[d], term_seen[d][s], ref_term[s], ref_done_at[s], tile_count[s]);
+        end
+      end
+      if (ref_term[s]) term_tiles++;
+    end
+  endtask
+
+  // SECOND PASS: a job flushed in mid-traffic, then the same job again
+  logic [31:0] first_pix[Builds][MaxTiles][TilePixels][5];
+  int unsigned rerun_diff;
+
+  task automatic restart();
+    started = 1'b0;
+    splat_valid <= '0;
+    @(posedge clk);
+    for (int d = 0; d < Builds; d++) begin
+      rows_seen[d] = 0;
+      for (int h = 0; h < 2; h++) begin
+        drv_tile[d][h] = h;
+        drv_pos[d][h]  = 0;
+      end
+      for (int unsigned s = 0; s < MaxTiles; s++) skip_rest[d][s] = 1'b0;
+    end
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    started = 1'b1;
+  endtask
+
+  task automatic flush_and_rerun();
+    int unsigned cycles;
+    bit all_rows;
+    first_pix = dut_pix;
+    restart();
+    repeat ($urandom_range(600, 100)) @(posedge clk);
+    started = 1'b0;
+    splat_valid <= '0;
+    job_flush   <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (idle != '1 && cycles < 2000);
+    if (idle != '1) begin
+      $error("not idle %0d cycles into a flush", cycles);
+      errors++;
+    end
+    job_flush <= 1'b0;
+    @(posedge clk);
+    restart();
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      all_rows = 1'b1;
+      for (int d = 0; d < Builds; d++) if (rows_seen[d] < 16 * num_tiles) all_rows = 1'b0;
+    end while (!all_rows && cycles < Watchdog);
+    if (!all_rows) begin
+      $error("watchdog after the flush");
+      errors++;
+    end
+    for (int d = 0; d < Builds; d++) begin
+      for (int unsigned s = 0; s < num_tiles; s++) begin
+        for (int unsigned p = 0; p < TilePixels; p++) begin
+          for (int ch = 0; ch < 5; ch++) begin
+            if (dut_pix[d][s][p][ch] !== first_pix[d][s][p][ch]) rerun_diff++;
+          end
+        end
+      end
+    end
+    $display("rerun after flush: %0d values differ from the first run", rerun_diff);
+    if (rerun_diff != 0) errors++;
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned cycles;
+    bit all_rows;
+    errors = 0;
+    num_tiles = 0;
+    num_recs = 0;
+    valid_pct = 80;
+    ready_pct = 70;
+    if ($value$plusargs("valid_pct=%d", valid_pct)) $display("valid_pct %0d", valid_pct);
+    if ($value$plusargs("ready_pct=%d", ready_pct)) $display("ready_pct %0d", ready_pct);
+    // the model reads the job fields as stored, in binary32
+    k_sigma = from32(f32(3.0));
+    alpha_cap = from32(f32(0.99));
+    alpha_min = from32(f32(1.0 / 255.0));
+    t_term = from32(f32(1.0e-4));
+    job = '0;
+    job.k_sigma = f32(k_sigma);
+    job.alpha_cap = f32(alpha_cap);
+    job.alpha_min = f32(alpha_min);
+    job.t_term = f32(t_term);
+    for (int ch = 0; ch < 4; ch++) background[ch] = urand();
+    job_start   = 1'b0;
+    job_flush   = 1'b0;
+    splat_valid = '0;
+    splat_tok   = '0;
+    pix_ready   = '0;
+
+    // directed tiles first, then random kinds
+    add_tile(1);
+    add_tile(2);
+    add_tile(3);
+    add_tile(4);
+    add_tile(5);
+    add_tile(0);
+    add_tile(1);
+    add_tile(2);
+    while (num_tiles < 40) add_tile($urandom_range(5, 0));
+    tiles[num_tiles-1].last = 1'b1;
+    for (int unsigned s = 0; s < num_tiles; s++) reference(s);
+
+    for (int d = 0; d < Builds; d++) begin
+      rows_seen[d] = 0;
+      work_cycles[d] = 0;
+      accept_cycles[d] = 0;
+      for (int h = 0; h < 2; h++) begin
+        drv_tile[d][h] = h;
+        drv_pos[d][h]  = 0;
+      end
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    started = 1'b1;
+
+    cycles  = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      all_rows = 1'b1;
+      for (int d = 0; d < Builds; d++) if (rows_seen[d] < 16 * num_tiles) all_rows = 1'b0;
+    end while (!all_rows && cycles < Watchdog);
+    if (!all_rows) begin
+      $error("watchdog: rows %0d %0d %0d of %0d", rows_seen[0], rows_seen[1], rows_seen[2],
+             16 * num_tiles);
+      errors++;
+    end
+    repeat (100) @(posedge clk);
+    for (int d = 0; d < Builds; d++) begin
+      if (!idle[d]) begin
+        $error("build %0d not idle at the end", LaneCount[d]);
+        errors++;
+      end
+    end
+
+    // bit identity across lane counts
+    for (int d = 1; d < Builds; d++) begin
+      for (int unsigned s = 0; s < num_tiles; s++) begin
+        for (int unsigned p = 0; p < TilePixels; p++) begin
+          for (int ch = 0; ch < 5; ch++) begin
+            if (dut_pix[d][s][p][ch] !== dut_pix[0][s][p][ch]) begin
+              if (errors < 20)
+                $error(
+                    "tile %0d pixel %0d value %0d: %08x at %0d lanes, %08x at %0d lanes",
+                    s,
+                    p,
+                    ch,
+                    dut_pix[d][s][p][ch],
+                    LaneCount[d],
+                    dut_pix[0][s][p][ch],
+                    LaneCount[0]
+                );
+              errors++;
+            end
+          end
+        end
+      end
+    end
+
+    score();
+    $display("raster: %0d tiles, %0d splats, %0d cycles", num_tiles, num_recs, cycles);
+    $display("RGBA8: %0d channels, %0d beyond 1 LSB, %0d beyond 4 LSB, worst %0d LSB", rgba_total,
+             rgba_over1, rgba_over4, worst_lsb);
+    $display("FP16: %0d channels, %0d beyond 2 ulp, worst %0d ulp", half_total, half_over2,
+             worst_ulp);
+    $display("terminating tiles %0d, termination mismatches %0d", term_tiles, term_mismatch);
+    $display("transmittance worst abs error %g, depth sum worst rel error %g", worst_trans,
+             worst_depth);
+    for (int d = 0; d < Builds; d++)
+    $display(
+        "%0d lanes: accept %0d of %0d work cycles", LaneCount[d], accept_cycles[d], work_cycles[d]
+    );
+    if (term_mismatch != 0) begin
+      $error("%0d tiles terminate differently from the reference", term_mismatch);
+      errors++;
+    end
+    if (rgba_over4 != 0 || rgba_over1 * 1000 > rgba_total) begin
+      $error("RGBA8 accuracy target missed");
+      errors++;
+    end
+    if (half_over2 * 1000 > half_total) begin
+      $error("FP16 accuracy target missed");
+      errors++;
+    end
+    flush_and_rerun();
+    if (errors == 0) $display("tb_raster: PASS");
+    else $fatal(1, "tb_raster: FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,363 @@
+// Tile sequencing of the blend array: token intake, slots, termination and tile change.
+`include "dgs_assert.svh"
+
+module dgs_raster_ctrl
+  import dgs_pkg::*;
+  import dgs_raster_pkg::*;
+#(
+    parameter  int unsigned Lanes  = 256,
+    localparam int unsigned Groups = TilePixels / Lanes
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    job_start_i,
+    input  logic                    job_flush_i,
+    output logic                    idle_o,
+    input  logic        [      1:0] splat_valid_i,
+    output logic        [      1:0] splat_ready_o,
+    input  splat_tok_t  [      1:0] splat_tok_i,
+    // slot towards setup
+    output rec2d_t                  rec_o,
+    output tile_coord_t             tx_o,
+    output tile_coord_t             ty_o,
+    output ctl_t                    ctl_o,
+    // termination
+    input  logic        [Lanes-1:0] lane_done_i,
+    input  ctl_t                    ctl_term_i,      // slot at stage StTerm
+    output logic                    term_valid_o,
+    output tile_seq_t               term_seq_o,
+    // output bank
+    input  logic                    bank_free_i,
+    input  logic                    bank_sel_i,
+    input  logic                    out_idle_i,
+    output logic                    capture_o,
+    output tile_t                   capture_tile_o,
+    // performance
+    output logic                    perf_work_o,
+    output logic                    perf_accept_o,
+    output logic                    perf_pair_o,
+    output logic                    perf_term_o
+);
+
+  localparam int unsigned PhaseW = 2;
+  localparam int unsigned HoldClocks = 8;
+  localparam int unsigned QuietClocks = 80;
+  localparam int unsigned DoneGroups = (Lanes + 15) / 16;
+
+  // SLOT PHASE
+  logic [PhaseW-1:0] phase_q;
+  logic slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else if (phase_q == PhaseW'(Groups - 1)) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // JOB START HOLD
+  // The support level is a product of job fields and settles a few clocks after start.
+  logic [3:0] hold_q;
+  logic reset_marker_q;
+  logic armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+    end else if (job_start_i) begin
+      armed_q <= 1'b1;
+    end else if (job_flush_i) begin
+      armed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (job_start_i) begin
+      hold_q <= 4'(HoldClocks);
+    end else if (hold_q != '0) begin
+      hold_q <= hold_q - 1'b1;
+    end
+  end
+
+  assign slot = (phase_q == '0) && (hold_q == '0) && armed_q && !job_flush_i;
+
+  // TILE STATE
+  logic cur_active_q, nxt_valid_q, term_pending_q;
+  tile_t cur_tile_q, nxt_tile_q;
+  tile_seq_t want_seq_q;
+  logic [1:0] count_q;  // splats taken, saturating at two
+  logic parity_q;
+  logic [1:0] disc_valid_q;
+  tile_seq_t [1:0] disc_seq_q;
+
+  // STREAM HEADS
+  logic [1:0] drop;
+  logic cur_stream, nxt_stream;
+  logic cur_item, cur_end, start_cap;
+
+  for (genvar h = 0; h < 2; h++) begin : g_drop
+    assign drop[h] = splat_valid_i[h] && disc_valid_q[h] &&
+        (splat_tok_i[h].tile.seq == disc_seq_q[h]);
+  end
+
+  assign cur_stream = cur_tile_q.seq[0];
+  assign nxt_stream = want_seq_q[0];
+  assign cur_item = cur_active_q && !term_pending_q && splat_valid_i[cur_stream] &&
+      !drop[cur_stream] && (splat_tok_i[cur_stream].kind == TokItem);
+  assign cur_end = cur_active_q && !term_pending_q && splat_valid_i[cur_stream] &&
+      !drop[cur_stream] && (splat_tok_i[cur_stream].kind == TokEnd);
+  assign start_cap = armed_q && !job_flush_i && (hold_q == '0) && !nxt_valid_q &&
+      splat_valid_i[nxt_stream] && !drop[nxt_stream] &&
+      (splat_tok_i[nxt_stream].kind == TokStart);
+
+  // TERMINATION DETECT
+  // The done flags are sampled once a whole slot has passed the lanes' termination
+  // stage, then reduced in two registered steps.
+  logic [DoneGroups-1:0] done_group_q;
+  logic sample_q, sample2_q, all_done_q;
+  tile_seq_t sample_seq_q, sample2_seq_q;
+  logic term_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_group_q <= '0;
+      sample_q <= 1'b0;
+      sample2_q <= 1'b0;
+      all_done_q <= 1'b0;
+      sample_seq_q <= '0;
+      sample2_seq_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < DoneGroups; g++) begin
+        done_group_q[g] <= &lane_done_i[g*16+:((Lanes<16)?Lanes : 16)];
+      end
+      sample_q <= ctl_term_i.live && (ctl_term_i.phase == PhaseW'(Groups - 1));
+      sample_seq_q <= ctl_term_i.seq;
+      sample2_q <= sample_q;
+      sample2_seq_q <= sample_seq_q;
+      all_done_q <= &done_group_q;
+    end
+  end
+
+  assign term_now = sample2_q && all_done_q && cur_active_q && !term_pending_q &&
+      (sample2_seq_q == cur_tile_q.seq);
+
+  // SLOT DECISION
+  logic finish, start, take_first, take_item;
+  tile_t new_tile;
+
+  assign finish = slot && cur_active_q && (cur_end || term_pending_q) && bank_free_i;
+  assign start = slot && nxt_valid_q && (finish || !cur_active_q);
+  assign new_tile = nxt_tile_q;
+  assign take_first = start && splat_valid_i[nxt_tile_q.seq[0]] && !drop[nxt_tile_q.seq[0]] &&
+      (splat_tok_i[nxt_tile_q.seq[0]].kind == TokItem) &&
+      (splat_tok_i[nxt_tile_q.seq[0]].tile.seq == nxt_tile_q.seq);
+  assign take_item = slot && !finish && cur_item;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_active_q   <= 1'b0;
+      nxt_valid_q    <= 1'b0;
+      term_pending_q <= 1'b0;
+      cur_tile_q     <= '0;
+      nxt_tile_q     <= '0;
+      want_seq_q     <= '0;
+      count_q        <= '0;
+      parity_q       <= 1'b0;
+      disc_valid_q   <= '0;
+      disc_seq_q     <= '0;
+      reset_marker_q <= 1'b0;
+    end else if (job_start_i || job_flush_i) begin
+      cur_active_q   <= 1'b0;
+      nxt_valid_q    <= 1'b0;
+      term_pending_q <= 1'b0;
+      want_seq_q     <= '0;
+      count_q        <= '0;
+      parity_q       <= 1'b0;
+      disc_valid_q   <= '0;
+      reset_marker_q <= job_start_i;
+    end else begin
+      // discard window ends at the first token of another tile
+      for (int unsigned h = 0; h < 2; h++) begin
+        if (splat_valid_i[h] && disc_valid_q[h] && (splat_tok_i[h].tile.seq != disc_seq_q[h])) begin
+          disc_valid_q[h] <= 1'b0;
+        end
+      end
+
+      if (start_cap) begin
+        nxt_valid_q <= 1'b1;
+        nxt_tile_q  <= splat_tok_i[nxt_stream].tile;
+        want_seq_q  <= want_seq_q + 1'b1;
+      end
+
+      if (term_now) begin
+        term_pending_q <= 1'b1;
+        disc_valid_q[cur_stream] <= 1'b1;
+        disc_seq_q[cur_stream] <= cur_tile_q.seq;
+      end
+
+      if (slot) begin
+        reset_marker_q <= 1'b0;
+      end
+
+      if (finish) begin
+        cur_active_q   <= 1'b0;
+        term_pending_q <= 1'b0;
+      end
+
+      if (start) begin
+        cur_active_q <= 1'b1;
+        cur_tile_q   <= new_tile;
+        nxt_valid_q  <= start_cap;
+        count_q      <= take_first ? 2'd1 : 2'd0;
+        parity_q     <= take_first;
+      end else if (take_item) begin
+        count_q  <= (count_q == 2'd2) ? 2'd2 : count_q + 1'b1;
+        parity_q <= !parity_q;
+      end
+    end
+  end
+
+  // STREAM READY
+  always_comb begin
+    splat_ready_o = drop;
+    if (job_flush_i) begin
+      splat_ready_o = 2'b11;
+    end else begin
+      if (start_cap) begin
+        splat_ready_o[nxt_stream] = 1'b1;
+      end
+      if (take_item || (finish && cur_end)) begin
+        splat_ready_o[cur_stream] = 1'b1;
+      end
+      if (take_first) begin
+        splat_ready_o[nxt_tile_q.seq[0]] = 1'b1;
+      end
+    end
+  end
+
+  // SLOT OUTPUT
+  logic item;
+  tile_t slot_tile;
+  logic slot_live;
+  logic [1:0] slot_count;
+  logic slot_parity;
+
+  assign item = take_item || take_first;
+  assign slot_tile = start ? new_tile : cur_tile_q;
+  assign slot_live = start || (cur_active_q && !finish);
+  assign slot_count = start ? 2'd0 : count_q;
+  assign slot_parity = start ? 1'b0 : parity_q;
+
+  ctl_t ctl_new;
+
+  always_comb begin
+    rec_o = take_first ? splat_tok_i[nxt_tile_q.seq[0]].rec : splat_tok_i[cur_stream].rec;
+    tx_o = slot_tile.tx;
+    ty_o = slot_tile.ty;
+    ctl_new = '0;
+    ctl_new.item = item;
+    ctl_new.first = item && (slot_count == 2'd0);
+    ctl_new.second = item && (slot_count == 2'd1);
+    ctl_new.parity = slot_parity;
+    ctl_new.marker = finish || (slot && reset_marker_q);
+    ctl_new.capture = finish;
+    ctl_new.live = slot_live;
+    ctl_new.bank = bank_sel_i;
+    ctl_new.phase = phase_q;
+    ctl_new.seq = slot_tile.seq;
+  end
+
+  // The marker of slot 0 covers every phase of the slot, so marker and capture
+  // are held through the phases of a multi-clock slot.
+  logic marker_hold_q, capture_hold_q, live_hold_q, item_hold_q, first_hold_q, second_hold_q;
+  logic parity_hold_q, bank_hold_q;
+  tile_seq_t seq_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_hold_q  <= 1'b0;
+      capture_hold_q <= 1'b0;
+      live_hold_q    <= 1'b0;
+      item_hold_q    <= 1'b0;
+      first_hold_q   <= 1'b0;
+      second_hold_q  <= 1'b0;
+      parity_hold_q  <= 1'b0;
+      bank_hold_q    <= 1'b0;
+      seq_hold_q     <= '0;
+    end else if (phase_q == '0) begin
+      marker_hold_q  <= ctl_new.marker;
+      capture_hold_q <= ctl_new.capture;
+      live_hold_q    <= ctl_new.live;
+      item_hold_q    <= ctl_new.item;
+      first_hold_q   <= ctl_new.first;
+      second_hold_q  <= ctl_new.second;
+      parity_hold_q  <= ctl_new.parity;
+      bank_hold_q    <= ctl_new.bank;
+      seq_hold_q     <= ctl_new.seq;
+    end
+  end
+
+  always_comb begin
+    ctl_o = ctl_new;
+    if (phase_q != '0) begin
+      ctl_o.item    = item_hold_q;
+      ctl_o.first   = first_hold_q;
+      ctl_o.second  = second_hold_q;
+      ctl_o.parity  = parity_hold_q;
+      ctl_o.marker  = marker_hold_q;
+      ctl_o.capture = capture_hold_q;
+      ctl_o.live    = live_hold_q;
+      ctl_o.bank    = bank_hold_q;
+      ctl_o.seq     = seq_hold_q;
+    end
+  end
+
+  // CAPTURE AND TERM
+  assign capture_o = finish;
+  assign capture_tile_o = cur_tile_q;
+  assign term_valid_o = term_now;
+  assign term_seq_o = cur_tile_q.seq;
+
+  // IDLE
+  logic [6:0] quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (slot && (item || finish)) begin
+      quiet_q <= 7'(QuietClocks);
+    end else if (quiet_q != '0) begin
+      quiet_q <= quiet_q - 1'b1;
+    end
+  end
+
+  assign idle_o = !cur_active_q && !nxt_valid_q && (quiet_q == '0) && out_idle_i;
+
+  // PERFORMANCE
+  assign perf_work_o = (cur_active_q && !term_pending_q && !cur_end) || start;
+  assign perf_accept_o = slot && item;
+  assign perf_pair_o = slot && item;
+  assign perf_term_o = term_now;
+
+  logic unused_ctl;
+  assign unused_ctl = ^{ctl_term_i, slot_tile.view, slot_tile.last};
+
+  // ASSERTIONS
+  `DGS_ASSERT(ItemSeq, take_item |-> (splat_tok_i[cur_stream].tile.seq == cur_tile_q.seq), clk_i,
+              rst_ni)
+  `DGS_ASSERT(EndSeq, (finish && cur_end) |-> (splat_tok_i[cur_stream].tile.seq == cur_tile_q.seq),
+              clk_i, rst_ni)
+  `DGS_ASSERT(StartSeq, start_cap |-> (splat_tok_i[nxt_stream].tile.seq == want_seq_q), clk_i,
+              rst_ni)
+  `DGS_ASSERT(
+      NoStrayStart,
+      (cur_active_q && !term_pending_q && splat_valid_i[cur_stream] && !drop[cur_stream]) |-> (splat_tok_i[cur_stream].kind != TokStart),
+      clk_i, rst_ni)
+  `DGS_ASSERT(TermOnce, term_now |=> !term_now, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,441 @@
+// One blend lane: support, exp, alpha, transmittance and the colour sums of its own pixels.
+`include "dgs_assert.svh"
+
+module dgs_raster_lane
+  import dgs_pkg::*;
+  import dgs_raster_pkg::*;
+#(
+    parameter  int unsigned Lanes   = 256,
+    parameter  int unsigned LaneIdx = 0,
+    localparam int unsigned Groups  = TilePixels / Lanes
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  ctl_t      [   Stages-1:0] ctl_i,
+    input  coef_t                     coef_i,       // stage 0
+    input  qword_t                    k2_i,         // stage StQ
+    input  logic      [   ShiftW-1:0] shift_i,      // stage StQ
+    input  logic                      in_range_i,   // stage StQ
+    input  logic      [UFloat19W-1:0] opacity_i,    // stage StM
+    input  fp32_t     [          3:0] color_i,      // stage StW, red, green, blue, depth
+    input  fp32_t                     alpha_cap_i,
+    input  fp32_t                     alpha_min_i,
+    input  fp32_t                     t_term_i,
+    output logic                      done_o,
+    output fp32_t                     trans_old_o,  // stage StT, state before the boundary
+    output acc_pair_t                 acc_old_o     // stage StAcc
+);
+
+  localparam int unsigned PixI = LaneIdx % TileDim;
+  localparam int unsigned PixJ = LaneIdx / TileDim;
+  localparam qword_t ConstI = qword_t'(PixI);
+  localparam qword_t ConstJ = qword_t'(PixJ);
+  localparam qword_t ConstII = qword_t'(PixI * PixI);
+  localparam qword_t ConstIJ = qword_t'(PixI * PixJ);
+  localparam qword_t ConstJJ = qword_t'(PixJ * PixJ);
+  localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
+  // State arrays span the whole index range; with 256 lanes entry 1 is never used.
+  localparam int unsigned Entries = 1 << GroupW;
+
+  // CONSTANT PRODUCTS
+  qword_t c00_q, t10_q, t01_q, t20_q, t11_q, t02_q;
+
+  always_ff @(posedge clk_i) begin
+    c00_q <= coef_i.c00;
+    t10_q <= coef_i.c10 * ConstI;
+    t01_q <= coef_i.c01 * ConstJ;
+    t20_q <= coef_i.c20 * ConstII;
+    t11_q <= coef_i.c11 * ConstIJ;
+    t02_q <= coef_i.c02 * ConstJJ;
+  end
+
+  // POLYNOMIAL SUM
+  qword_t part0_q, part1_q, q_q;
+
+  always_ff @(posedge clk_i) begin
+    part0_q <= c00_q + t10_q + t01_q;
+    part1_q <= t20_q + t11_q + t02_q;
+    q_q     <= part0_q + part1_q;
+  end
+
+  // SUPPORT AND SCALE TO Y
+  localparam int unsigned ExtW = QW - 1 + 16;
+  logic [ExtW-1:0] q_ext, q_shifted;
+  logic support_q;
+  logic [YW-1:0] y_q;
+  logic y_sat_q;
+
+  assign q_ext = q_q[QW-1] ? '0 : {q_q[QW-2:0], 16'b0};
+  assign q_shifted = q_ext >> shift_i;
+
+  always_ff @(posedge clk_i) begin
+    support_q <= ctl_i[StQ].item && in_range_i && (q_q <= k2_i);
+    y_q       <= q_shifted[YW-1:0];
+    y_sat_q   <= |q_shifted[ExtW-1:YW];
+  end
+
+  // EXP TABLE
+  localparam int unsigned DiffW = YFrac - 5;
+  logic [25:0] tab_c0;
+  logic [21:0] tab_c1;
+  logic [15:0] tab_c2;
+  logic [13:0] diff_hi;
+  logic [27:0] diff_sq;
+  logic [25:0] c0_q;
+  logic [21:0] c1_q;
+  logic [15:0] c2_q;
+  logic [DiffW-1:0] diff_q;
+  logic [13:0] sq_q;
+  logic [5:0] n_q;
+  logic support_tab_q, sat_tab_q;
+
+  dgs_exp_table u_exp_table (
+      .seg_i(y_q[YFrac-1-:5]),
+      .c0_o (tab_c0),
+      .c1_o (tab_c1),
+      .c2_o (tab_c2)
+  );
+
+  assign diff_hi = y_q[DiffW-1:3];
+  assign diff_sq = diff_hi * diff_hi;
+
+  always_ff @(posedge clk_i) begin
+    c0_q          <= tab_c0;
+    c1_q          <= tab_c1;
+    c2_q          <= tab_c2;
+    diff_q        <= y_q[DiffW-1:0];
+    sq_q          <= diff_sq[27:14];
+    n_q           <= y_q[YW-1:YFrac];
+    support_tab_q <= support_q;
+    sat_tab_q     <= y_sat_q;
+  end
+
+  // QUADRATIC
+  logic [38:0] lin_full;
+  logic [29:0] quad_full;
+  logic [20:0] lin_q;
+  logic [13:0] quad_q;
+  logic [25:0] c0_prod_q;
+  logic [ 5:0] n_prod_q;
+  logic support_prod_q, sat_prod_q;
+
+  assign lin_full  = c1_q * diff_q;
+  assign quad_full = c2_q * sq_q;
+
+  always_ff @(posedge clk_i) begin
+    lin_q          <= lin_full[38:18];
+    quad_q         <= quad_full[29:16];
+    c0_prod_q      <= c0_q;
+    n_prod_q       <= n_q;
+    support_prod_q <= support_tab_q;
+    sat_prod_q     <= sat_tab_q;
+  end
+
+  // The table can land a hair under 0.5 at the end of the last segment, so the
+  // mantissa is held at 0.5 to keep the alpha normalization two-way.
+  logic [MW-1:0] m_sum;
+  logic [25:0] m_q;
+  logic [5:0] n_m_q;
+  logic support_m_q, sat_m_q;
+
+  assign m_sum = MW'(c0_prod_q) - MW'(lin_q) + MW'(quad_q);
+
+  always_ff @(posedge clk_i) begin
+    m_q         <= (m_sum[MW-1:25] == '0) ? 26'h200_0000 : m_sum[25:0];
+    n_m_q       <= n_prod_q;
+    support_m_q <= support_prod_q;
+    sat_m_q     <= sat_prod_q;
+  end
+
+  // ALPHA PRODUCT
+  logic [37:0] ap_q;
+  logic [7:0] opa_exp_q;
+  logic opa_zero_q;
+  logic [5:0] n_ap_q;
+  logic support_ap_q, sat_ap_q;
+
+  always_ff @(posedge clk_i) begin
+    ap_q         <= {1'b1, opacity_i[10:0]} * m_q;
+    opa_exp_q    <= opacity_i[18:11];
+    opa_zero_q   <= opacity_i[18:11] == 8'd0;
+    n_ap_q       <= n_m_q;
+    support_ap_q <= support_m_q;
+    sat_ap_q     <= sat_m_q;
+  end
+
+  // ALPHA ROUND AND PACK
+  logic [23:0] ap_sig;
+  logic ap_guard, ap_sticky, ap_up;
+  logic [24:0] ap_rounded;
+  logic signed [9:0] ap_exp;
+  fp32_t alpha_raw_d, alpha_raw_q;
+  logic support_raw_q;
+
+  always_comb begin
+    if (ap_q[37]) begin
+      ap_sig    = ap_q[37:14];
+      ap_guard  = ap_q[13];
+      ap_sticky = |ap_q[12:0];
+      ap_exp    = $signed({2'b00, opa_exp_q}) - $signed({4'b0000, n_ap_q});
+    end else begin
+      ap_sig    = ap_q[36:13];
+      ap_guard  = ap_q[12];
+      ap_sticky = |ap_q[11:0];
+      ap_exp    = $signed({2'b00, opa_exp_q}) - $signed({4'b0000, n_ap_q}) - 10'sd1;
+    end
+    ap_up      = ap_guard && (ap_sticky || ap_sig[0]);
+    ap_rounded = {1'b0, ap_sig} + 25'(ap_up);
+    if (ap_rounded[24]) begin
+      ap_exp = ap_exp + 10'sd1;
+    end
+    if (opa_zero_q || sat_ap_q || (ap_exp <= 10'sd0)) begin
+      alpha_raw_d = '0;
+    end else begin
+      alpha_raw_d = {1'b0, ap_exp[7:0], ap_rounded[24] ? ap_rounded[23:1] : ap_rounded[22:0]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alpha_raw_q   <= alpha_raw_d;
+    support_raw_q <= support_ap_q;
+  end
+
+  // CAP AND FLOOR
+  // Both operands are non-negative, so the bit patterns compare as integers.
+  fp32_t alpha_q;
+  logic  pass_q;
+  fp32_t alpha_capped;
+
+  assign alpha_capped = (alpha_raw_q > alpha_cap_i) ? alpha_cap_i : alpha_raw_q;
+
+  always_ff @(posedge clk_i) begin
+    alpha_q <= alpha_capped;
+    pass_q  <= support_raw_q && !(alpha_capped < alpha_min_i);
+  end
+
+  // ONE MINUS ALPHA
+  fp32_t f_raw;
+  logic  pass_f;
+
+  dgs_fp32_add u_one_minus (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (FpOne),
+      .b_i   ({1'b1, alpha_q[30:0]}),
+      .y_o   (f_raw)
+  );
+
+  dgs_delay #(
+      .Width(1),
+      .Depth(StF - StAlpha)
+  ) u_pass_f (
+      .clk_i(clk_i),
+      .d_i  (pass_q),
+      .q_o  (pass_f)
+  );
+
+  // PAIR PRODUCT OF FACTORS
+  fp32_t f_cur, f_prev, pair;
+  fp32_t f_prev_q[Entries];
+  logic [GroupW-1:0] group_f, group_p, group_t, group_x, group_acc;
+
+  assign group_f = (Groups > 1) ? GroupW'(ctl_i[StF].phase) : '0;
+  assign group_p = (Groups > 1) ? GroupW'(ctl_i[StP].phase) : '0;
+  assign group_t = (Groups > 1) ? GroupW'(ctl_i[StT].phase) : '0;
+  assign group_x = (Groups > 1) ? GroupW'(ctl_i[StX].phase) : '0;
+  assign group_acc = (Groups > 1) ? GroupW'(ctl_i[StAcc].phase) : '0;
+
+  assign f_cur = pass_f ? f_raw : FpOne;
+  assign f_prev = ctl_i[StF].first ? FpOne : f_prev_q[group_f];
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_i[StF].item) begin
+      f_prev_q[group_f] <= f_cur;
+    end
+  end
+
+  dgs_fp32_mul u_pair (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (f_prev),
+      .b_i   (f_cur),
+      .y_o   (pair)
+  );
+
+  // TRANSMITTANCE LOOKAHEAD
+  // T(n+1) = T(n-1) * (1-a(n-1)) * (1-a(n)): the loop is the multiplier alone,
+  // and a result two clocks old is forwarded straight from its output.
+  fp32_t chain_q[Entries][2];
+  fp32_t trans_in, trans_next;
+  logic forward_t;
+
+  assign forward_t = ctl_i[StT].item && (ctl_i[StT].phase == ctl_i[StP].phase) &&
+      (ctl_i[StT].parity == ctl_i[StP].parity);
+
+  always_comb begin
+    if (ctl_i[StP].first || ctl_i[StP].second) begin
+      trans_in = FpOne;
+    end else if (forward_t) begin
+      trans_in = trans_next;
+    end else begin
+      trans_in = chain_q[group_p][ctl_i[StP].parity];
+    end
+  end
+
+  dgs_fp32_mul u_trans (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (trans_in),
+      .b_i   (pair),
+      .y_o   (trans_next)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_i[StT].item) begin
+      chain_q[group_t][ctl_i[StT].parity] <= trans_next;
+    end
+  end
+
+  // TERMINATION
+  logic pass_t;
+  fp32_t alpha_t, alpha_term_q;
+  fp32_t trans_q[Entries];
+  logic [Entries-1:0] done_q;
+  logic done_before, term, blend, done_after;
+  fp32_t trans_before;
+  logic  blend_q;
+  fp32_t trans_cur_q;
+
+  dgs_delay #(
+      .Width(1),
+      .Depth(StT - StF)
+  ) u_pass_t (
+      .clk_i(clk_i),
+      .d_i  (pass_f),
+      .q_o  (pass_t)
+  );
+
+  dgs_delay #(
+      .Width(32),
+      .Depth(StT - StAlpha)
+  ) u_alpha_t (
+      .clk_i(clk_i),
+      .d_i  (alpha_q),
+      .q_o  (alpha_t)
+  );
+
+  assign trans_old_o = trans_q[group_t];
+  assign done_before = ctl_i[StT].marker ? 1'b0 : done_q[group_t];
+  assign trans_before = ctl_i[StT].marker ? FpOne : trans_q[group_t];
+  assign term = ctl_i[StT].item && pass_t && !done_before && (trans_next < t_term_i);
+  assign blend = ctl_i[StT].item && pass_t && !done_before && !term;
+  assign done_after = done_before || term;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      done_q[group_t] <= done_after;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_i[StT].item && !done_after) begin
+      trans_q[group_t] <= trans_next;
+    end else begin
+      trans_q[group_t] <= trans_before;
+    end
+    blend_q      <= blend;
+    trans_cur_q  <= trans_before;
+    alpha_term_q <= alpha_t;
+  end
+
+  assign done_o = &done_q[Groups-1:0];
+
+  // WEIGHT AND CONTRIBUTIONS
+  fp32_t weight;
+  fp32_t contrib [4];
+  logic  blend_x;
+
+  dgs_fp32_mul u_weight (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (alpha_term_q),
+      .b_i   (trans_cur_q),
+      .y_o   (weight)
+  );
+
+  for (genvar c = 0; c < 4; c++) begin : g_contrib
+    dgs_fp32_mul u_contrib (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   (weight),
+        .b_i   (color_i[c]),
+        .y_o   (contrib[c])
+    );
+  end
+
+  dgs_delay #(
+      .Width(1),
+      .Depth(StX - StTerm)
+  ) u_blend_x (
+      .clk_i(clk_i),
+      .d_i  (blend_q),
+      .q_o  (blend_x)
+  );
+
+  // INTERLEAVED SUMS
+  // Even and odd splats sum in separate chains, joined once per tile at the output.
+  fp32_t acc_q[Entries][2][4];
+  fp32_t acc_in[4], acc_add[4], acc_next[4];
+  logic forward_acc;
+
+  assign forward_acc = ctl_i[StAcc].item && (ctl_i[StAcc].phase == ctl_i[StX].phase) &&
+      (ctl_i[StAcc].parity == ctl_i[StX].parity);
+
+  for (genvar c = 0; c < 4; c++) begin : g_acc
+    always_comb begin
+      if (ctl_i[StX].first || ctl_i[StX].second) begin
+        acc_in[c] = '0;
+      end else if (forward_acc) begin
+        acc_in[c] = acc_next[c];
+      end else begin
+        acc_in[c] = acc_q[group_x][ctl_i[StX].parity][c];
+      end
+    end
+
+    assign acc_add[c] = blend_x ? contrib[c] : '0;
+
+    dgs_fp32_add u_acc (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .a_i   (acc_in[c]),
+        .b_i   (acc_add[c]),
+        .y_o   (acc_next[c])
+    );
+
+    assign acc_old_o.even[c] = acc_q[group_acc][0][c];
+    assign acc_old_o.odd[c]  = acc_q[group_acc][1][c];
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < 4; c++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (ctl_i[StAcc].item && (ctl_i[StAcc].parity == p[0])) begin
+          acc_q[group_acc][p][c] <= acc_next[c];
+        end else if (ctl_i[StAcc].marker) begin
+          acc_q[group_acc][p][c] <= '0;
+        end
+      end
+    end
+  end
+
+  logic unused_low;
+  assign unused_low = ^{diff_sq[13:0], lin_full[17:0], quad_full[15:0]};
+
+  // ASSERTIONS
+  `DGS_ASSERT(FirstIsEven, ctl_i[StAcc].first |-> !ctl_i[StAcc].parity, clk_i, rst_ni)
+  `DGS_ASSERT(ItemLive, ctl_i[StT].item |-> ctl_i[StT].live, clk_i, rst_ni)
+  `DGS_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
+
+endmodule

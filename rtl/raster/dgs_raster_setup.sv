@@ -1,0 +1,492 @@
+// Per splat and tile setup: the quadratic rebased to the tile origin in fixed point.
+`include "dgs_assert.svh"
+
+module dgs_raster_setup
+  import dgs_pkg::*;
+  import dgs_raster_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  fp32_t       k_sigma_i,
+    input  rec2d_t      rec_i,
+    input  tile_coord_t tx_i,
+    input  tile_coord_t ty_i,
+    input  ctl_t        ctl_i,
+    output setup_t      setup_o,
+    output ctl_t        ctl_o
+);
+
+  localparam int unsigned A = FpAddLat;
+  localparam int unsigned M = FpMulLat;
+
+  // Operation start and ready times, in clocks after the unpack register
+  localparam int unsigned T1 = 1;
+  localparam int unsigned TX = T1 + A;
+  localparam int unsigned TL = T1 + M;
+  localparam int unsigned TRY = TX + M;
+  localparam int unsigned TP1 = TL + M;
+  localparam int unsigned TH0 = (TL > TX) ? TL : TX;
+  localparam int unsigned TH = TH0 + M;
+  localparam int unsigned TW = TRY + A;
+  localparam int unsigned TP1R = TP1 + M;
+  localparam int unsigned THY = TH + M;
+  localparam int unsigned TC02 = TP1R + A;
+  localparam int unsigned TG = TW + M;
+  localparam int unsigned TP1W0 = (TW > TP1) ? TW : TP1;
+  localparam int unsigned TP1W = TP1W0 + M;
+  localparam int unsigned TC010 = (TP1W > TH) ? TP1W : TH;
+  localparam int unsigned TC01 = TC010 + A;
+  localparam int unsigned TGW = TG + M;
+  localparam int unsigned TC000 = (TGW > THY) ? TGW : THY;
+  localparam int unsigned TC00 = TC000 + A;
+  localparam int unsigned TEnd = TC00;
+  localparam int unsigned Latency = TEnd + ScaleLat;
+
+  function automatic fp32_t float24_to_fp32(input logic [Float24W-1:0] f);
+    return {f, 8'b0};
+  endfunction
+
+  function automatic fp32_t ufloat19_to_fp32(input logic [UFloat19W-1:0] f);
+    return {1'b0, f, 12'b0};
+  endfunction
+
+  // Tile origin plus half a pixel, 16*t + 0.5, exact in binary32
+  function automatic fp32_t origin_to_fp32(input tile_coord_t t);
+    logic [TileCoordW+4:0] m;
+    logic [7:0] e;
+    logic [22:0] frac;
+    m = {t, 5'b00001};
+    e = 8'd0;
+    frac = '0;
+    for (int unsigned b = 0; b <= TileCoordW + 4; b++) begin
+      if (m[b]) begin
+        e = 8'(126 + b);
+        frac = 23'(m << (23 - b));
+      end
+    end
+    return {1'b0, e, frac};
+  endfunction
+
+  // UNPACK
+  fp32_t bx_q, by_q, u_q, v_q, a_q, r_q, e_q;
+  logic [UFloat19W-1:0] opacity_q;
+  fp32_t red_q, green_q, blue_q, depth_q;
+  logic valid_q;
+
+  always_ff @(posedge clk_i) begin
+    bx_q      <= origin_to_fp32(tx_i);
+    by_q      <= origin_to_fp32(ty_i);
+    u_q       <= rec_i.mean_x;
+    v_q       <= rec_i.mean_y;
+    a_q       <= float24_to_fp32(rec_i.conic_a);
+    r_q       <= float24_to_fp32(rec_i.conic_r);
+    e_q       <= float24_to_fp32(rec_i.conic_e);
+    opacity_q <= rec_i.opacity;
+    red_q     <= ufloat19_to_fp32(rec_i.red);
+    green_q   <= ufloat19_to_fp32(rec_i.green);
+    blue_q    <= ufloat19_to_fp32(rec_i.blue);
+    depth_q   <= rec_i.depth;
+    valid_q   <= rec_i.valid;
+  end
+
+  // SUPPORT LEVEL
+  // k^2 * log2(e)/2 is a job constant, settled a few clocks after job start.
+  fp32_t k_sq, k_level;
+
+  dgs_fp32_mul u_k_sq (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (k_sigma_i),
+      .b_i   (k_sigma_i),
+      .y_o   (k_sq)
+  );
+
+  dgs_fp32_mul u_k_level (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (k_sq),
+      .b_i   (FpHalfLog2e),
+      .y_o   (k_level)
+  );
+
+  // OFFSETS AND SCALED CONIC
+  fp32_t x0, y0, a_l, e_l;
+
+  dgs_fp32_add u_x0 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (bx_q),
+      .b_i   ({~u_q[31], u_q[30:0]}),
+      .y_o   (x0)
+  );
+
+  dgs_fp32_add u_y0 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (by_q),
+      .b_i   ({~v_q[31], v_q[30:0]}),
+      .y_o   (y0)
+  );
+
+  dgs_fp32_mul u_a_l (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (a_q),
+      .b_i   (FpHalfLog2e),
+      .y_o   (a_l)
+  );
+
+  dgs_fp32_mul u_e_l (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (e_q),
+      .b_i   (FpHalfLog2e),
+      .y_o   (e_l)
+  );
+
+  // OPERAND ALIGNMENT
+  fp32_t ry, p1, h, w, p1r, hy, c02, g, p1w, c01h, gw, c00;
+  fp32_t r_ry, r_p1, r_p1r, x0_w, y0_ry, y0_h, y0_hy, el_h, el_c02, al_p1, al_g;
+  fp32_t p1_p1r, p1_p1w, h_c01, hy_c00;
+
+  dgs_delay #(
+      .Width(32),
+      .Depth(TX - T1)
+  ) u_d_r_ry (
+      .clk_i(clk_i),
+      .d_i  (r_q),
+      .q_o  (r_ry)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TL - T1)
+  ) u_d_r_p1 (
+      .clk_i(clk_i),
+      .d_i  (r_q),
+      .q_o  (r_p1)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TP1 - TL)
+  ) u_d_r_p1r (
+      .clk_i(clk_i),
+      .d_i  (r_p1),
+      .q_o  (r_p1r)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TRY - TX)
+  ) u_d_x0_w (
+      .clk_i(clk_i),
+      .d_i  (x0),
+      .q_o  (x0_w)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TH0 - TX)
+  ) u_d_y0_h (
+      .clk_i(clk_i),
+      .d_i  (y0),
+      .q_o  (y0_h)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TH - TH0)
+  ) u_d_y0_hy (
+      .clk_i(clk_i),
+      .d_i  (y0_h),
+      .q_o  (y0_hy)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TH0 - TL)
+  ) u_d_el_h (
+      .clk_i(clk_i),
+      .d_i  (e_l),
+      .q_o  (el_h)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TP1R - TH0)
+  ) u_d_el_c02 (
+      .clk_i(clk_i),
+      .d_i  (el_h),
+      .q_o  (el_c02)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TW - TL)
+  ) u_d_al_g (
+      .clk_i(clk_i),
+      .d_i  (a_l),
+      .q_o  (al_g)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TP1W0 - TP1)
+  ) u_d_p1_w (
+      .clk_i(clk_i),
+      .d_i  (p1),
+      .q_o  (p1_p1w)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TC010 - TH)
+  ) u_d_h_c01 (
+      .clk_i(clk_i),
+      .d_i  (h),
+      .q_o  (h_c01)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TC000 - THY)
+  ) u_d_hy (
+      .clk_i(clk_i),
+      .d_i  (hy),
+      .q_o  (hy_c00)
+  );
+
+  assign y0_ry  = y0;
+  assign al_p1  = a_l;
+  assign p1_p1r = p1;
+
+  // PRODUCTS AND SUMS
+  fp32_t w_p1w, p1w_c01, gw_c00;
+
+  dgs_fp32_mul u_ry (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(r_ry),
+      .b_i(y0_ry),
+      .y_o(ry)
+  );
+  dgs_fp32_mul u_p1 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(al_p1),
+      .b_i(r_p1),
+      .y_o(p1)
+  );
+  dgs_fp32_mul u_h (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(el_h),
+      .b_i(y0_h),
+      .y_o(h)
+  );
+  dgs_fp32_add u_w (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(x0_w),
+      .b_i(ry),
+      .y_o(w)
+  );
+  dgs_fp32_mul u_p1r (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(p1_p1r),
+      .b_i(r_p1r),
+      .y_o(p1r)
+  );
+  dgs_fp32_mul u_hy (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(h),
+      .b_i(y0_hy),
+      .y_o(hy)
+  );
+  dgs_fp32_add u_c02 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(p1r),
+      .b_i(el_c02),
+      .y_o(c02)
+  );
+  dgs_fp32_mul u_g (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(al_g),
+      .b_i(w),
+      .y_o(g)
+  );
+
+  dgs_delay #(
+      .Width(32),
+      .Depth(TP1W0 - TW)
+  ) u_d_w_p1w (
+      .clk_i(clk_i),
+      .d_i  (w),
+      .q_o  (w_p1w)
+  );
+
+  dgs_fp32_mul u_p1w (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(p1_p1w),
+      .b_i(w_p1w),
+      .y_o(p1w)
+  );
+
+  dgs_delay #(
+      .Width(32),
+      .Depth(TC010 - TP1W)
+  ) u_d_p1w (
+      .clk_i(clk_i),
+      .d_i  (p1w),
+      .q_o  (p1w_c01)
+  );
+
+  dgs_fp32_add u_c01h (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(p1w_c01),
+      .b_i(h_c01),
+      .y_o(c01h)
+  );
+
+  fp32_t w_gw;
+
+  dgs_delay #(
+      .Width(32),
+      .Depth(TG - TW)
+  ) u_d_w_gw (
+      .clk_i(clk_i),
+      .d_i  (w),
+      .q_o  (w_gw)
+  );
+
+  dgs_fp32_mul u_gw (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(g),
+      .b_i(w_gw),
+      .y_o(gw)
+  );
+
+  dgs_delay #(
+      .Width(32),
+      .Depth(TC000 - TGW)
+  ) u_d_gw (
+      .clk_i(clk_i),
+      .d_i  (gw),
+      .q_o  (gw_c00)
+  );
+
+  dgs_fp32_add u_c00 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_i(gw_c00),
+      .b_i(hy_c00),
+      .y_o(c00)
+  );
+
+  // ALIGN RESULTS TO THE END
+  fp32_t g_end, p1_end, al_end, c02_end, c01h_end;
+  fp32_t red_end, green_end, blue_end, depth_end;
+  logic [UFloat19W-1:0] opa_end;
+  logic valid_end;
+
+  dgs_delay #(
+      .Width(32),
+      .Depth(TEnd - TG)
+  ) u_d_g (
+      .clk_i(clk_i),
+      .d_i  (g),
+      .q_o  (g_end)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TEnd - TP1)
+  ) u_d_p1 (
+      .clk_i(clk_i),
+      .d_i  (p1),
+      .q_o  (p1_end)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TEnd - TL)
+  ) u_d_al (
+      .clk_i(clk_i),
+      .d_i  (a_l),
+      .q_o  (al_end)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TEnd - TC02)
+  ) u_d_c02 (
+      .clk_i(clk_i),
+      .d_i  (c02),
+      .q_o  (c02_end)
+  );
+  dgs_delay #(
+      .Width(32),
+      .Depth(TEnd - TC01)
+  ) u_d_c01 (
+      .clk_i(clk_i),
+      .d_i  (c01h),
+      .q_o  (c01h_end)
+  );
+  dgs_delay #(
+      .Width(UFloat19W),
+      .Depth(TEnd - T1)
+  ) u_d_opa (
+      .clk_i(clk_i),
+      .d_i  (opacity_q),
+      .q_o  (opa_end)
+  );
+  dgs_delay #(
+      .Width(128),
+      .Depth(TEnd - T1)
+  ) u_d_color (
+      .clk_i(clk_i),
+      .d_i  ({red_q, green_q, blue_q, depth_q}),
+      .q_o  ({red_end, green_end, blue_end, depth_end})
+  );
+  dgs_delay #(
+      .Width(1),
+      .Depth(TEnd - T1)
+  ) u_d_valid (
+      .clk_i(clk_i),
+      .d_i  (valid_q),
+      .q_o  (valid_end)
+  );
+
+  // SCALE AND FIXED POINT
+  dgs_raster_scale u_scale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .c00_i    (c00),
+      .c10_i    (g_end),
+      .c01_i    (c01h_end),
+      .c20_i    (al_end),
+      .c11_i    (p1_end),
+      .c02_i    (c02_end),
+      .level_i  (k_level),
+      .valid_i  (valid_end),
+      .opacity_i(opa_end),
+      .color_i  ({depth_end, blue_end, green_end, red_end}),
+      .setup_o  (setup_o)
+  );
+
+  logic unused_radius;
+  assign unused_radius = ^rec_i.radius;
+
+  // CONTROL ALONGSIDE
+  ctl_t ctl_q[Latency];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < Latency; i++) begin
+        ctl_q[i] <= '0;
+      end
+    end else begin
+      ctl_q[0] <= ctl_i;
+      for (int unsigned i = 1; i < Latency; i++) begin
+        ctl_q[i] <= ctl_q[i-1];
+      end
+    end
+  end
+
+  assign ctl_o = ctl_q[Latency-1];
+
+endmodule
