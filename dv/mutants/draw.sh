@@ -5,7 +5,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
 seed=${2:-dgs}
-table=dv/mutants/table.tsv
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -17,7 +17,7 @@ for dir in ctrl mem fp front binner sorter splat raster writer; do
     [ -e "$file" ] || continue
     grep -n -E "( == | != | && | \|\| | < | > | \+ | - |1'b1|1'b0|!|~)" "$file" \
       | grep -v -E "^[0-9]+:[[:space:]]*(//|\`|localparam|parameter|logic|typedef|input|output|import|module|endmodule)" \
-      | grep -v -E "DGS_ASSERT|DGS_COVER|assert|cover|\\\$(error|fatal|display)" \
+      | grep -v -E "DGS_ASSERT|DGS_COVER|assert|cover|clk_i, rst_ni\)|\\\$(past|error|fatal|display)" \
       | sed "s|^|$dir\t$file\t|" || true
   done
 done > "$work/all"
@@ -28,11 +28,11 @@ grep -v -F -x -f "$work/control" "$work/all" > "$work/data" || true
 
 # Lines already in the table are not drawn again
 touch "$table"
-grep -v '^#' "$table" | awk -F'\t' '{print $3"\t"$4"\t"}' > "$work/used"
+{ grep -v '^#' "$table" || true; } | awk -F'\t' '{print $3"\t"$4"\t"}' > "$work/used"
 half=$((count / 2))
 pick() {
   awk -F'\t' '{split($3, a, ":"); print $1"\t"$2"\t"a[1]"\t"}' "$1" \
-    | grep -v -F -f "$work/used" \
+    | { grep -v -F -f "$work/used" || true; } \
     | shuf --random-source=<(yes "$seed") -n "$2"
 }
 { pick "$work/control" "$half"; pick "$work/data" $((count - half)); } > "$work/drawn"
@@ -52,7 +52,10 @@ apply() {
 }
 
 next=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
-[ -s "$table" ] || printf '# id\tunit\tfile\tline\told\tnew\ttest\n' > "$table"
+if [ ! -s "$table" ]; then
+  printf '# Deliberate test bugs. run.sh applies each row to a copy of the tree, never to the product.\n' > "$table"
+  printf '# id\tunit\tfile\tline\told\tnew\ttest\n' >> "$table"
+fi
 while IFS=$'\t' read -r unit file line _; do
   old=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
   new=$(apply "$old")
