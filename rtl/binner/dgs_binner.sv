@@ -648,7 +648,7 @@ module dgs_binner (
   assign perf_keys_o = keys;
   assign perf_band_o = band_valid_o && band_ready_i;
   assign idle_o = ((state_q == StIdle) || (state_q == StHalt) || (state_q == StDrain)) &&
-      !job_start_i && writes_done && rb_idle && (wr_out_q == '0) && (cover_load_q == '0) &&
+      writes_done && rb_idle && (wr_out_q == '0) && (cover_load_q == '0) &&
       !cover_out_valid && !band_valid_o;
 
   `DGS_ASSERT(wr_req_hold,

@@ -68,8 +68,9 @@ module dgs_fetch
       req_left_q  <= {job_i.gauss_count, 1'b0};
       req_valid_q <= 1'b0;
     end else if (job_flush_i) begin
+      // A request already offered stays up until the port takes it
       req_left_q  <= '0;
-      req_valid_q <= 1'b0;
+      req_valid_q <= req_valid_q && !mem_rd_req_ready_i;
     end else if (req_load) begin
       req_valid_q <= req_left_q != '0;
       if (req_left_q != '0) begin
@@ -87,7 +88,7 @@ module dgs_fetch
     end
   end
 
-  assign mem_rd_req_valid_o = req_valid_q && !job_flush_i;
+  assign mem_rd_req_valid_o = req_valid_q;
   assign mem_rd_req_o = req_q;
 
   // OUTSTANDING BEATS

@@ -156,6 +156,6 @@ module dgs_raster_scale
 
   assign setup_o = out_q;
 
-  `DGS_ASSERT(ShiftInRange, $isunknown(shift_q) || (shift_q <= ShiftW'(22 - KMin)), clk_i, rst_ni)
+  `DGS_ASSERT(ShiftInRange, usable_q |-> (shift_q <= ShiftW'(22 - KMin)), clk_i, rst_ni)
 
 endmodule
