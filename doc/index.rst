@@ -7,6 +7,7 @@ Dubno-GSR
    interface
    spec
    units
+   timing
    verification_plan
    design_review
    known_issues

@@ -4,9 +4,14 @@ set io_max 600
 set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+# Hold takes less uncertainty than setup because the routed clock tree is timed
+# as built. At 50 ps every register that holds its value through an enable
+# failed hold at the fast corner, and repair ran out of buffers.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
+# A list rather than a collection, so that synthesis and layout read the same line
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set_input_delay -clock clk -max $io_max $data_inputs
 set_input_delay -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]

@@ -1,0 +1,132 @@
+BUILD_DIR ?= build
+SYN_DIR := $(BUILD_DIR)/syn
+
+include tools/synth.mk
+
+# LIBRARIES
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYN_SLOW_LIBS := \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_FAST_LIBS := \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+  $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+  $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
+SYN_LEFS := \
+  $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC := syn/dgs_top.sdc
+
+# Arrays that become macros are left as black boxes in unit runs
+SYN_RAMS := dgs_ram_1rw dgs_ram_1r1w
+
+# SOURCES
+# $(call syn_sources,FOLDERS): the package, the common wrappers, the operators and FOLDERS under rtl/
+syn_folders = pkg common fp $(1)
+syn_sources = $(abspath rtl/pkg/dgs_pkg.sv \
+  $(foreach d,$(filter-out pkg,$(call syn_folders,$(1))),$(wildcard rtl/$(d)/*_pkg.sv)) \
+  $(foreach d,$(filter-out pkg,$(call syn_folders,$(1))),$(filter-out %_pkg.sv,$(wildcard rtl/$(d)/*.sv))))
+
+# $(call syn_sta,NAME,TOP): time the netlist of a run
+syn_sta = if $(call sta_run,$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_SDC),$(SYN_DIR)/$(1)); then \
+  cat $(SYN_DIR)/$(1)/sta_summary.txt; \
+  else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
+
+# UNITS
+# $(call syn_unit,NAME,TOP,FOLDERS,PARAMETERS,BLACKBOXES,LOOPS)
+# A loop is NAME=FROM_CELLS:TO_CELLS, register patterns of the flat design.
+SYN_UNITS :=
+define syn_unit
+SYN_UNITS += synth-$(1)
+.PHONY: synth-$(1)
+synth-$(1):
+	@mkdir -p $(SYN_DIR)/$(1)
+	@printf '%s\n' +incdir+$(abspath rtl/common) +incdir+$(abspath rtl/top) \
+	  $$(call syn_sources,$(3)) > $(SYN_DIR)/$(1)/files.f
+	@start=$$$$(date +%s); \
+	if $$(call syn_run,$(2),$(SYN_DIR)/$(1)/files.f,$(SYN_SDC),$(SYN_DIR)/$(1),$(4),$(5),$(6)); then \
+	  echo "synth-$(1): $(2) $(4), $$$$(( $$$$(date +%s) - start )) s"; cat $(SYN_DIR)/$(1)/summary.txt; \
+	else \
+	  echo "synth-$(1): $(2) failed, see $(SYN_DIR)/$(1)/synth.log"; exit 1; \
+	fi
+	@$$(call syn_sta,$(1),$(2))
+
+# Both corners on the netlist, with ideal clocks
+.PHONY: sta-$(1)
+sta-$(1):
+	@$$(call syn_sta,$(1),$(2))
+
+# Layout of the netlist by syn/config.mk, for runs without black boxes
+.PHONY: pnr-$(1)
+pnr-$(1):
+	@mkdir -p $(SYN_DIR)/$(1)/pnr
+	@if $$(call pnr_run,$(1),$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_DIR)/$(1)/pnr); then \
+	  echo "pnr-$(1): reports in $(SYN_DIR)/$(1)/pnr/reports"; \
+	else \
+	  echo "pnr-$(1): layout failed, see $(SYN_DIR)/$(1)/pnr/flow.log"; exit 1; \
+	fi
+endef
+
+# Operators
+$(eval $(call syn_unit,fp32_add,dgs_fp32_add,,,))
+$(eval $(call syn_unit,fp32_mul,dgs_fp32_mul,,,))
+$(eval $(call syn_unit,fp32_madd,dgs_fp32_madd,,,))
+$(eval $(call syn_unit,fp32_cmp,dgs_fp32_cmp,,,))
+$(eval $(call syn_unit,fp32_rcp,dgs_fp32_rcp,,,))
+$(eval $(call syn_unit,fp32_rsqrt,dgs_fp32_rsqrt,,,))
+$(eval $(call syn_unit,fp32_sqrt,dgs_fp32_sqrt,,,))
+$(eval $(call syn_unit,fp16_to_fp32,dgs_fp16_to_fp32,,,))
+$(eval $(call syn_unit,fp32_to_fp16,dgs_fp32_to_fp16,,,))
+$(eval $(call syn_unit,fp32_to_fix,dgs_fp32_to_fix,,,))
+$(eval $(call syn_unit,fix_to_fp32,dgs_fix_to_fp32,,,))
+
+# Blend array
+# Recurrences of the lane: transmittance product and colour sums
+SYN_LANE_LOOPS := trans=u_trans.y_q*:u_trans.* accumulate=g_acc*.u_acc.y_q*:g_acc*.u_acc.*
+$(eval $(call syn_unit,raster_lane,dgs_raster_lane,raster,,,$(SYN_LANE_LOOPS)))
+$(eval $(call syn_unit,raster_lane64,dgs_raster_lane,raster,Lanes=64 LaneIdx=63,,$(SYN_LANE_LOOPS)))
+$(eval $(call syn_unit,raster_setup,dgs_raster_setup,raster,,))
+$(eval $(call syn_unit,raster64,dgs_raster,raster,Lanes=64,$(SYN_RAMS)))
+
+# The output banks of the array are register arrays of 147,456 bits
+synth-raster64 synth-raster64_shell synth-raster_shell synth-top synth-top_shell: SYN_MEMORY_MAX_BITS := 262144
+
+# The array around black-box lanes, for the broadcast of coefficients and controls
+$(eval $(call syn_unit,raster64_shell,dgs_raster,raster,Lanes=64,$(SYN_RAMS) dgs_raster_lane))
+$(eval $(call syn_unit,raster_shell,dgs_raster,raster,,$(SYN_RAMS) dgs_raster_lane))
+
+# Other units
+$(eval $(call syn_unit,sorter_node,dgs_sorter_merge_node,sorter,,))
+$(eval $(call syn_unit,sorter_merger,dgs_sorter_merger,sorter,,$(SYN_RAMS)))
+$(eval $(call syn_unit,sorter,dgs_sorter,sorter,,$(SYN_RAMS)))
+$(eval $(call syn_unit,mem_port,dgs_mem_port,mem,,$(SYN_RAMS)))
+$(eval $(call syn_unit,binner_cover,dgs_binner_cover,binner,,))
+$(eval $(call syn_unit,binner,dgs_binner,binner,,$(SYN_RAMS)))
+$(eval $(call syn_unit,project,dgs_project,front,,$(SYN_RAMS)))
+$(eval $(call syn_unit,fetch,dgs_fetch,front,,$(SYN_RAMS)))
+$(eval $(call syn_unit,sh,dgs_sh,front,,$(SYN_RAMS)))
+$(eval $(call syn_unit,splat_lookup,dgs_splat_lookup,splat,,))
+$(eval $(call syn_unit,splat_fetch,dgs_splat_fetch,splat,,$(SYN_RAMS)))
+$(eval $(call syn_unit,ctrl,dgs_ctrl,ctrl,,$(SYN_RAMS)))
+# The writer reuses the delay line of the array
+$(eval $(call syn_unit,tile_writer,dgs_tile_writer,writer raster,,$(SYN_RAMS)))
+
+# Whole block, default build
+SYN_ALL_FOLDERS := ctrl mem front binner sorter splat raster writer top
+$(eval $(call syn_unit,top,dgs_top,$(SYN_ALL_FOLDERS),,$(SYN_RAMS)))
+
+# Whole block with black-box lanes, which are timed alone (synth-raster_lane)
+$(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,$(SYN_RAMS) dgs_raster_lane))
+
+# Every unit run, without the whole block and the full 64-lane array
+.PHONY: synth-units synth
+synth-units: $(filter-out synth-top synth-top_shell synth-raster64,$(SYN_UNITS))
+
+synth: synth-top
