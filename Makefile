@@ -5,6 +5,7 @@ BUILDS := default lanes128 lanes64 sort2048 sort1024 sh0
 LINT_JOBS ?= $(shell nproc)
 
 include tools/tools.mk
+include syn/syn.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -46,25 +47,10 @@ elab:
 # and their failure does not fail the target.
 KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``\(test-[a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
 
-test:
-	@mkdir -p $(LOG_DIR)
-	@pass=0; fail=0; known=0; failed=""; knownlist=""; \
-	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
-	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$t > $(LOG_DIR)/$$t.log 2>&1; then \
-	    result=pass; pass=$$((pass + 1)); \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
-	    result="fail (listed known issue)"; known=$$((known + 1)); knownlist="$$knownlist $$t"; \
-	  else \
-	    result=FAIL; fail=$$((fail + 1)); failed="$$failed $$t"; \
-	  fi; \
-	  echo "$$t: $$result ($$(( $$(date +%s) - start )) s)"; \
-	  grep -h '^METRIC' $(LOG_DIR)/$$t.log || true; \
-	done; \
-	for t in $$failed; do echo "--- tail of $$t"; tail -n 30 $(LOG_DIR)/$$t.log; done; \
-	if [ -n "$$knownlist" ]; then echo "listed known issues that failed:$$knownlist"; fi; \
-	echo "tests: $$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ] && [ $$((pass + known)) -gt 0 ]
+TEST_JOBS ?= $(shell nproc)
+
+test: test-prep
+	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/run_tests.sh $(LOG_DIR) $(TEST_JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
 test-unit: $(UNIT_TESTS)
 

@@ -1,0 +1,4 @@
+-F ../../rtl/dgs_default.f
++incdir+.
+dgs_tb_pkg.sv
+tb_top.sv

@@ -1,0 +1,177 @@
+TOP_BUILD := $(BUILD_DIR)/top
+TOP_SO := $(TOP_BUILD)/libdgs_tb.so
+TOP_MODEL_SRCS = $(shell grep -L 'int main' dv/model/*.cpp)
+TOP_CXX_SRCS = dv/top/dpi.cpp dv/top/axi_mem.cpp $(TOP_MODEL_SRCS)
+TOP_CXX_HDRS = dv/top/axi_mem.h $(wildcard dv/model/*.h) include/dgs_regs.h
+TOP_CXXFLAGS := -O2 -std=c++17 -ffp-contract=off -Wall -Wextra
+
+$(TOP_SO): $(TOP_CXX_SRCS) $(TOP_CXX_HDRS)
+	mkdir -p $(TOP_BUILD)
+	g++ $(TOP_CXXFLAGS) -fPIC -shared -Idv/top -Idv/model -Iinclude -o $@ $(TOP_CXX_SRCS)
+
+$(TOP_BUILD)/axi_mem_test: dv/top/axi_mem_test.cpp dv/top/axi_mem.cpp dv/top/axi_mem.h
+	mkdir -p $(TOP_BUILD)
+	g++ $(TOP_CXXFLAGS) -Idv/top -o $@ dv/top/axi_mem_test.cpp dv/top/axi_mem.cpp
+
+$(TOP_BUILD)/dpi_test: dv/top/dpi_test.cpp $(TOP_CXX_SRCS) $(TOP_CXX_HDRS)
+	mkdir -p $(TOP_BUILD)
+	g++ $(TOP_CXXFLAGS) -Idv/top -Idv/model -Iinclude -o $@ dv/top/dpi_test.cpp $(TOP_CXX_SRCS)
+
+# $(call top_sim,SEED,PLUSARGS): the top-level testbench from a random start state
+top_sim = $(call sim_run,dv/top/tb.f,tb_top,$(1),$(call sim_dpi_lib,$(TOP_SO)) $(call sim_random_init,$(1),dgs_top) $(2))
+
+.PHONY: test-top-axi-mem test-top-dpi
+test-top-axi-mem: $(TOP_BUILD)/axi_mem_test
+	$(TOP_BUILD)/axi_mem_test
+
+test-top-dpi: $(TOP_BUILD)/dpi_test
+	$(TOP_BUILD)/dpi_test
+
+# REGISTERS, RESET, QUEUE AND ERRORS
+TOP_TESTS += test-top-axi-mem test-top-dpi test-top-regs test-top-reset test-top-queue-full test-top-param
+TOP_TESTS += test-top-mem-error
+
+test-top-regs: $(TOP_SO)
+	$(call top_sim,1,+TEST=regs)
+
+test-top-reset: $(TOP_SO)
+	$(call top_sim,2,+TEST=reset)
+
+test-top-queue-full: $(TOP_SO)
+	$(call top_sim,3,+TEST=queue_full)
+
+test-top-param: $(TOP_SO)
+	$(call top_sim,4,+TEST=param)
+
+test-top-mem-error: $(TOP_SO)
+	$(call top_sim,5,+TEST=mem_error)
+
+# END TO END
+TOP_TESTS += test-top-smoke test-top-fp32 test-top-fp32-sh0 test-top-fp16-out test-top-planes
+TOP_TESTS += test-top-one-view test-top-one-view-unused test-top-nonfinite test-top-cull-planes
+TOP_TESTS += test-top-keybuf test-top-queue test-top-random-mem
+
+test-top-smoke: $(TOP_SO)
+	$(call top_sim,1,+TEST=smoke)
+
+test-top-fp32: $(TOP_SO)
+	$(call top_sim,6,+TEST=scene +SCENE=fp32_records)
+
+test-top-fp32-sh0: $(TOP_SO)
+	$(call top_sim,7,+TEST=scene +SCENE=fp32_records +VARIANT=1)
+
+test-top-fp16-out: $(TOP_SO)
+	$(call top_sim,8,+TEST=scene +SCENE=fp16_out)
+
+test-top-planes: $(TOP_SO)
+	$(call top_sim,9,+TEST=scene +SCENE=planes)
+
+test-top-one-view: $(TOP_SO)
+	$(call top_sim,10,+TEST=scene +SCENE=one_view)
+
+test-top-one-view-unused: $(TOP_SO)
+	$(call top_sim,11,+TEST=scene +SCENE=one_view +VARIANT=1)
+
+test-top-nonfinite: $(TOP_SO)
+	$(call top_sim,12,+TEST=scene +SCENE=nonfinite)
+
+test-top-cull-planes: $(TOP_SO)
+	$(call top_sim,13,+TEST=scene +SCENE=cull_planes)
+
+test-top-keybuf: $(TOP_SO)
+	$(call top_sim,14,+TEST=scene +SCENE=keybuf_overflow)
+
+test-top-queue: $(TOP_SO)
+	$(call top_sim,15,+TEST=queue +SCENE=back_to_back)
+
+test-top-random-mem: $(TOP_SO)
+	$(call top_sim,16,+TEST=random_mem +SCENE=smoke)
+
+# CORNER CASES
+TOP_TESTS += test-top-equal-depths test-top-near-straddle test-top-needles test-top-needles-det
+TOP_TESTS += test-top-fullscreen test-top-long-lists test-top-long-lists-short
+TOP_TESTS += test-top-band-split test-top-band-cap test-top-band-keybuf
+TOP_TESTS += test-top-term-merge test-top-term-merge-passes
+
+test-top-equal-depths: $(TOP_SO)
+	$(call top_sim,20,+TEST=scene +SCENE=equal_depths)
+
+test-top-near-straddle: $(TOP_SO)
+	$(call top_sim,21,+TEST=scene +SCENE=near_straddle)
+
+test-top-needles: $(TOP_SO)
+	$(call top_sim,22,+TEST=scene +SCENE=needles)
+
+test-top-needles-det: $(TOP_SO)
+	$(call top_sim,23,+TEST=scene +SCENE=needles +VARIANT=2)
+
+test-top-fullscreen: $(TOP_SO)
+	$(call top_sim,24,+TEST=scene +SCENE=fullscreen)
+
+test-top-long-lists: $(TOP_SO)
+	$(call top_sim,25,+TEST=scene +SCENE=long_lists)
+
+test-top-long-lists-short: $(TOP_SO)
+	$(call top_sim,26,+TEST=scene +SCENE=long_lists +VARIANT=1)
+
+test-top-band-split: $(TOP_SO)
+	$(call top_sim,27,+TEST=scene +SCENE=band_split)
+
+test-top-band-cap: $(TOP_SO)
+	$(call top_sim,28,+TEST=scene +SCENE=band_split +VARIANT=1)
+
+test-top-band-keybuf: $(TOP_SO)
+	$(call top_sim,29,+TEST=scene +SCENE=band_split +VARIANT=2)
+
+test-top-term-merge: $(TOP_SO)
+	$(call top_sim,30,+TEST=scene +SCENE=termination_merge)
+
+test-top-term-merge-passes: $(TOP_SO)
+	$(call top_sim,31,+TEST=scene +SCENE=termination_merge +VARIANT=1)
+
+# OTHER BUILDS
+TOP_TESTS += test-top-lanes64 test-top-lanes128 test-top-sort1024 test-top-sort2048 test-top-sh0
+TOP_TESTS += test-top-sh0-param
+
+test-top-lanes64: $(TOP_SO)
+	$(call top_sim,40,+TEST=smoke +define+DGS_LANES=64)
+
+test-top-lanes128: $(TOP_SO)
+	$(call top_sim,41,+TEST=smoke +define+DGS_LANES=128)
+
+test-top-sort1024: $(TOP_SO)
+	$(call top_sim,42,+TEST=scene +SCENE=long_lists +VARIANT=1 +define+DGS_SORT_ENTRIES=1024)
+
+test-top-sort2048: $(TOP_SO)
+	$(call top_sim,43,+TEST=scene +SCENE=termination_merge +define+DGS_SORT_ENTRIES=2048)
+
+test-top-sh0: $(TOP_SO)
+	$(call top_sim,44,+TEST=scene +SCENE=fp32_records +VARIANT=1 +define+DGS_SH_DEGREE_MAX=0)
+
+test-top-sh0-param: $(TOP_SO)
+	$(call top_sim,45,+TEST=param +define+DGS_SH_DEGREE_MAX=0)
+
+# BIT-IDENTICAL OUTPUT ACROSS LANE COUNTS AND BAND SPLITS
+TOP_TESTS += test-top-lanes-identical test-top-bands-identical
+
+test-top-lanes-identical: $(TOP_SO)
+	$(call top_sim,1,+TEST=smoke +DUMP=$(TOP_BUILD)/smoke_lanes256.bin)
+	$(call top_sim,40,+TEST=smoke +define+DGS_LANES=64 +DUMP=$(TOP_BUILD)/smoke_lanes64.bin)
+	$(call top_sim,41,+TEST=smoke +define+DGS_LANES=128 +DUMP=$(TOP_BUILD)/smoke_lanes128.bin)
+	cmp $(TOP_BUILD)/smoke_lanes256.bin $(TOP_BUILD)/smoke_lanes64.bin
+	cmp $(TOP_BUILD)/smoke_lanes256.bin $(TOP_BUILD)/smoke_lanes128.bin
+
+test-top-bands-identical: $(TOP_SO)
+	$(call top_sim,27,+TEST=scene +SCENE=band_split +DUMP=$(TOP_BUILD)/bands0.bin)
+	$(call top_sim,28,+TEST=scene +SCENE=band_split +VARIANT=1 +DUMP=$(TOP_BUILD)/bands1.bin)
+	$(call top_sim,29,+TEST=scene +SCENE=band_split +VARIANT=2 +DUMP=$(TOP_BUILD)/bands2.bin)
+	cmp $(TOP_BUILD)/bands0.bin $(TOP_BUILD)/bands1.bin
+	cmp $(TOP_BUILD)/bands0.bin $(TOP_BUILD)/bands2.bin
+
+# MEASURED SCENE, the targets of the requirements
+TOP_TESTS += test-top-throughput
+test-top-throughput: $(TOP_SO)
+	$(call top_sim,1,+TEST=throughput)
+
+.PHONY: $(TOP_TESTS) test-prep
+test-prep: $(TOP_SO)
