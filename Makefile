@@ -60,7 +60,7 @@ test-top: $(TOP_TESTS)
 # Deliberate test bugs of dv/mutants/table.tsv, each applied to a copy of the
 # tree. Only units whose own tests pass are run. A survivor fails the target
 # unless doc/known_issues.rst lists it as ``M<nn>``.
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
 MUTANT_JOBS ?= 4
 MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1 } \
   !/^\#/ && ($$2 in keep) { print $$1 }' dv/mutants/table.tsv)

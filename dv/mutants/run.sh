@@ -13,10 +13,11 @@ for id in "$@"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [ -n "$row" ] || { echo "$id unknown"; exit 1; }
   IFS=$'\t' read -r _ unit file line old new test <<< "$row"
+  test=${MUTANT_TEST:-$test}
   copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv include tools doc "$copy"/
+  cp -r Makefile rtl dv include tools doc syn "$copy"/
 
   # The line must still hold the old text
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
