@@ -23,81 +23,81 @@ known-issues list of the README.
      - high
      - The record holds the view depth in binary32, with the conic in
        24-bit floats.
-     - TESTS_R1
+     - ``test-binner`` checks every key against its record's depth, and every top-level scene test compares each tile with the model, for example ``test-top-smoke``.
    * - R2
      - The raster waits on a ping-pong half whose entries pin every way of a
        cache set, and the next key cannot allocate, so nothing moves.
      - high
      - One half per tile, halves switch at tile end, and the next tile may
        pin at most two ways of a set.
-     - TESTS_R2
+     - The one-set phase of ``test-splat``: keys of two adjacent tiles in one set, 100 to 400 clocks of latency, with a cycle watchdog.
    * - R3
      - A dropped entry freed a line whose fill was in flight, and the old
        fill landed in a line now tagged for another Gaussian.
      - high
      - A line is never evicted while its fill is outstanding.
-     - TESTS_R3
+     - The one-set phase of ``test-splat``, with terminations while fills are in flight, and ``test-top-random-mem``.
    * - R4
      - A half was handed over only when full, so short tiles left the raster
        idle for about 200 cycles each.
      - medium
      - Two tiles in flight with one half per tile.
-     - TESTS_R4
+     - The rate phase of ``test-splat`` loses no clock at 19 tile changes. The accept rate of ``test-top-throughput`` is 0.751 against 0.90, so open.
    * - R5
      - A one-row coverage block took two clocks for a splat over two tile
        rows, so pass one took 60,000 to 80,000 cycles instead of 40,000.
      - medium
      - Several rows per clock and counting by row-span differences.
-     - TESTS_R5
+     - ``make perf-binner``: pass one takes 40,258 cycles for G = 40,000. ``test-top-throughput`` reports 40,332.
    * - R6
      - A second job on the same scene hit records cached by the first job and
        started from its tile counts.
      - high
      - Cache valid bits, combining slots and queues are cleared at job
        start, and the counters are swept to zero before pass one.
-     - TESTS_R6
+     - ``test-top-queue`` runs back-to-back jobs on one scene from new poses. ``test-splat`` and ``test-mem`` check the clear at job start.
    * - R7
      - A tile of 20 S keys terminated with 64 prefetch beats outstanding, the
        stale beats reached the next tile, and the half was never released.
      - high
      - Beats issued for a tile are counted and discarded after an abort, and
        a half is released only when nothing of it is outstanding.
-     - TESTS_R7
+     - Open. Lists past the scratch end with LISTCAP, so termination during a merge from memory runs cannot happen yet. ``test-top-term-merge`` covers termination during an on-chip merge only.
    * - R8
      - Eight queued jobs and one running job were aborted into a status FIFO
        of eight entries.
      - medium
      - Nine entries, and a submit is accepted only while queued, running and
        unread number fewer than nine.
-     - TESTS_R8
+     - ``test-ctrl`` and ``test-top-queue-full``: a full queue, a refused submit and nine ABORTED words after an abort.
    * - R9
      - SLVERR on a record read-back gave garbage keys and status INTERNAL, and
        on a splat-fetch read it installed a valid cache line.
      - medium
      - Error beats are marked and dropped by every client, and the count
        check is off after a memory error.
-     - TESTS_R9
+     - ``test-mem`` error phases, the pass-two read error of ``test-binner``, and ``test-top-mem-error`` with errors on all five clients and a clean job after.
    * - R10
      - A 256-byte combining slot at list offset 0xF40 and a 128-byte FP16 row
        at 0xFC0 crossed a 4 KB boundary.
      - medium
      - Every burst is aligned to its own size, slots cover 256-byte blocks,
        and FP16 color planes need 128-byte bases and strides.
-     - TESTS_R10
+     - The memory model of every top-level test refuses a burst that crosses 4 KB or is not aligned to its size, and some scene buffers start near page ends. ``test-mem``, ``test-binner`` and ``test-writer`` check bursts at the port.
    * - R11
      - Lists of 414 keys needed a merge pass with runs of 16, about 358 cycles
        per tile against 177 cycles of blending.
      - high
      - Runs of 64 at load, so lists up to 1,024 keys need no pass, and list
        reads one tile ahead.
-     - TESTS_R11
+     - ``test-sorter`` measures cycles per list length (414 keys stream 191 clocks after the band) and runs tiles of 414 keys that terminate after 177.
    * - R12
      - The next tile's keys were looked up only after the current tile ended,
        so each terminated tile waited a full memory latency.
      - high
      - Two tiles in flight with two merger streams, two lookup ports and a
        run-ahead cap.
-     - TESTS_R12
+     - Open. ``test-top-throughput`` gives an accept rate of 0.751 against 0.90.
    * - R13
      - A cache model gave 0.82 misses per evaluated pair against 0.5, and the
        back end needed 1.38 read beats per clock.
@@ -105,20 +105,20 @@ known-issues list of the README.
      - Run-ahead cap, strip height from the reuse analysis, and the gather
        target read against the keys with the ratio to evaluated pairs also
        reported.
-     - TESTS_R13
+     - ``test-top-throughput``: gather bytes 1,896,416 against 3,610,992 for the keys and 1,966,320 for the evaluated pairs.
    * - R14
      - At 1440 x 1440 and 512K Gaussians every band re-reads its records and
        the combining buffer makes short bursts, about 30 Hz per eye.
      - high, partly open
      - Bands are only a fallback, and the specification asks for a spatially
        coherent storage order.
-     - TESTS_R14
+     - Open. The scatter-rate run at 1440 x 1440 in random and Morton order has not been made.
    * - R15
      - A 16-way tournament replays four levels of 64-bit compares per key,
        about 4.8 ns against 2.08 ns.
      - high
      - A tree of 15 two-input merge nodes with small FIFOs.
-     - TESTS_R15
+     - ``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps.
    * - S1
      - A 45-degree needle with variances 90,000 and 0.5 px^2 has a conic of
        1.0000056, -0.9999944, 1.0000056. With 16-bit significands it becomes
@@ -126,7 +126,7 @@ known-issues list of the README.
      - high
      - The record holds the factored conic a, r = b/a and e = 1/Syy, each
        computed from the covariance, and q = a(dx + r dy)^2 + e dy^2.
-     - TESTS_S1
+     - ``test-binner`` and ``test-binner-cover`` (the 45-degree needle), ``test-front`` and ``test-top-needles``.
    * - S2
      - With S = 4,096, a tile of 5,000 keys streams from memory runs while the
        list of the next tile, read ahead into the same client's share, sits
@@ -134,20 +134,20 @@ known-issues list of the README.
      - high
      - When a list exceeds S, no list of a later tile is read until that
        tile has issued its last run read or has terminated.
-     - TESTS_S2
+     - Open. Lists past the scratch are not built. The rule is in the sorter note.
    * - S3
      - Tiles of 414 keys that terminate after 177 cycles leave only 73 cycles
        between the first lookup of tile t+2 and its turn, against a 150-cycle
        miss, so the accept rate falls to 82%.
      - medium
-     - FIX_S3
-     - TESTS_S3
+     - The scratch is split into four regions of S/2 keys, so tiles t+2 and t+3 load while t and t+1 stream.
+     - The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. The accept rate on the measured scene is still 0.751 (R12).
    * - S4
      - With radii of 3 to 30 px a splat spans about three tile rows, so two
        rows per clock makes pass one about 70,000 cycles instead of 40,000.
      - medium
-     - FIX_S4
-     - TESTS_S4
+     - Coverage handles eight tile rows per clock, with the counters banked by tile row modulo 8.
+     - ``make perf-binner``: pass one takes 40,258 cycles for G = 40,000.
    * - S5
      - Two Gaussians 1e-7 apart at depth 4 share one binary32 key, so the
        hardware orders them by index while a float64 model ordering by its
@@ -156,7 +156,7 @@ known-issues list of the README.
      - The specification fixes the binary32 operation sequence of the view
        depth, and the model orders splats by that key and computes all else
        in float64.
-     - TESTS_S5
+     - ``model-selftest`` orders two Gaussians 1e-7 apart by the binary32 key, ``test-front`` checks the depth bit-exact, and ``test-top-equal-depths`` compares the image.
 
 The lanes' two-splat transmittance lookahead answers the review's note that
 neither a multiply-and-round nor a binary32 add closes in one 2.08 ns cycle.
