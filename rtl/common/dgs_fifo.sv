@@ -2,9 +2,9 @@
 `include "dgs_assert.svh"
 
 module dgs_fifo #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 4,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter  int unsigned Width  = 32,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -79,7 +79,7 @@ module dgs_fifo #(
                     rst_ni)
   `DGS_ASSERT_NEVER(pop_when_empty, out_ready_i && pop && (count_q == '0), clk_i, rst_ni)
   `DGS_ASSERT(out_hold,
-              (out_valid_o && !out_ready_i && !flush_i) |=> (flush_i || (out_valid_o && $stable(
-                  out_data_o))), clk_i, rst_ni)
+              (out_valid_o && !out_ready_i && !flush_i) |=> (flush_i || (out_valid_o && $stable
+              (out_data_o))), clk_i, rst_ni)
 
 endmodule

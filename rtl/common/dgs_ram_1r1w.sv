@@ -2,8 +2,8 @@
 `include "dgs_assert.svh"
 
 module dgs_ram_1r1w #(
-    parameter int unsigned Width = 64,
-    parameter int unsigned Depth = 256,
+    parameter  int unsigned Width = 64,
+    parameter  int unsigned Depth = 256,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,

@@ -118,7 +118,7 @@ package dgs_pkg;
 
   // JOB PARAMETERS
   typedef struct packed {
-    fp32_t [11:0] view_matrix;  // row-major 3x4, element 4*row+col
+    fp32_t [11:0] view_matrix;   // row-major 3x4, element 4*row+col
     fp32_t        fx;
     fp32_t        fy;
     fp32_t        cx;
@@ -133,36 +133,36 @@ package dgs_pkg;
   } view_params_t;
 
   typedef struct packed {
-    logic [15:0]                     tag;
-    addr_t                           scene_base;
-    logic [GaussCntW-1:0]            gauss_count;
-    logic [1:0]                      view_count;
-    rec_fmt_e                        rec_fmt;
-    out_fmt_e                        out_fmt;
-    logic [1:0]                      sh_degree;
-    logic                            color_en;
-    logic                            depth_en;
-    logic                            trans_en;
-    logic [CullPlanes-1:0]           plane_en;
-    logic [ViewDimW-1:0]             width;
-    logic [ViewDimW-1:0]             height;
-    fp32_t [3:0]                     background;  // R, G, B, A at index 0..3
-    fp32_t                           dilation;
-    fp32_t                           k_sigma;
-    fp32_t                           alpha_cap;
-    fp32_t                           alpha_min;
-    fp32_t                           t_term;
-    fp32_t                           near_plane;
-    fp32_t                           guard_band;
-    fp32_t [CullPlanes-1:0][3:0]     planes;  // plane p: nx, ny, nz, d at index 0..3
-    logic [7:0]                      band_cap;
-    logic [7:0]                      strip_height;
-    logic [8:0]                      run_ahead;
-    addr_t                           keybuf_base;
-    logic [31:0]                     keybuf_size;
-    addr_t                           spill_base;
-    logic [31:0]                     spill_size;
-    view_params_t [1:0]              view;
+    logic [15:0]                 tag;
+    addr_t                       scene_base;
+    logic [GaussCntW-1:0]        gauss_count;
+    logic [1:0]                  view_count;
+    rec_fmt_e                    rec_fmt;
+    out_fmt_e                    out_fmt;
+    logic [1:0]                  sh_degree;
+    logic                        color_en;
+    logic                        depth_en;
+    logic                        trans_en;
+    logic [CullPlanes-1:0]       plane_en;
+    logic [ViewDimW-1:0]         width;
+    logic [ViewDimW-1:0]         height;
+    fp32_t [3:0]                 background;    // R, G, B, A at index 0..3
+    fp32_t                       dilation;
+    fp32_t                       k_sigma;
+    fp32_t                       alpha_cap;
+    fp32_t                       alpha_min;
+    fp32_t                       t_term;
+    fp32_t                       near_plane;
+    fp32_t                       guard_band;
+    fp32_t [CullPlanes-1:0][3:0] planes;        // plane p: nx, ny, nz, d at index 0..3
+    logic [7:0]                  band_cap;
+    logic [7:0]                  strip_height;
+    logic [8:0]                  run_ahead;
+    addr_t                       keybuf_base;
+    logic [31:0]                 keybuf_size;
+    addr_t                       spill_base;
+    logic [31:0]                 spill_size;
+    view_params_t [1:0]          view;
   } job_t;
 
   // MEMORY CLIENT PAYLOADS
@@ -175,12 +175,12 @@ package dgs_pkg;
   typedef struct packed {
     logic [AxiDataW-1:0] data;
     logic                last;
-    logic                err;      // SLVERR or DECERR, data must be dropped
+    logic                err;   // SLVERR or DECERR, data must be dropped
   } rd_beat_t;
 
   typedef struct packed {
     addr_t                addr;
-    logic [BurstLenW-1:0] len;     // beats minus one
+    logic [BurstLenW-1:0] len;   // beats minus one
   } wr_req_t;
 
   typedef struct packed {
@@ -207,7 +207,7 @@ package dgs_pkg;
     logic                 last;
     logic                 nonfinite;
     fp32_t [2:0]          pos;
-    fp32_t [ShCoeffs-1:0] sh;  // basis k, channel c at index 3*k+c
+    fp32_t [ShCoeffs-1:0] sh;         // basis k, channel c at index 3*k+c
   } gauss_sh_t;
 
   // PROJECTION AND SH TO BINNER
@@ -219,9 +219,9 @@ package dgs_pkg;
     fp32_t              mean_x;
     fp32_t              mean_y;
     fp32_t              depth;
-    fp32_t              conic_a;   // sigma_yy / det
-    fp32_t              conic_r;   // -sigma_xy / sigma_yy
-    fp32_t              conic_e;   // 1 / sigma_yy
+    fp32_t              conic_a;  // sigma_yy / det
+    fp32_t              conic_r;  // -sigma_xy / sigma_yy
+    fp32_t              conic_e;  // 1 / sigma_yy
     fp32_t              opacity;
     logic [RadiusW-1:0] radius;
   } proj_t;
@@ -264,7 +264,7 @@ package dgs_pkg;
     tile_coord_t tx;
     tile_coord_t ty;
     tile_seq_t   seq;
-    logic        last;       // final tile of the job
+    logic        last;  // final tile of the job
   } tile_t;
 
   typedef struct packed {
@@ -284,14 +284,14 @@ package dgs_pkg;
     fp32_t red;
     fp32_t green;
     fp32_t blue;
-    fp32_t trans;            // final transmittance
-    fp32_t depth_sum;        // sum of T * alpha * depth
+    fp32_t trans;      // final transmittance
+    fp32_t depth_sum;  // sum of T * alpha * depth
   } pix_t;
 
   typedef struct packed {
-    tile_t                tile;
-    logic [3:0]           row;
-    pix_t [TileDim-1:0]   pix;  // pixel column c at index c
+    tile_t              tile;
+    logic [3:0]         row;
+    pix_t [TileDim-1:0] pix;   // pixel column c at index c
   } pix_row_t;
 
 endpackage
