@@ -297,6 +297,17 @@ visited once, including tiles with empty lists, and every tile gets its tile
 start and tile end tokens. Tile sequence tags count from zero at job start in
 this order. The tile order has no effect on the output.
 
+Long lists
+----------
+
+A tile list longer than the build's sort entries S is not sorted in this
+release. The job ends with status LISTCAP, and the known-issues list carries
+the missing external merge. When memory runs are built, the sorter must issue
+no list read for a later tile while a tile whose list exceeds S still has run
+reads to issue. Read data returns to the sorter in request order, so a later
+list read ahead of the runs would sit in front of the run data and the job
+would hang.
+
 Blending
 --------
 
