@@ -27,8 +27,11 @@ Structure
      - 1 KB staging per view and buffer, aligned record bursts
    * - ``dgs_binner_cover``, ``dgs_binner_cover_row``
      - coverage: per-splat set-up and eight row lanes
-   * - ``dgs_binner_pkg``, ``dgs_binner_recip``, ``dgs_binner_sqrt``, ``dgs_binner_delay``
+   * - ``dgs_binner_pkg``, ``dgs_binner_recip``, ``dgs_binner_sqrt``
      - number format and pipelined steps of the coverage datapath
+   * - ``dgs_binner_delay``
+     - delay lines of the coverage datapath, a circular buffer in a RAM above
+       4,096 bits
    * - ``dgs_binner_count``
      - banked span-difference counters, sweep, row conversion
    * - ``dgs_binner_plan``
@@ -38,7 +41,7 @@ Structure
    * - ``dgs_binner_readback``
      - record read-back with a 128-beat buffer, one record per clock
    * - ``dgs_binner_scatter``, ``dgs_binner_wcb``
-     - span expansion and the eight write-combining banks
+     - span planning and expansion, and the eight write-combining banks
 
 The binner has one write port. Record writes, tile-table writes and key
 bursts go through a fixed-priority arbiter that holds an offered request until
@@ -99,6 +102,15 @@ input register and the per-splat set-up (reciprocals of a and e, ``X``,
 ``r L / e``) take 60 stages and each row lane 41 stages. All stages share one
 advance enable, which drops only when the consumer stalls.
 
+The fields that ride along the reciprocal, square root and row latencies go
+through delay lines. A line of more than 4,096 bits is a circular buffer in a
+``dgs_ram_1r1w`` of ``Depth - 1`` words followed by one output register. Each
+advance writes one word and reads the oldest one, so the line behaves exactly
+like the shift register it replaces, and the consumer sees a register. The
+lines past the reciprocals and the square root of the set-up and the row
+lanes' group line are in RAMs. The lanes' own lines are below 4,096 bits and
+stay in flops.
+
 The lanes take eight tile rows per clock. A splat with more rows holds the
 input for one clock per eight rows. Counters are banked by ``ty mod 8``, so the
 eight rows of a group always hit different banks.
@@ -128,7 +140,9 @@ table, 8 bytes per tile padded to 64 bytes, plus its lists. A band is closed
 when the next row would not fit the half, when it has ``band_cap`` rows
 (nonzero cap), or at the end of a view. A row whose table and lists alone
 exceed the half raises ``err_keybuf_o`` once planning ends, and nothing is
-scattered. The band table holds up to 180 bands in flops.
+scattered. The band table holds up to 180 bands in flops. The job fields that
+planning reads (tile counts, band cap, half size) pass through a register,
+because planning starts long after the job start.
 
 Tile table and list placement
 -----------------------------
@@ -159,15 +173,30 @@ Scatter
 -------
 
 Tile (tx, ty) belongs to write-combining bank ``(tx + 3 ty) mod 8``. A run of
-up to eight neighbouring tiles of one row therefore uses distinct banks, and
-the short spans of neighbouring rows mostly do too. Each clock the expander
-sends the current run of the first unfinished row and every other row whose
-whole span fits in eight tiles and in the banks still free. A group that needs
-more than one clock is held in a register, and in the clock that finishes it
-the rows of the next group can fill the banks that are left. Groups reach the
-expander through a 2-entry queue, and each bank takes its keys through a
-2-entry queue, so neither the coverage block's stall nor a bank's stall waits
-on the expander's decision.
+eight neighbouring tiles of one row therefore uses every bank once, and the
+short spans of neighbouring rows mostly use different banks. A row is cut into
+full runs of eight tiles and a tail of one to eight tiles.
+
+On its way into the 2-entry group queue, every row of a group is planned:
+whether it lies in the band, its full runs, its tail and the banks the tail
+touches. The pairs of tails that share a bank are marked too. The expander
+works from the queue's registers and only makes choices on these precomputed
+bits:
+
+- The held group sends, in one clock, every pending tail that shares no bank
+  with an earlier tail taken in that clock (row order). When its tails are
+  done it sends its full runs, one per clock, each to all eight banks.
+- The held group's last clock is known without the row-order choice. It is
+  the clock where no two pending tails clash and no full run is left, or the
+  clock of the last full run.
+- In that clock the next group's tails join in row order wherever their banks
+  are free. What is left of the next group becomes the held group.
+
+For rows of up to eight tiles this packs the tails first-fit in row order.
+The keys of one tile may go out in any order, so full runs can follow the
+tails. The expander's choice is two short chains of gates over eight rows.
+Each bank takes its keys through a 2-entry queue, so neither the coverage
+block's stall nor a bank's stall waits on the expander's decision.
 
 A bank is a three-stage pipeline:
 
@@ -202,7 +231,10 @@ its response (own count of requests minus responses, and
 ``job_flush_i`` the binner accepts and drops its inputs, issues no new memory
 request, finishes a burst whose request was taken, takes the remaining read
 beats and write responses and then raises ``idle_o``. Its sources stay quiet
-until the next job start clears them. ``perf_pass1_o`` is high from job start
+until the next job start clears them. The write sources see the flush one
+clock late, from the drain state, because the flush input would otherwise run
+through the request multiplexer to the port. The port's request valid drops in
+the flush clock itself. ``perf_pass1_o`` is high from job start
 until the last splat is counted and the record writes have their responses.
 ``perf_keys_o`` counts the keys placed in the buffer each clock.
 
@@ -302,6 +334,8 @@ burst is checked for size, alignment to its size and 4 KB crossings.
 ``make test-binner-cover`` runs the coverage block alone on 3,000 splats,
 including the 45-degree needle of eigenvalues 90,000 and 0.5 px^2, and also
 checks the keys against the float64 model of the unpacked conic.
+``make test-binner-delay`` runs four delay lines, three in RAMs and one in
+flops, with a random advance enable against a queue model.
 
 .. list-table::
    :header-rows: 1
@@ -312,11 +346,14 @@ checks the keys against the float64 model of the unpacked conic.
      - 0 errors
    * - ``make test-binner-cover`` (seeds 1 to 4)
      - 0 errors, about 1 % extra tiles
+   * - ``make test-binner-delay`` (seeds 1 and 2)
+     - 0 errors, about 40,000 words checked
    * - ``make perf-binner``
      - 0 errors, figures above
-   * - testbench built with ``verilator --binary --assert --timing -Wall
-       -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM`` and run with seed 1
-     - builds without warnings, 0 errors on the same jobs
+   * - ``tb_binner`` and ``tb_binner_delay`` built with ``verilator --binary
+       --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM`` and run
+       with seed 1
+     - build without warnings, 0 errors on the same jobs
 
 Two deliberate test bugs were applied by hand to copies of the RTL (never to
 the files in ``rtl/binner``) to see that the count check catches them. Both
@@ -342,30 +379,38 @@ Known limits
 ------------
 
 - Pass two runs at one record per clock and about 4.7 keys per clock on the
-  measured scene, below the plan's two records and eight keys per clock.
+  measured scene, below the plan's two records and eight keys per clock. The
+  read-back alone could hand over both records of a beat, but the coverage
+  block takes one record per clock and the eight banks already limit the
+  scatter. Two records per clock would need a second coverage set-up and
+  eight more row lanes, an expander that takes two groups per clock, and
+  about twice the banks to sustain eight keys per clock at the packing seen
+  here.
 - The write-combining sets are direct mapped, so wide views thrash.
 - The two deliberate test bugs above were run by hand. No make target runs
   them.
 - The RAM depths of the counters (2,160) and fill states (1,080) are not
   powers of two. Synthesis lint warns that the wrapper's read can pass the end
   of the array.
-- The delay lines that carry a record's fields past the reciprocal and square
-  root recurrences are flop shift registers of up to about 6 Kbit each. They
-  are pipeline state, not storage, but they are above the 4,096-bit line for
-  flop arrays.
-- The binner misses the 2,080 ps clock. Synthesis of the whole unit with the
-  RAMs as black boxes (``make -f syn/syn.mk synth-binner``) gives 509,987
-  cells and an area of 78,901 um^2, and static timing at the slow corner a
-  worst setup slack of -1,078 ps. The worst paths in both reports (50
-  endpoints in the synthesis estimate, 5 in the timing report) run from the
-  expander's group queue through the bank assignment of sixteen candidate rows
-  into the bank queues. The fix we see is to plan each group's rounds of
-  disjoint runs in a feed-forward stage ahead of the queue, so that the
-  expander only issues precomputed rounds. That stage is not built. The
-  coverage block alone (``make -f syn/syn.mk synth-binner_cover``, 189,231
-  cells, area 30,335 um^2) meets the clock with 175 ps of setup slack. Both
-  runs show -22 ps of hold slack at the fast corner with ideal clocks, which
-  is left to layout.
+- The delay lines in RAMs round their depth up to a power of two (23, 24 and
+  40 words to 32, 32 and 64), and the words past the line's length are never
+  used.
+- The binner meets the 2,080 ps clock in synthesis with the RAMs as black
+  boxes (``make -f syn/syn.mk synth-binner``, which also runs static timing).
+  The run gives 504,818 cells and an area of 75,527 um^2. Static timing at the
+  slow corner gives a worst setup slack of 122 ps with no failing endpoint,
+  and the fast corner a hold slack of 8 ps with ideal clocks. The worst setup
+  paths run from the job port into the read-back and through the coverage row
+  lanes. The synthesis estimate of the layout still misses the clock by
+  57 ps. Its worst paths are in the coverage row lanes, from counter read data
+  into RAM writes, and from the scatter's burst arbiter to the write-request
+  port. Static timing has no
+  access times for the black-box RAMs, so the paths that start or end at a RAM
+  must be checked again with the macros' timing models.
+- ``make -f syn/syn.mk synth-binner_cover`` stops, because that target does
+  not leave the RAMs as black boxes and the coverage block now has RAMs in its
+  delay lines. With the RAMs added as black boxes to that target, the run gave
+  181,836 cells, an area of 27,811 um^2 and a worst setup slack of 121 ps.
 - Lint of the binner alone reports ``SYNCASYNCNET`` on ``rst_ni``. The shared
   FIFO shows the same warning, so it comes from the common assertion macros.
   The Verilator build of the testbench shows it too, together with the

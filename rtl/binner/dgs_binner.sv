@@ -2,43 +2,43 @@
 `include "dgs_assert.svh"
 
 module dgs_binner (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  dgs_pkg::job_t job_i,
-    input  logic job_start_i,
-    input  logic job_flush_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input dgs_pkg::job_t job_i,
+    input logic job_start_i,
+    input logic job_flush_i,
     output logic idle_o,
-    input  logic proj_valid_i,
+    input logic proj_valid_i,
     output logic proj_ready_o,
-    input  dgs_pkg::proj_t proj_i,
-    input  logic color_valid_i,
+    input dgs_pkg::proj_t proj_i,
+    input logic color_valid_i,
     output logic color_ready_o,
-    input  dgs_pkg::color_t color_i,
+    input dgs_pkg::color_t color_i,
     // memory port client, reads
     output logic mem_rd_req_valid_o,
-    input  logic mem_rd_req_ready_i,
+    input logic mem_rd_req_ready_i,
     output dgs_pkg::rd_req_t mem_rd_req_o,
-    input  logic mem_rd_valid_i,
+    input logic mem_rd_valid_i,
     output logic mem_rd_ready_o,
-    input  dgs_pkg::rd_beat_t mem_rd_beat_i,
+    input dgs_pkg::rd_beat_t mem_rd_beat_i,
     // memory port client, writes
     output logic mem_wr_req_valid_o,
-    input  logic mem_wr_req_ready_i,
+    input logic mem_wr_req_ready_i,
     output dgs_pkg::wr_req_t mem_wr_req_o,
     output logic mem_wr_valid_o,
-    input  logic mem_wr_ready_i,
+    input logic mem_wr_ready_i,
     output dgs_pkg::wr_beat_t mem_wr_beat_o,
-    input  logic mem_wr_resp_valid_i,
-    input  logic mem_wr_resp_err_i,
-    input  logic [dgs_pkg::WrOutstandingW-1:0] mem_wr_outstanding_i,
+    input logic mem_wr_resp_valid_i,
+    input logic mem_wr_resp_err_i,
+    input logic [dgs_pkg::WrOutstandingW-1:0] mem_wr_outstanding_i,
     // band hand-off
     output logic band_valid_o,
-    input  logic band_ready_i,
+    input logic band_ready_i,
     output dgs_pkg::band_t band_o,
-    input  logic release_valid_i,
-    input  logic release_half_i,
+    input logic release_valid_i,
+    input logic release_half_i,
     // errors and counters
-    input  logic mem_err_seen_i,
+    input logic mem_err_seen_i,
     output logic err_keybuf_o,
     output logic err_internal_o,
     output logic perf_pass1_o,
@@ -87,6 +87,11 @@ module dgs_binner (
   logic flushing;
   assign flushing = job_flush_i;
   assign stopping = flushing || (state_q == StDrain);
+
+  // Write sources see a flush one clock late, from the drain state, to keep
+  // the flush input off the request multiplexer. The port's valid drops at once.
+  logic source_stop;
+  assign source_stop = (state_q == StDrain);
 
   // Only the binner's own job fields are read, and write errors reach ctrl through the port
   logic unused_inputs;
@@ -141,7 +146,7 @@ module dgs_binner (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear),
-      .stop_i       (stopping),
+      .stop_i       (source_stop),
       .gauss_count_i(job_i.gauss_count),
       .rec2d_base_i ({job_i.view[1].rec2d_base, job_i.view[0].rec2d_base}),
       .in_valid_i   (join_valid && cover_in_ready && (state_q == StPass1) && !flushing),
@@ -284,6 +289,21 @@ module dgs_binner (
 
   assign plan_start = (state_q == StPlan) && first_q;
 
+  // Planning starts long after the job start, so its job fields go through a
+  // register to keep the job port off the band table's path
+  logic plan_two_views_q;
+  tile_coord_t plan_tiles_x_q, plan_tiles_y_q;
+  logic [ 7:0] plan_band_cap_q;
+  logic [31:0] plan_half_bytes_q;
+
+  always_ff @(posedge clk_i) begin
+    plan_two_views_q  <= (job_i.view_count == 2'd2);
+    plan_tiles_x_q    <= tiles_x;
+    plan_tiles_y_q    <= tiles_y;
+    plan_band_cap_q   <= job_i.band_cap;
+    plan_half_bytes_q <= half_bytes;
+  end
+
   dgs_binner_plan #(
       .CountW(CountW)
   ) u_plan (
@@ -291,11 +311,11 @@ module dgs_binner (
       .rst_ni      (rst_ni),
       .clear_i     (clear),
       .start_i     (plan_start),
-      .two_views_i (job_i.view_count == 2'd2),
-      .tiles_x_i   (tiles_x),
-      .tiles_y_i   (tiles_y),
-      .band_cap_i  (job_i.band_cap),
-      .half_bytes_i(half_bytes),
+      .two_views_i (plan_two_views_q),
+      .tiles_x_i   (plan_tiles_x_q),
+      .tiles_y_i   (plan_tiles_y_q),
+      .band_cap_i  (plan_band_cap_q),
+      .half_bytes_i(plan_half_bytes_q),
       .scan_valid_o(plan_scan_valid),
       .scan_first_o(plan_scan_first),
       .scan_view_o (plan_scan_view),
@@ -337,7 +357,7 @@ module dgs_binner (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
-      .stop_i      (stopping),
+      .stop_i      (source_stop),
       .start_i     (table_start),
       .view_i      (band_cur.view),
       .first_row_i (band_cur.first_row),
@@ -411,7 +431,7 @@ module dgs_binner (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
-      .stop_i         (stopping),
+      .stop_i         (source_stop),
       .half_base_i    (half_base),
       .first_row_i    (band_cur.first_row),
       .rows_i         (band_cur.rows),

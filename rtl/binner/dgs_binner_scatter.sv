@@ -49,64 +49,73 @@ module dgs_binner_scatter
 );
 
   localparam int unsigned Banks = 8;
-  localparam int unsigned LaneW = $clog2(RowLanes);
 
   // SPAN EXPANSION
-  // Tile (tx, ty) lives in bank (tx + 3 ty) mod 8, so a run of up to eight
-  // neighbouring tiles fills distinct banks and the short spans of a few
-  // neighbouring rows mostly land in different banks in the same clock. A
-  // group that needs more than one clock is held, and the next group's spans
-  // join it in the clock that finishes it.
-  localparam int unsigned Cands = 2 * RowLanes;
-  localparam int unsigned CandW = $clog2(Cands);
+  // Tile (tx, ty) lives in bank (tx + 3 ty) mod 8, so a run of eight
+  // neighbouring tiles fills every bank once. A row is cut into full runs of
+  // eight tiles and a tail of one to eight tiles. The banks of every tail and
+  // the pairs of tails that share a bank are computed ahead of the group
+  // queue, so the expander's choice is a short chain of gates. Keys of a tile
+  // may go out in any order.
+  localparam int unsigned FullW = $clog2((MaxTilesDim + 7) / 8);
 
-  logic held_q;
-  logic [KeyW-1:0] held_key_q;
-  logic [RowLanes-1:0] held_pending_q;
-  tile_coord_t [RowLanes-1:0] held_ty_q, held_lo_q, held_hi_q;
-
-  logic [RowLanes-1:0] in_band;
-  logic [Cands-1:0] pending, take;
-  tile_coord_t [Cands-1:0] c_ty, c_lo, c_end, c_hi;
-  logic [Cands-1:0][2:0] shift;
-  logic [Cands-1:0][Banks-1:0] mask;
-  logic [Cands-1:0] whole;
-  logic [Banks-1:0] used;
-  logic [Banks-1:0] bank_ready, bank_valid;
-  logic [Banks-1:0][CandW-1:0] bank_cand;
-  tile_coord_t [Banks-1:0] bank_tx, bank_ty;
-  logic [Banks-1:0][KeyW-1:0] bank_key;
-  logic [CandW-1:0] lead;
-  logic lead_found, lead_last, held_done, take_in, issue;
-
-  // INPUT QUEUE
-  // The expander works from registers, and the coverage block sees only the
-  // queue's own ready, so its stall does not wait on the expander.
   typedef struct packed {
-    logic [KeyW-1:0]            key;
-    logic [RowLanes-1:0]        band;
-    tile_coord_t [RowLanes-1:0] ty;
-    tile_coord_t [RowLanes-1:0] lo;
-    tile_coord_t [RowLanes-1:0] hi;
+    tile_coord_t      ty;
+    tile_coord_t      lo;     // next full run
+    logic [FullW-1:0] full;   // full runs left
+    tile_coord_t      tail;   // first tile of the tail
+    logic [2:0]       shift;  // bank of the row's first tile
+    logic [Banks-1:0] mask;   // banks of the tail
+  } row_t;
+
+  typedef struct packed {
+    logic [KeyW-1:0]                   key;
+    row_t [RowLanes-1:0]               row;
+    logic [RowLanes-1:0]               band;
+    logic [RowLanes-1:0]               has_full;
+    logic [RowLanes-1:0][RowLanes-1:0] conflict;  // row l against earlier row k
   } group_t;
 
+  function automatic logic [Banks-1:0] run_mask(input logic [3:0] width, input logic [2:0] rot);
+    logic [2*Banks-1:0] wide;
+    wide = {8'h00, 8'hff >> (4'd8 - width)} << rot;
+    return wide[Banks-1:0] | wide[2*Banks-1:Banks];
+  endfunction
+
+  // GROUP PLAN: band, full runs, tail banks and the pairs of tails that share a bank
+  row_t [RowLanes-1:0] plan_row;
+  logic [RowLanes-1:0] in_band, span_reversed;
   group_t group_in, group;
   logic group_valid, group_pop;
   logic [1:0] group_count;
 
-  // Rows outside the band carry no keys
-  for (genvar l = 0; l < RowLanes; l++) begin : g_band
-    assign in_band[l] = in_span_valid_i[l] && (in_ty_i[l] >= first_row_i) &&
-        ({1'b0, in_ty_i[l]} < {1'b0, first_row_i} + {1'b0, rows_i});
+  always_comb begin
+    for (int l = 0; l < RowLanes; l++) begin
+      tile_coord_t diff;
+      in_band[l] = in_span_valid_i[l] && (in_ty_i[l] >= first_row_i) &&
+          ({1'b0, in_ty_i[l]} < {1'b0, first_row_i} + {1'b0, rows_i});
+      diff = in_tx_hi_i[l] - in_tx_lo_i[l];
+      span_reversed[l] = in_band[l] && (in_tx_hi_i[l] < in_tx_lo_i[l]);
+      plan_row[l].ty = in_ty_i[l];
+      plan_row[l].lo = in_tx_lo_i[l];
+      plan_row[l].full = in_band[l] ? FullW'(diff >> 3) : '0;
+      plan_row[l].tail = in_tx_lo_i[l] + (diff & ~tile_coord_t'(7));
+      plan_row[l].shift = 3'(in_tx_lo_i[l] + (in_ty_i[l] << 1) + in_ty_i[l]);
+      plan_row[l].mask = run_mask({1'b0, diff[2:0]} + 4'd1, plan_row[l].shift);
+    end
+    group_in.key = in_key_i;
+    group_in.row = plan_row;
+    group_in.band = in_band;
+    group_in.conflict = '0;
+    for (int l = 0; l < RowLanes; l++) begin
+      group_in.has_full[l] = (plan_row[l].full != '0);
+      for (int k = 0; k < l; k++) begin
+        group_in.conflict[l][k] = ((plan_row[l].mask & plan_row[k].mask) != '0);
+      end
+    end
   end
-  assign group_in = '{
-          key: in_key_i,
-          band: in_band,
-          ty: in_ty_i,
-          lo: in_tx_lo_i,
-          hi: in_tx_hi_i
-      };
 
+  // GROUP QUEUE
   dgs_fifo #(
       .Width($bits(group_t)),
       .Depth(2)
@@ -123,131 +132,158 @@ module dgs_binner_scatter
       .count_o    (group_count)
   );
 
-  function automatic logic [Banks-1:0] run_mask(input logic [3:0] width, input logic [2:0] rot);
-    logic [2*Banks-1:0] wide;
-    wide = {8'h00, 8'hff >> (4'd8 - width)} << rot;
-    return wide[Banks-1:0] | wide[2*Banks-1:Banks];
-  endfunction
+  // EXPANDER
+  // The held group sends its tails first, as many as fit in row order, and
+  // then its full runs, one per clock. Its last clock is known without the
+  // row-order choice: no two pending tails share a bank and no full run is
+  // left. In that clock the next group's tails join in row order where their
+  // banks are free.
+  logic held_q;
+  logic [KeyW-1:0] held_key_q;
+  row_t [RowLanes-1:0] held_row_q;
+  logic [RowLanes-1:0] held_pending_q, held_full_q;
+  logic [RowLanes-1:0][RowLanes-1:0] held_conflict_q;
 
-  // Candidates 0..7 are the held group's rows, 8..15 the incoming group's
+  logic in_tails, tails_clash, held_last, lead_one, take_in, issue;
+  logic [RowLanes-1:0] take, lead, merge, left;
+  logic [Banks-1:0] held_used, used;
+  logic [Banks-1:0] bank_ready, bank_valid;
+  tile_coord_t [Banks-1:0] bank_tx, bank_ty;
+  logic [Banks-1:0][KeyW-1:0] bank_key;
+  logic head_done;
+
+  assign in_tails = held_q && (held_pending_q != '0);
+  assign lead = held_full_q & (~held_full_q + 1'b1);
+
+  always_comb begin
+    tails_clash = 1'b0;
+    held_used = '0;
+    lead_one = 1'b0;
+    for (int l = 0; l < RowLanes; l++) begin
+      if (held_pending_q[l]) held_used = held_used | held_row_q[l].mask;
+      for (int k = 0; k < l; k++) begin
+        if (held_pending_q[l] && held_pending_q[k] && held_conflict_q[l][k]) tails_clash = 1'b1;
+      end
+      if (lead[l] && (held_row_q[l].full == FullW'(1))) lead_one = 1'b1;
+    end
+    if (held_q && !in_tails) held_used = '1;
+  end
+
+  // Tails of the held group in row order, on a clock that is not its last
   always_comb begin
     for (int l = 0; l < RowLanes; l++) begin
-      pending[l] = held_q && held_pending_q[l];
-      c_ty[l] = held_ty_q[l];
-      c_lo[l] = held_lo_q[l];
-      c_end[l] = held_hi_q[l];
-      pending[RowLanes+l] = group_valid && group.band[l];
-      c_ty[RowLanes+l] = group.ty[l];
-      c_lo[RowLanes+l] = group.lo[l];
-      c_end[RowLanes+l] = group.hi[l];
-    end
-    for (int c = 0; c < Cands; c++) begin
-      logic [7:0] span;
-      span = {1'b0, c_end[c]} - {1'b0, c_lo[c]};
-      whole[c] = (span <= 8'd7);
-      c_hi[c] = whole[c] ? c_end[c] : c_lo[c] + tile_coord_t'(7);
-      shift[c] = 3'(c_lo[c] + (c_ty[c] << 1) + c_ty[c]);
-      mask[c] = run_mask(4'(c_hi[c] - c_lo[c]) + 4'd1, shift[c]);
-    end
-
-    // The lowest pending row of the oldest group may go out in part
-    lead = '0;
-    lead_found = 1'b0;
-    for (int c = Cands - 1; c >= 0; c--) begin
-      if (pending[c] && (held_q ? (c < RowLanes) : 1'b1)) begin
-        lead = CandW'(c);
-        lead_found = 1'b1;
+      take[l] = held_pending_q[l];
+      for (int k = 0; k < l; k++) begin
+        if (take[k] && held_conflict_q[l][k]) take[l] = 1'b0;
       end
-    end
-
-    used = '0;
-    take = '0;
-    lead_last = 1'b0;
-    if (lead_found) begin
-      take[lead] = 1'b1;
-      used = mask[lead];
-      lead_last = whole[lead];
-    end
-    for (int l = 0; l < RowLanes; l++) begin
-      if (pending[l] && !take[l] && whole[l] && ((mask[l] & used) == '0)) begin
-        take[l] = 1'b1;
-        used = used | mask[l];
-      end
-    end
-    held_done = !held_q ||
-        (((held_pending_q & ~take[RowLanes-1:0]) == '0) && (lead_last || lead >= CandW'(RowLanes)));
-    take_in = group_valid && held_done;
-    for (int l = 0; l < RowLanes; l++) begin
-      if (take_in && pending[RowLanes+l] && !take[RowLanes+l] && whole[RowLanes+l] &&
-          ((mask[RowLanes+l] & used) == '0)) begin
-        take[RowLanes+l] = 1'b1;
-        used = used | mask[RowLanes+l];
-      end
-    end
-    if (!take_in) begin
-      for (int l = 0; l < RowLanes; l++) begin
-        if (take[RowLanes+l]) used = used & ~mask[RowLanes+l];
-      end
-      take[Cands-1:RowLanes] = '0;
-    end
-
-    for (int b = 0; b < Banks; b++) begin
-      bank_cand[b] = '0;
-      for (int c = 0; c < Cands; c++) begin
-        if (take[c] && mask[c][b]) bank_cand[b] = CandW'(c);
-      end
-      bank_tx[b]  = c_lo[bank_cand[b]] + tile_coord_t'(3'(3'(b) - shift[bank_cand[b]]));
-      bank_ty[b]  = c_ty[bank_cand[b]];
-      bank_key[b] = (bank_cand[b] < CandW'(RowLanes)) ? held_key_q : group.key;
     end
   end
+
+  assign held_last = !held_q ||
+      (in_tails ? (!tails_clash && (held_full_q == '0)) :
+                  (((held_full_q & ~lead) == '0) && lead_one));
+  assign take_in = group_valid && held_last;
+
+  // Tails of the next group that fit beside the held group's last clock
+  always_comb begin
+    for (int l = 0; l < RowLanes; l++) begin
+      merge[l] = take_in && group.band[l] && ((group.row[l].mask & held_used) == '0);
+      for (int k = 0; k < l; k++) begin
+        if (merge[k] && group.conflict[l][k]) merge[l] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    used = '0;
+    for (int l = 0; l < RowLanes; l++) begin
+      if (in_tails && take[l]) used = used | held_row_q[l].mask;
+      if (merge[l]) used = used | group.row[l].mask;
+    end
+    if (held_q && !in_tails) used = '1;
+  end
+
+  assign left = group.band & ~merge;
+  assign head_done = (left == '0) && (group.has_full == '0);
 
   // Runs go out when every bank they touch can take its key
   assign issue = ((used & ~bank_ready) == '0);
   assign bank_valid = issue ? used : '0;
   assign group_pop = take_in && issue;
 
-  // What is left of a group after this clock
-  logic [RowLanes-1:0] left_held, left_in;
-  logic lead_part;
-  assign lead_part = lead_found && !lead_last;
+  // Runs of one clock cover disjoint banks, so each bank's key comes from an AND-OR select
   always_comb begin
-    left_held = held_pending_q & ~take[RowLanes-1:0];
-    left_in   = group.band & ~take[Cands-1:RowLanes];
-    if (lead_part && lead < CandW'(RowLanes)) left_held[lead[LaneW-1:0]] = 1'b1;
-    if (lead_part && lead >= CandW'(RowLanes)) left_in[lead[LaneW-1:0]] = 1'b1;
+    for (int b = 0; b < Banks; b++) begin
+      tile_coord_t start, ty;
+      logic [2:0] shift;
+      logic from_group;
+      start = '0;
+      ty = '0;
+      shift = '0;
+      from_group = 1'b0;
+      for (int l = 0; l < RowLanes; l++) begin
+        if (in_tails && take[l] && held_row_q[l].mask[b]) begin
+          start = start | held_row_q[l].tail;
+          ty = ty | held_row_q[l].ty;
+          shift = shift | held_row_q[l].shift;
+        end
+        if (held_q && !in_tails && lead[l]) begin
+          start = start | held_row_q[l].lo;
+          ty = ty | held_row_q[l].ty;
+          shift = shift | held_row_q[l].shift;
+        end
+        if (merge[l] && group.row[l].mask[b]) begin
+          start = start | group.row[l].tail;
+          ty = ty | group.row[l].ty;
+          shift = shift | group.row[l].shift;
+          from_group = 1'b1;
+        end
+      end
+      bank_tx[b]  = start + tile_coord_t'(3'(3'(b) - shift));
+      bank_ty[b]  = ty;
+      bank_key[b] = from_group ? group.key : held_key_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= 1'b0;
       held_pending_q <= '0;
+      held_full_q <= '0;
     end else if (clear_i) begin
       held_q <= 1'b0;
       held_pending_q <= '0;
+      held_full_q <= '0;
     end else if (issue) begin
-      if (!held_done) begin
-        held_pending_q <= left_held;
-      end else if (take_in) begin
-        held_q <= (left_in != '0);
-        held_pending_q <= left_in;
+      if (!held_last) begin
+        if (in_tails) begin
+          held_pending_q <= held_pending_q & ~take;
+        end else begin
+          for (int l = 0; l < RowLanes; l++) begin
+            if (lead[l] && (held_row_q[l].full == FullW'(1))) held_full_q[l] <= 1'b0;
+          end
+        end
       end else begin
-        held_q <= 1'b0;
-        held_pending_q <= '0;
+        held_q <= take_in && !head_done;
+        held_pending_q <= take_in ? left : '0;
+        held_full_q <= take_in ? group.has_full : '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      if (!held_done) begin
-        if (lead_part) held_lo_q[lead[LaneW-1:0]] <= c_hi[lead] + 1'b1;
-      end else if (take_in) begin
+      if (!held_last && !in_tails) begin
+        for (int l = 0; l < RowLanes; l++) begin
+          if (lead[l]) begin
+            held_row_q[l].lo   <= held_row_q[l].lo + tile_coord_t'(8);
+            held_row_q[l].full <= held_row_q[l].full - 1'b1;
+          end
+        end
+      end else if (held_last && take_in) begin
         held_key_q <= group.key;
-        held_ty_q  <= group.ty;
-        held_hi_q  <= group.hi;
-        held_lo_q  <= group.lo;
-        if (lead_part) held_lo_q[lead[LaneW-1:0]] <= c_hi[lead] + 1'b1;
+        held_row_q <= group.row;
+        held_conflict_q <= group.conflict;
       end
     end
   end
@@ -411,5 +447,8 @@ module dgs_binner_scatter
   `DGS_ASSERT_NEVER(owners_range, queue_count > 2'd2, clk_i, rst_ni)
   `DGS_ASSERT(in_hs_hold, (in_valid_i && !in_ready_o) |=> (in_valid_i || stop_i), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(groups_range, group_count > 2'd2, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(held_empty, held_q && (held_pending_q == '0) && (held_full_q == '0), clk_i,
+                    rst_ni)
+  `DGS_ASSERT_NEVER(span_order, in_valid_i && (span_reversed != '0), clk_i, rst_ni)
 
 endmodule

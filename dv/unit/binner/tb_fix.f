@@ -1,0 +1,2 @@
+../../../rtl/binner/dgs_binner_pkg.sv
+tb_binner_fix.sv
