@@ -329,13 +329,13 @@ critical.
      - ``g_lane[0].u_row.c12_q`` to ``g_lane[3].u_row.s_r_part_q``
    * - ``synth-binner``
      - ``dgs_binner``
-     - 509,987
-     - 122,346
-     - 78,901
-     - -1,321
+     - 504,818
+     - 109,257
+     - 75,527
+     - -57
      - +8
-     - ``u_scatter.u_groups.rd_ptr_q`` to
-       ``u_scatter.g_bank[2].u_queue.mem_q``, span expansion
+     - coverage row lanes, counter RAM read to RAM write (netlist timing of
+       the same run: +122)
    * - ``synth-splat_lookup``
      - ``dgs_splat_lookup``
      - 1,453
@@ -392,7 +392,8 @@ critical.
      - ``u_binner.u_scatter.u_groups.rd_ptr_q`` to
        ``u_binner.u_scatter.g_bank[0].u_queue.mem_q``
 
-``synth-top_shell`` took 13 minutes on 4 threads and 8.0 GB of memory. The
+``synth-top_shell`` took 13 minutes on 4 threads and 8.0 GB of memory. It ran
+before the binner's scatter was restructured and has not been repeated. The
 binner path misses by so much that synthesis relaxes the whole clock to what
 it can reach, so the other paths of this run are not final until that path is
 fixed. The only other failing path in its estimate runs from
@@ -413,23 +414,11 @@ These are to be fixed in the RTL. The clock stays at 2,080 ps.
      - Path
      - Diagnosis
    * - ``synth-binner``
-     - ``u_scatter.u_groups.rd_ptr_q`` to ``u_scatter.g_bank[*].u_queue.mem_q``
-       (about 3,200 ps of logic)
-     - The read mux of the two-entry group FIFO, the bank of each span
-       ((tx + 3 ty) mod 8), the run masks and the pick among 8 candidates for
-       each bank all sit in one clock before the bank queues. The masks should
-       be registered before the pick.
-   * - ``synth-binner``
-     - ``job_flush_i`` and ``u_recwr.u_jobs.rd_ptr_q`` to ``mem_wr_req_o``
-       (port), ``job_i`` to ``mem_rd_req_valid_o`` (port)
-     - The memory requests are formed from a FIFO read mux, the job's base
-       addresses and the flush with no register before the memory port. The
-       request outputs should come from registers.
-   * - ``synth-binner``
-     - ``u_scatter.g_bank[0].u_wcb.s2_set_q`` to ``perf_keys_o`` (port)
-     - ``keys_o`` of the scatter adds the take signals of the 8 banks, which
-       come from each bank's slot lookup in the same clock, and leaves the
-       unit with no register.
+     - counter RAM reads into RAM writes in the coverage row lanes, and the
+       scatter's burst arbiter to ``mem_wr_req_o``
+     - The estimate misses by 57 ps, and timing of the netlist passes with
+       +122 ps. Paths at the black-box RAMs must be timed again with the
+       macros' own models.
    * - ``synth-tile_writer``
      - ``job_i`` to the background multiply ``u_over.u_mul``
      - The background colour goes from the port into stage 1 of the
