@@ -42,7 +42,7 @@ Structure
      - two banks of 1,024 x 256 bits, one line per record
      - ``dgs_ram_1r1w``
    * - Tag store
-     - two banks of 256 sets x 4 ways x 58 bits
+     - eight banks of 64 sets x 4 ways x 58 bits
      - ``dgs_ram_1r1w``
    * - Queue halves
      - 2 x 256 entries x 62 bits
@@ -52,14 +52,19 @@ The cache is four-way set-associative. The set of Gaussian g in view v is
 g[8:0] XOR (v << 8), and the tag keeps v and g[18:9]. A way holds a valid bit, a
 pending bit with the number of its fill, the tag, and the position of the last
 queued entry that reads the line (its tile's sequence tag and its index in the
-tile). The set's lowest bit picks the tag bank and the record bank.
+tile). The set's lowest three bits pick the tag bank, and its lowest bit picks
+the record bank.
 
 Lookup
 ------
 
 Each stream has one lookup slot. A slot reads its set in one clock and resolves
 it in the next, and both streams issue in the same clock when their sets sit in
-different tag banks. On a bank clash the stream of the current tile goes first.
+different tag banks. On a bank clash the stream of the current tile normally
+goes first. While the current half is within 64 entries of the run-ahead cap
+and the next tile's half is below it, the next tile's stream goes first
+instead, so that the next tile starts with a deep run-ahead. This choice is
+registered, and being a clock old only changes which stream waits.
 A slot keeps its own copy of the set while it waits, and the other slot may not
 take the same set meanwhile, so neither update is lost. A read of a set that is
 written in the same clock takes the written value.
@@ -82,15 +87,19 @@ outstanding exactly when (f - returned) < (issued - returned) in 16-bit
 arithmetic. No clear is needed when a fill returns, and every write of a set
 refreshes its pending bits.
 
-The next tile may pin at most two ways of a set. A lookup of the next tile that
-would pin a third way, or that finds no free way, leaves its slot for a held
-register and retries from there, so the current tile's stream is never blocked
-behind it. The current tile can then always allocate: at most two ways are held
-by the next tile, and the others are free, pending (a fill returns) or held by
-entries of the current tile (the raster consumes them).
+The next tile may pin at most three of the four ways of a set. A lookup of the
+next tile that would pin the fourth way, or that finds no free way, leaves its
+slot for a held register and retries from there, so the current tile's stream
+is never blocked behind it. The current tile can then always allocate: at least
+one way is not held by the next tile, and it is free, pending (a fill returns)
+or held by an earlier entry of the current tile (the raster consumes it). With
+a limit of two ways the next tile stalled at its first set with three entries,
+often about 100 entries into its run-ahead, because neighbouring tiles share
+most of their lines.
 
 At most one miss is allocated per clock. If both slots miss, or both write the
-same tag bank, the current tile's slot goes first and the other waits a clock.
+same tag bank, the slot of the stream that goes first wins and the other waits a
+clock.
 
 Misses and fills
 ----------------
@@ -136,7 +145,7 @@ A term for any other tile is ignored.
 Job start, flush and idle
 -------------------------
 
-``job_start_i`` starts a sweep that clears both tag banks in 256 clocks, resets
+``job_start_i`` starts a sweep that clears the eight tag banks in 64 clocks, resets
 the fill counters and the raster position, and empties every queue. The inputs
 hold at most two tokens per stream during the sweep. Under ``job_flush_i`` the
 inputs are accepted and discarded, the queues and miss FIFO are cleared, no read
@@ -155,7 +164,7 @@ Rates
   entry register). With the half empty and the record present it is offered to
   the raster about eight clocks after the handshake (RAM FIFO, prefetch, record
   read, output FIFO).
-- The tag sweep at job start holds the first lookup for 256 clocks.
+- The tag sweep at job start holds the first lookup for 64 clocks.
 
 The testbench phases below report the raster model's idle clocks, counted while
 it has started a tile, wants an item and finds none, and how many of them fall
@@ -173,48 +182,78 @@ in the first tile of the job.
    * - one set
      - 12
      - 206
-     - 15,776
-     - 13,717
-     - 1,313
+     - 15,222
+     - 13,413
+     - 1,478
    * - random
      - 60
-     - 4,993
-     - 17,948
-     - 8,746
+     - 5,010
+     - 17,195
+     - 8,240
      - 0
    * - long
      - 8
-     - 6,352
-     - 15,275
-     - 6,218
-     - 1,327
+     - 6,336
+     - 15,375
+     - 6,472
+     - 1,328
    * - after flush
      - 20
      - 1,150
-     - 6,311
-     - 1,746
-     - 411
+     - 6,181
+     - 1,825
+     - 390
    * - rate
      - 20
      - 910
-     - 2,420
-     - 27
-     - 27
+     - 2,219
+     - 18
+     - 18
+   * - overlap
+     - 24
+     - 1,233
+     - 4,994
+     - 489
+     - 178
 
 The idle clocks of the first four phases come from memory latencies of 20 to
 400 clocks on mostly missing keys. In the rate phase (latency 20, no
 backpressure, 150 keys per tile with 110 shared with the previous tile, every
-second tile terminated after 60 keys) all 27 idle clocks fall at the start of
-the first tile, and none is lost at the 19 tile changes.
+second tile terminated after 60 keys) all 18 idle clocks fall at the start of
+the first tile, and none is lost at the 19 tile changes. In the overlap phase
+311 clocks are lost after the first tile for 4,140 items taken. The same phase
+on the design with two tag banks, two ways for the next tile and the current
+stream always first lost 1,738.
 
 Synthesis at the slow corner (``make -f syn/syn.mk synth-splat_fetch``, RAMs as
-black boxes) meets 2,080 ps with 20 ps to spare by the synthesis estimate of the
-layout (6,656 registers, area 4,096), and the timing of the whole netlist that
-follows gives a setup slack of 83 ps. Entries are registered before the queue
-RAM, because the path from the tag RAM through the lookup into the queue RAM
+black boxes) meets 2,080 ps with no time to spare by the synthesis estimate of
+the layout (6,655 registers, area 4,516), and the timing of the whole netlist
+that follows gives a setup slack of 51 ps and a hold slack of 10 ps. The eight
+tag banks widen the multiplexer from the tag RAMs into the lookup, which took
+20 ps of margin and 10% of area compared with two banks. Entries are registered
+before the queue RAM, because the path from the tag RAM through the lookup into the queue RAM
 missed by 51 ps without that register. The lookup alone
 (``synth-splat_lookup``, ports unregistered) misses by 26 ps port to port, and
 inside the unit it sits between registers.
+
+Measured scene
+--------------
+
+On the measured scene (``make test-top-throughput``, seed 1) the blend array
+takes 121,604 splats in 135,654 work clocks, an accept rate of 0.896 against
+the target of at least 0.90, and the job takes 201,515 clocks against
+1.2 x (pairs + projected) = 193,924. With two tag banks, two ways for the next
+tile and the current stream always first, the same run gave 0.751 and 229,414
+clocks. The next tile's stream then stopped at its first set with a third
+entry and lost about half of its lookups to bank clashes with the current
+stream, so a tile started with about 110 entries looked up instead of 192, and
+its later entries waited for their fills.
+
+Most of the clocks still lost find the head entry of the current tile waiting
+for its fill. Under the load of the back end a fill takes about 172 clocks from
+request to data, close to the run-ahead cap of 192 entries, and the current
+stream falls below the cap when it waits for a free way, a tag bank or the one
+miss per clock.
 
 Testing
 -------
@@ -254,6 +293,11 @@ gather pulses must equal the reads.
    * - rate
      - latency 20, no backpressure, idle clocks at tile changes
        (design-review R4)
+   * - overlap
+     - latency 150, no backpressure, 24 tiles of 300 keys over random sets,
+       neighbours sharing 260 keys, every tile terminated after 180 items. The
+       phase fails if the raster idles after the first tile for more than a
+       tenth of the items it takes (design-review R12).
 
 .. list-table::
    :header-rows: 1
@@ -263,7 +307,7 @@ gather pulses must equal the reads.
      - Reads in flight at most
      - Errors
    * - all phases
-     - 20,690
+     - 25,154
      - 128
      - 0
 
@@ -276,9 +320,11 @@ Known weaknesses
 - A line whose fill number lies 65,536 fills back can look pending until the
   fill of the same number returns. This delays its readers but never returns a
   wrong record.
-- A bounced lookup of the next tile retries every clock. The current stream
-  keeps the first pick of the tag banks, but while a retry holds a set, a
-  lookup of the same set by the current stream waits a clock.
-- The accept rate and the gather ratio on the measured scene belong to the
-  top-level runs and were not measured here.
-- When both streams ask the same tag bank, one of them waits a clock.
+- A bounced lookup of the next tile retries every clock. While a retry holds a
+  set, a lookup of the same set by the current stream waits a clock.
+- With three ways of a set held by the next tile, the current tile has one way
+  left there, and its stream waits while that way holds an entry that the
+  raster has not yet taken.
+- When both streams ask the same tag bank, or both slots miss, one of them
+  waits a clock.
+- The accept rate on the measured scene is below its target (see below).

@@ -35,8 +35,11 @@ module dgs_splat_fetch (
   localparam int unsigned MissDepth = 8;
   localparam int unsigned FillDepth = 128;
   localparam int unsigned OutDepth = 4;
-  localparam int unsigned BankSets = Sets / 2;
-  localparam int unsigned BankSetW = SetW - 1;
+  localparam int unsigned TagBanks = 8;
+  localparam int unsigned TagBankW = $clog2(TagBanks);
+  localparam int unsigned BankSets = Sets / TagBanks;
+  localparam int unsigned BankSetW = SetW - TagBankW;
+  localparam int unsigned LeadMargin = 64;
 
   typedef struct packed {
     addr_t            addr;
@@ -152,7 +155,7 @@ module dgs_splat_fetch (
     end
   end
 
-  // TAG SWEEP AT JOB START, both banks at once
+  // TAG SWEEP AT JOB START, every bank at once
   logic sweep_q;
   logic [BankSetW-1:0] sweep_set_q;
 
@@ -189,11 +192,25 @@ module dgs_splat_fetch (
   logic [1:0] queue_push;
 
   // tag banks
-  logic [1:0] tag_we, tag_re;
-  logic [1:0][BankSetW-1:0] tag_waddr, tag_raddr;
-  set_t [1:0] tag_wdata, tag_rdata;
+  logic [TagBanks-1:0] tag_we, tag_re;
+  logic [TagBanks-1:0][BankSetW-1:0] tag_waddr, tag_raddr;
+  set_t [TagBanks-1:0] tag_wdata, tag_rdata;
 
-  assign first = cur_seq_q[0];
+  // The next tile's stream goes first while the current half is within LeadMargin of its cap,
+  // so that the next tile starts with a deep run-ahead. The choice is a clock old, which is
+  // harmless because it only orders the two streams.
+  logic next_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_first_q <= 1'b0;
+    end else begin
+      next_first_q <= (10'(used_q[!cur_seq_q[0]]) < cap) &&
+          ((10'(used_q[cur_seq_q[0]]) + 10'(LeadMargin)) >= cap);
+    end
+  end
+
+  assign first = cur_seq_q[0] ^ next_first_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_source
     tile_seq_t seq;
@@ -220,7 +237,7 @@ module dgs_splat_fetch (
   always_comb begin
     issue[first] = want[first] && slot_free[first] && !clash[first];
     issue[!first] = want[!first] && slot_free[!first] && !clash[!first] &&
-        !(issue[first] && (source_set[first][0] == source_set[!first][0]));
+        !(issue[first] && (source_set[first][TagBankW-1:0] == source_set[!first][TagBankW-1:0]));
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_pop
@@ -265,19 +282,20 @@ module dgs_splat_fetch (
     end
   end
 
-  // TAG STORE, banked by the low set bit
-  for (genvar b = 0; b < 2; b++) begin : g_tags
-    logic [1:0] writer;
+  // TAG STORE, banked by the low set bits
+  for (genvar b = 0; b < TagBanks; b++) begin : g_tags
+    logic [1:0] reader, writer;
 
-    assign tag_re[b] = (issue[0] && (source_set[0][0] == 1'(b))) ||
-        (issue[1] && (source_set[1][0] == 1'(b)));
-    assign tag_raddr[b] = (issue[1] && (source_set[1][0] == 1'(b))) ? source_set[1][SetW-1:1] :
-        source_set[0][SetW-1:1];
-    assign writer[0] = slot_write[0] && (slot_set_q[0][0] == 1'(b));
-    assign writer[1] = slot_write[1] && (slot_set_q[1][0] == 1'(b));
+    assign reader[0] = issue[0] && (source_set[0][TagBankW-1:0] == TagBankW'(b));
+    assign reader[1] = issue[1] && (source_set[1][TagBankW-1:0] == TagBankW'(b));
+    assign tag_re[b] = (reader != '0);
+    assign tag_raddr[b] = reader[1] ? source_set[1][SetW-1:TagBankW] :
+        source_set[0][SetW-1:TagBankW];
+    assign writer[0] = slot_write[0] && (slot_set_q[0][TagBankW-1:0] == TagBankW'(b));
+    assign writer[1] = slot_write[1] && (slot_set_q[1][TagBankW-1:0] == TagBankW'(b));
     assign tag_we[b] = sweep_q || (writer != '0);
-    assign tag_waddr[b] = sweep_q ? sweep_set_q : writer[1] ? slot_set_q[1][SetW-1:1] :
-        slot_set_q[0][SetW-1:1];
+    assign tag_waddr[b] = sweep_q ? sweep_set_q : writer[1] ? slot_set_q[1][SetW-1:TagBankW] :
+        slot_set_q[0][SetW-1:TagBankW];
     assign tag_wdata[b] = sweep_q ? '0 : writer[1] ? slot_next[1] : slot_next[0];
 
     dgs_ram_1r1w #(
@@ -294,14 +312,15 @@ module dgs_splat_fetch (
         .rdata_o(tag_rdata[b])
     );
 
+    `DGS_ASSERT_NEVER(two_readers, reader == 2'b11, clk_i, rst_ni)
     `DGS_ASSERT_NEVER(two_writers, writer == 2'b11, clk_i, rst_ni)
   end
 
   // LOOKUP SLOTS
   for (genvar p = 0; p < 2; p++) begin : g_slot
-    logic bank;
+    logic [TagBankW-1:0] bank;
 
-    assign bank = slot_set_q[p][0];
+    assign bank = slot_set_q[p][TagBankW-1:0];
     assign slot_tags[p] = !slot_fresh_q[p] ? slot_tags_q[p] :
         slot_fwd_q[p] ? slot_fwd_data_q[p] : tag_rdata[bank];
 
@@ -319,8 +338,8 @@ module dgs_splat_fetch (
         if (issue[p]) begin
           slot_valid_q[p] <= 1'b1;
           // A write to the same set in this clock is not seen by the read
-          slot_fwd_q[p] <= tag_we[source_set[p][0]] &&
-              (tag_waddr[source_set[p][0]] == source_set[p][SetW-1:1]);
+          slot_fwd_q[p] <= tag_we[source_set[p][TagBankW-1:0]] &&
+              (tag_waddr[source_set[p][TagBankW-1:0]] == source_set[p][SetW-1:TagBankW]);
         end else if (slot_go[p] || slot_bounce[p]) begin
           slot_valid_q[p] <= 1'b0;
         end
@@ -332,7 +351,7 @@ module dgs_splat_fetch (
       if (issue[p]) begin
         slot_q[p] <= source[p];
         slot_set_q[p] <= source_set[p];
-        slot_fwd_data_q[p] <= tag_wdata[source_set[p][0]];
+        slot_fwd_data_q[p] <= tag_wdata[source_set[p][TagBankW-1:0]];
       end
     end
 
@@ -365,11 +384,11 @@ module dgs_splat_fetch (
     assign slot_bounce[p] = slot_valid_q[p] && !slot_can[p] && slot_head[p];
   end
 
-  // One tag write per bank and one miss per clock, the current tile's stream first
+  // One tag write per bank and one miss per clock, the first stream wins
   always_comb begin
     slot_lose = '0;
     if (slot_can[0] && slot_can[1] && slot_item[0] && slot_item[1] && !slot_dropped[0] &&
-        !slot_dropped[1] && ((slot_set_q[0][0] == slot_set_q[1][0]) ||
+        !slot_dropped[1] && ((slot_set_q[0][TagBankW-1:0] == slot_set_q[1][TagBankW-1:0]) ||
         (slot_miss[0] && slot_miss[1]))) begin
       slot_lose[!first] = 1'b1;
     end

@@ -75,8 +75,8 @@ module dgs_splat_lookup
     end
   end
 
-  // The next tile may pin at most two ways of a set, so the current tile can always allocate
-  assign pin_ok_o = !head_o || (hit_o && head_pin[hit_way]) || (head_pins < 3'd2);
+  // The next tile may pin all ways of a set but one, so the current tile can always allocate
+  assign pin_ok_o = !head_o || (hit_o && head_pin[hit_way]) || (head_pins < 3'(Ways - 1));
 
   // SET UPDATE
   always_comb begin

@@ -508,6 +508,36 @@ module tb_splat;
     end
     wait_job("rate");
 
+    // Two tiles in flight at a latency of 150, neighbours sharing most keys over random sets,
+    // every tile terminated before its end. Past the first tile the raster may idle for at
+    // most a tenth of the items it takes, the accept-rate target of the block.
+    lat_min = 150;
+    lat_max = 150;
+    idle_cycles = 0;
+    start_job();
+    begin
+      int gaussians[$];
+      longint taken;
+      while (gaussians.size() < 1220) begin
+        int g;
+        g = $urandom_range(65535);
+        if (!(g inside {gaussians})) gaussians.push_back(g);
+      end
+      for (int t = 0; t < 24; t++) begin
+        int indices[$];
+        indices.delete();
+        for (int k = 0; k < 300; k++) indices.push_back(gaussians[t*40+k]);
+        add_tile(0, t, 0, indices, 180);
+      end
+      wait_job("overlap");
+      taken = 23 * 180;
+      if ((idle_cycles - idle_first) * 10 > taken) begin
+        $error("overlap: %0d raster idle cycles after the first tile for %0d items",
+               idle_cycles - idle_first, taken);
+        errors++;
+      end
+    end
+
     $display("tb_splat: %0d records checked, at most %0d reads in flight, %0d errors", checked,
              max_outstanding, errors);
     if (errors != 0) $fatal(1, "tb_splat failed");
