@@ -29,7 +29,8 @@ known-issues list of the README.
        cache set, and the next key cannot allocate, so nothing moves.
      - high
      - One half per tile, halves switch at tile end, and the next tile may
-       pin at most two ways of a set.
+       pin at most three of the four ways of a set, so one way is always left
+       to the current tile.
      - The one-set phase of ``test-splat``: keys of two adjacent tiles in one set, 100 to 400 clocks of latency, with a cycle watchdog.
    * - R3
      - A dropped entry freed a line whose fill was in flight, and the old
@@ -42,7 +43,7 @@ known-issues list of the README.
        idle for about 200 cycles each.
      - medium
      - Two tiles in flight with one half per tile.
-     - The rate phase of ``test-splat`` loses no clock at 19 tile changes. The accept rate of ``test-top-throughput`` is 0.751 against 0.90, so open.
+     - The rate phase of ``test-splat`` loses no clock at 19 tile changes. The accept rate of ``test-top-throughput`` is 0.896 against 0.90, so open.
    * - R5
      - A one-row coverage block took two clocks for a splat over two tile
        rows, so pass one took 60,000 to 80,000 cycles instead of 40,000.
@@ -97,7 +98,7 @@ known-issues list of the README.
      - high
      - Two tiles in flight with two merger streams, two lookup ports and a
        run-ahead cap.
-     - Open. ``test-top-throughput`` gives an accept rate of 0.751 against 0.90.
+     - Open. ``test-top-throughput`` gives an accept rate of 0.896 against 0.90, after the tag store was split into eight banks and the next tile's lookups were given priority near the run-ahead cap.
    * - R13
      - A cache model gave 0.82 misses per evaluated pair against 0.5, and the
        back end needed 1.38 read beats per clock.
@@ -105,7 +106,7 @@ known-issues list of the README.
      - Run-ahead cap, strip height from the reuse analysis, and the gather
        target read against the keys with the ratio to evaluated pairs also
        reported.
-     - ``test-top-throughput``: gather bytes 1,896,416 against 3,610,992 for the keys and 1,966,320 for the evaluated pairs.
+     - ``test-top-throughput``: gather bytes 1,739,744 against 3,610,992 for the keys and 1,945,664 for the evaluated pairs.
    * - R14
      - At 1440 x 1440 and 512K Gaussians every band re-reads its records and
        the combining buffer makes short bursts, about 30 Hz per eye.
@@ -141,7 +142,7 @@ known-issues list of the README.
        miss, so the accept rate falls to 82%.
      - medium
      - The scratch is split into four regions of S/2 keys, so tiles t+2 and t+3 load while t and t+1 stream.
-     - The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. The accept rate on the measured scene is still 0.751 (R12).
+     - The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. The accept rate on the measured scene is 0.896 (R12).
    * - S4
      - With radii of 3 to 30 px a splat spans about three tile rows, so two
        rows per clock makes pass one about 70,000 cycles instead of 40,000.
