@@ -18,11 +18,18 @@ Structure
    * - Module
      - Function
    * - ``dgs_tile_writer``
-     - intake and beat reservation, addresses and clipping, serializer, beat buffer, requests, responses, job done
+     - job field copies, intake and beat reservation, addresses and clipping, serializer, beat buffer, requests, responses, job done
    * - ``dgs_writer_format``
      - composition, expected depth and the RGBA8 and binary16 conversions for 16 pixels
-   * - ``dgs_raster_delay``
+   * - ``dgs_delay``
      - datapath delay lines, shared with the blend array
+
+The job fields that the writer uses (background, view bases and strides,
+viewport, format and plane enables) are copied into local registers every
+clock. The job is held from ``job_start_i`` to its end, so the copies and
+the row shape derived from them are exact two clocks later. Intake stays
+closed in the clock of ``job_start_i`` and the two after it. The copies keep the input port away from the operator inputs and the
+wide beat multiplexers.
 
 Composition and formats
 -----------------------
@@ -38,7 +45,8 @@ RGBA8 clamps to [0, 1] and computes ``floor(v*255 + 0.5)`` exactly in fixed
 point from the binary32 value (NaN gives 0). Binary16 goes through
 ``dgs_fp32_to_fp16`` without a clamp. The pipeline is 11 clocks long: add,
 reciprocal and multiply for the depth, then two format registers, because the
-RGBA8 scaling and its rounding do not fit one clock together.
+RGBA8 scaling and its rounding do not fit one clock together. Every operator
+input comes straight from a register.
 
 Bursts and addresses
 --------------------
@@ -80,17 +88,44 @@ Flow control
 
 A row takes as many clocks in the serializer as it has beats (1 to 4), so the
 writer accepts at most one row per that many clocks. Because the format
-pipeline cannot stall, a row is accepted only when the beats of every row in
-flight and of this one fit the beat buffer. The serializer writes one beat per
-clock into the buffer (a ``dgs_ram_1r1w`` of 32 x 577 bits) and pushes the
-row's requests into a 32-entry request FIFO when the last beat of each burst
-is written, so a request is raised only with its whole burst buffered. Beats
-leave the buffer through a two-entry FIFO and are presented only for requests
-that the port has already accepted.
+pipeline cannot stall, a row is accepted only when its beats fit the 32 beats
+of reservation. A beat holds its reservation from intake until the port takes
+it, so the beat buffer, the read in flight and the output FIFO together never
+hold more than 32 beats. ``pix_ready_o`` does not depend on ``pix_valid_i``.
 
-By construction, the writer takes a row per clock with RGBA8 colour alone,
-and a row per four clocks with all three planes and binary16 colour, which is
-the rate of the write data port. These rates have not been measured yet.
+The serializer writes one beat per clock into the buffer (a ``dgs_ram_1r1w``
+of 32 x 577 bits) and pushes the row's requests into a 32-entry request FIFO
+when the last beat of each burst is written, so a request is raised only with
+its whole burst buffered. A queued request has all its beats unsent, so the
+reservation also bounds the queued requests by 32 and the request FIFO cannot
+overflow, however long the port holds requests back. Beats leave the buffer
+through a four-entry FIFO and are presented only for requests that the port
+has already accepted. A buffer read is counted against the FIFO entries that
+are free two clocks later, so at least three entries are needed for a beat
+per clock. Four are used because the count check of ``dgs_fifo`` is constant
+at a depth of three and fails lint.
+
+With a port that never stalls, ``make test-writer`` measured these intake
+rates over 128 rows (the ``rate`` lines of its log):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planes
+     - Clocks for 128 rows
+     - Clocks per row
+   * - RGBA8 colour
+     - 129
+     - 1
+   * - binary16 colour
+     - 255
+     - 2
+   * - RGBA8, depth, transmittance
+     - 382
+     - 3
+   * - binary16, depth, transmittance
+     - 509
+     - 4
 
 Job end, flush and idle
 -----------------------
@@ -101,51 +136,102 @@ accepted requests without a response is zero. ``job_start_i`` clears it.
 
 Under ``job_flush_i`` the writer takes and drops every row, raises no new
 request, sends the beats of requests that the port has already accepted, and
-then clears its buffers. It keeps counting responses, and ``idle_o`` rises
-once nothing is buffered, in flight or outstanding.
+then clears its buffers and the request FIFO. It forgets that the final tile
+was seen, so ``job_done_o`` stays low for the flushed job. It keeps counting
+responses, and ``idle_o`` rises once nothing is buffered, in flight or
+outstanding.
+
+A response with ``mem_wr_resp_err_i`` set is counted like any other. The
+memory port reports the error to the control unit, which then flushes the job.
 
 Verification
 ------------
 
 ``make test-writer`` runs ``tb_writer``, a directed test at the client port.
-The memory model accepts requests and beats with random ready, answers each
-burst after 5 to 40 clocks and records every byte written. Three tiles in a
-40 x 20 viewport cover a full tile, a tile clipped on the right (view 1) and a
-tile clipped at the bottom. Pixel values include ``T = 1``, colour above 1 and
-negative colour. Four jobs run back to back: RGBA8 with all planes, binary16
-with all planes, RGBA8 colour only, and binary16 colour with transmittance.
-
-The testbench checks burst alignment to the burst size, 4 KB crossings,
-``last`` flags, beats only after their request, that no pixel outside the
-viewport is written, that every pixel inside is written exactly once per
-plane, the values (RGBA8 within 1 LSB, binary16 within 0.2% or 1.3e-4, depth
-within 1e-5 relative of a float64 computation, transmittance bit-exact),
-``job_done_o``, ``idle_o`` and one ``perf_tile_o`` per tile.
+The memory model accepts requests and beats with a random ready, keeps at most
+a set number of writes in flight, answers each burst in order after a random
+delay counted from its last beat, and records every byte written. Eight tiles
+in a 40 x 20 viewport cover full tiles and tiles clipped on the right, at the
+bottom and on both sides, in both views. Pixel values include ``T = 1``,
+colour above 1 and negative colour.
 
 .. list-table::
    :header-rows: 1
 
-   * - Job
-     - Pixels checked
-     - Mismatches
-   * - RGBA8, depth, transmittance
-     - 448
-     - 0
-   * - binary16, depth, transmittance
-     - 448
-     - 0
-   * - RGBA8 colour only
-     - 448
-     - 0
-   * - binary16, transmittance
-     - 448
-     - 0
+   * - Case
+     - Port behaviour
+     - Jobs
+   * - formats and planes
+     - request ready 60%, beat ready 70%, responses after 5 to 40 clocks, 32 writes in flight
+     - RGBA8 with all planes, binary16 with all planes, RGBA8 colour only, binary16 colour with transmittance
+   * - backpressure
+     - 4 writes in flight, responses after 20 to 80 clocks, beat ready 50%
+     - RGBA8 with all planes, binary16 with all planes, depth and transmittance only
+   * - error responses
+     - as formats, with 30% of responses flagged
+     - RGBA8 with all planes
+   * - rate
+     - ready always, responses after 5 to 10 clocks
+     - the four plane sets of the rate table
+   * - flush
+     - backpressure, and once with flagged responses
+     - flush after 12, 70 and 40 rows, then a normal job
 
-The ``synth-tile_writer`` target of ``syn/syn.mk`` gives 350,249 cells (56,784
-registers) and an area of 48,501 um2, and misses the 2.08 ns clock by 684 ps
-in the layout estimate. The worst register paths, about 300 ps short, lie
-inside the binary32 adders and multipliers of the format pipeline. The
-writer's own logic is not among them. This is an open timing issue.
+For every completed job the testbench checks burst alignment to the burst
+size, 4 KB crossings, ``last`` flags, beats only after their request, that no
+colour pixel outside the viewport is written and none at all when colour is
+disabled, that every colour pixel inside is written exactly once, the values
+of every enabled plane (RGBA8 within 1 LSB, binary16 within 0.2% or 1.3e-4,
+depth within 1e-5 relative of a float64 computation, transmittance bit-exact),
+``job_done_o``, ``idle_o`` and one ``perf_tile_o`` per tile. The rate jobs
+fail if 128 rows take more than ``127 * n + 1`` clocks for ``n`` beats per
+row.
 
-Not yet tested: a flush with requests outstanding, and write responses with
-an error flag (they are counted like any other response).
+A job whose responses carry the error flag must complete like any other, with
+the same checks. The flush is raised while a burst has been accepted and not
+fully sent, a sent burst waits for its response and another request waits for
+the port. The testbench then checks that no request is accepted under the
+flush, that every accepted burst gets all its beats, that rows are taken while
+the flush is high, that ``job_done_o`` stays low, and that ``idle_o`` does not
+rise before the last response has returned.
+
+The backpressure case fails on the writer without the reservation of beats
+until they are sent (request FIFO overflow, wrong data and a watchdog), and
+the rate case fails with a two-entry output FIFO. Both were run on copies of
+the design.
+
+Synthesis
+---------
+
+The ``synth-tile_writer`` target of ``syn/syn.mk`` gave these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Registers
+     - Layout estimate
+     - Netlist setup slack, slow corner
+   * - job fields taken from the port
+     - 350,249
+     - 56,784
+     - misses 2.08 ns by 684 ps
+     - -588 ps
+   * - local job copies, one background copy per four pixels
+     - 357,680
+     - 58,957
+     - misses 2.08 ns by 39 ps
+     - +110 ps
+
+With the job fields taken from the port, a path from the background input
+into the multipliers missed the clock by far, and synthesis relaxed the whole
+clock, which left the paths inside the operators short as well. A single
+local copy of the background still missed by about 200 ps, because each of
+its bits fed the multipliers of all 16 pixels. With four kept copies the worst
+paths of the layout estimate (39 ps short and less) run from a background
+copy, from the row register and from a reciprocal output into the first stage
+of a multiplier. The multiplier alone has 4 ps to spare in the layout
+estimate of ``synth-fp32_mul``, so the writer can take little more off these
+paths. This is an open timing issue. The netlist slack is timed with ideal
+clocks.

@@ -34,30 +34,72 @@ module dgs_tile_writer (
   localparam int unsigned ReqDepth = 32;
   localparam int unsigned BeatW = $bits(wr_beat_t);
   localparam int unsigned MaxRowBeats = 4;
+  localparam int unsigned OutDepth = 4;
+
+  // JOB FIELDS
+  // The job is held from job_start_i to the end of the job, so local copies
+  // are taken every clock. They cut the input port off the operator inputs
+  // and the wide beat multiplexers. The background feeds a multiplier in
+  // every pixel, so it is kept in one copy per four pixels, and keep stops
+  // synthesis from merging the equal copies.
+  localparam int unsigned BackgroundCopies = 4;
+
+  (* keep *) fp32_t [BackgroundCopies-1:0][3:0] background_q;
+  view_params_t [1:0] views_q;
+  logic [ViewDimW-1:0] width_q, height_q;
+  logic fp16_q, depth_en_q, trans_en_q;
+  logic [2:0] color_beats_q, row_beats_q, gap_q, pos_trans_q;
+
+  always_ff @(posedge clk_i) begin
+    background_q  <= {BackgroundCopies{job_i.background}};
+    views_q       <= job_i.view;
+    width_q       <= job_i.width;
+    height_q      <= job_i.height;
+    fp16_q        <= job_i.out_fmt == OutFp16;
+    depth_en_q    <= job_i.depth_en;
+    trans_en_q    <= job_i.trans_en;
+    color_beats_q <= !job_i.color_en ? 3'd0 : ((job_i.out_fmt == OutFp16) ? 3'd2 : 3'd1);
+  end
 
   // ROW SHAPE PER JOB
-  logic [2:0] color_beats, row_beats, gap;
-  logic fp16;
+  logic [2:0] row_beats;
 
-  assign fp16 = job_i.out_fmt == OutFp16;
-  assign color_beats = !job_i.color_en ? 3'd0 : (fp16 ? 3'd2 : 3'd1);
-  assign row_beats = color_beats + 3'(job_i.depth_en) + 3'(job_i.trans_en);
-  assign gap = (row_beats == 3'd0) ? 3'd1 : row_beats;
+  assign row_beats = color_beats_q + 3'(depth_en_q) + 3'(trans_en_q);
+
+  always_ff @(posedge clk_i) begin
+    row_beats_q <= row_beats;
+    gap_q       <= (row_beats == 3'd0) ? 3'd1 : row_beats;
+    pos_trans_q <= color_beats_q + 3'(depth_en_q);
+  end
+
+  // Intake waits two clocks after job_start_i for the copies above
+  logic [1:0] start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q <= {start_q[0], job_start_i};
+    end
+  end
 
   // INTAKE
   // A row takes as many clocks as it has beats, and space for its beats is
-  // reserved at intake because the format pipeline cannot stall.
+  // reserved at intake because the format pipeline cannot stall. A beat
+  // keeps its place until the port takes it, which also bounds the queued
+  // requests by the buffer size.
   logic [2:0] spacing_q;
   logic [CountW-1:0] committed_q;
-  logic accept, ram_read, clear_queues;
+  logic room, accept, ram_read, clear_queues, beat_fire;
   logic [TileCoordW+3:0] row_y;
   logic in_view;
 
   assign row_y = {pix_i.tile.ty, pix_i.row};
-  assign in_view = row_y < job_i.height;
-  assign accept = pix_valid_i && !job_flush_i && (spacing_q == '0) &&
-      ((committed_q + CountW'(row_beats)) <= CountW'(BeatDepth));
-  assign pix_ready_o = accept || job_flush_i;
+  assign in_view = row_y < height_q;
+  assign room = (spacing_q == '0) && !job_start_i && (start_q == '0) &&
+      ((committed_q + CountW'(row_beats_q)) <= CountW'(BeatDepth));
+  assign accept = pix_valid_i && room && !job_flush_i;
+  assign pix_ready_o = room || job_flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,12 +110,12 @@ module dgs_tile_writer (
       committed_q <= '0;
     end else begin
       if (accept) begin
-        spacing_q <= gap - 3'd1;
+        spacing_q <= gap_q - 3'd1;
       end else if (spacing_q != '0) begin
         spacing_q <= spacing_q - 1'b1;
       end
-      committed_q <= committed_q + ((accept && in_view) ? CountW'(row_beats) : '0) -
-          CountW'(ram_read);
+      committed_q <= committed_q + ((accept && in_view) ? CountW'(row_beats_q) : '0) -
+          CountW'(beat_fire);
     end
   end
 
@@ -110,16 +152,16 @@ module dgs_tile_writer (
     row_q     <= pix_i;
     y_q       <= row_y;
     in_view_q <= in_view;
-    view_q    <= job_i.view[pix_i.tile.view];
+    view_q    <= views_q[pix_i.tile.view];
     for (int unsigned c = 0; c < TileDim; c++) begin
-      mask_q[c] <= ({pix_i.tile.tx, 4'(c)} < (TileCoordW + 4)'(job_i.width));
+      mask_q[c] <= ({pix_i.tile.tx, 4'(c)} < (TileCoordW + 4)'(width_q));
     end
   end
 
   // The stride products take the clock after intake, the sums the one after.
   always_ff @(posedge clk_i) begin
     color_off_q <= 64'(y_q) * 64'(view_q.color_stride) +
-        (fp16 ? 64'({row_q.tile.tx, 7'b0}) : 64'({row_q.tile.tx, 6'b0}));
+        (fp16_q ? 64'({row_q.tile.tx, 7'b0}) : 64'({row_q.tile.tx, 6'b0}));
     depth_off_q <= 64'(y_q) * 64'(view_q.depth_stride) + 64'({row_q.tile.tx, 6'b0});
     trans_off_q <= 64'(y_q) * 64'(view_q.trans_stride) + 64'({row_q.tile.tx, 6'b0});
   end
@@ -196,6 +238,12 @@ module dgs_tile_writer (
   end
 
   // FORMAT
+  fp32_t [TileDim-1:0][3:0] background;
+
+  for (genvar c = 0; c < TileDim; c++) begin : g_background
+    assign background[c] = background_q[c/(TileDim/BackgroundCopies)];
+  end
+
   logic [TileDim-1:0][3:0][ 7:0] rgba8;
   logic [TileDim-1:0][3:0][15:0] half;
   fp32_t [TileDim-1:0] depth, trans;
@@ -204,7 +252,7 @@ module dgs_tile_writer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .pix_i       (row_q.pix),
-      .background_i(job_i.background),
+      .background_i(background),
       .rgba8_o     (rgba8),
       .half_o      (half),
       .depth_o     (depth),
@@ -220,7 +268,6 @@ module dgs_tile_writer (
 
   logic [AxiDataW-1:0] d_color0, d_color1, d_depth, d_trans;
   logic [AxiStrbW-1:0] s_color0, s_color1, s_word;
-  logic [2:0] pos_depth, pos_trans;
 
   always_comb begin
     d_color0 = '0;
@@ -231,7 +278,7 @@ module dgs_tile_writer (
       d_depth[32*c+:32] = depth[c];
       d_trans[32*c+:32] = trans[c];
       s_word[4*c+:4] = {4{meta_out.mask[c]}};
-      if (fp16) begin
+      if (fp16_q) begin
         if (c < 8) begin
           d_color0[64*c+:64] = {half[c][3], half[c][2], half[c][1], half[c][0]};
           s_color0[8*c+:8]   = {8{meta_out.mask[c]}};
@@ -247,22 +294,19 @@ module dgs_tile_writer (
   end
 
   // Burst order in a row: colour, depth, transmittance
-  assign pos_depth = color_beats;
-  assign pos_trans = color_beats + 3'(job_i.depth_en);
-
   always_comb begin
     for (int unsigned b = 0; b < MaxRowBeats; b++) begin
-      if (3'(b) < color_beats) begin
+      if (3'(b) < color_beats_q) begin
         beat_data[b] = (b == 0) ? d_color0 : d_color1;
         beat_strb[b] = (b == 0) ? s_color0 : s_color1;
-        beat_last[b] = 3'(b) == color_beats - 3'd1;
-        beat_req[b]  = '{addr: meta_out.color_addr, len: BurstLenW'(color_beats - 3'd1)};
-      end else if (job_i.depth_en && (3'(b) == pos_depth)) begin
+        beat_last[b] = 3'(b) == color_beats_q - 3'd1;
+        beat_req[b]  = '{addr: meta_out.color_addr, len: BurstLenW'(color_beats_q - 3'd1)};
+      end else if (depth_en_q && (3'(b) == color_beats_q)) begin
         beat_data[b] = d_depth;
         beat_strb[b] = s_word;
         beat_last[b] = 1'b1;
         beat_req[b]  = '{addr: meta_out.depth_addr, len: '0};
-      end else if (job_i.trans_en && (3'(b) == pos_trans)) begin
+      end else if (trans_en_q && (3'(b) == pos_trans_q)) begin
         beat_data[b] = d_trans;
         beat_strb[b] = s_word;
         beat_last[b] = 1'b1;
@@ -276,7 +320,7 @@ module dgs_tile_writer (
     end
   end
 
-  assign beat_count = meta_out.in_view ? row_beats : 3'd0;
+  assign beat_count = meta_out.in_view ? row_beats_q : 3'd0;
 
   // SERIALIZER
   logic [MaxRowBeats-1:0][AxiDataW-1:0] ser_data_q;
@@ -310,7 +354,8 @@ module dgs_tile_writer (
       job_end_seen_q <= 1'b0;
     end else if (job_flush_i) begin
       ser_count_q <= '0;
-      ser_idx_q   <= '0;
+      ser_idx_q <= '0;
+      job_end_seen_q <= 1'b0;
     end else if (meta_out.valid) begin
       ser_count_q <= beat_count;
       ser_idx_q   <= '0;
@@ -355,14 +400,18 @@ module dgs_tile_writer (
   // BEAT OUTPUT
   logic out_valid, out_ready, out_in_ready;
   wr_beat_t out_beat;
-  logic [1:0] out_count;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
   logic [8:0] allowed_q;  // beats of accepted requests not yet sent
 
-  assign ram_read = (ram_count != '0) && !clear_queues && ((2'(out_count) + 2'(ram_read_q)) < 2'd2);
+  // A read is counted against the entries free two clocks later, so a beat
+  // per clock needs three entries. Four are used because the count check of
+  // dgs_fifo is constant at a depth of three and fails lint.
+  assign ram_read = (ram_count != '0) && !clear_queues &&
+      ((4'(out_count) + 4'(ram_read_q)) < 4'(OutDepth));
 
   dgs_fifo #(
       .Width(BeatW),
-      .Depth(2)
+      .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -408,7 +457,7 @@ module dgs_tile_writer (
   // queues are cleared with the requests that were never issued.
   assign clear_queues = job_flush_i && (allowed_q == '0) && !ser_busy;
 
-  logic req_fire, beat_fire;
+  logic req_fire;
   logic [WrOutstandingW-1:0] outstanding_q;
 
   assign req_fire  = mem_wr_req_valid_o && mem_wr_req_ready_i;
@@ -477,6 +526,10 @@ module dgs_tile_writer (
   `DGS_ASSERT_NEVER(BeatOverflow, ser_write && (ram_count == CountW'(BeatDepth)), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(ReqOverflow, ser_write && ser_last_q[ser_idx_q[1:0]] && !req_in_ready, clk_i,
                     rst_ni)
+  `DGS_ASSERT(ReqWithinCommitted, 6'(req_count) <= 6'(committed_q), clk_i, rst_ni)
+  `DGS_ASSERT(BeatsWithinCommitted,
+              (6'(ram_count) + 6'(out_count) + 6'(ram_read_q)) <= 6'(committed_q), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(OutOverflow, ram_read_q && !out_in_ready && !clear_queues, clk_i, rst_ni)
   `DGS_ASSERT(OutstandingMatches, outstanding_q == mem_wr_outstanding_i, clk_i, rst_ni)
   `DGS_ASSERT(AlignedColor,
               (mem_wr_req_valid_o && (mem_wr_req_o.len == 8'd1)) |-> (mem_wr_req_o.addr[6:0] == '0),

@@ -7,7 +7,7 @@ module dgs_writer_format
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  pix_t  [TileDim-1:0]            pix_i,
-    input  fp32_t [        3:0]            background_i,
+    input  fp32_t [TileDim-1:0][3:0]       background_i,  // a copy per pixel
     output logic  [TileDim-1:0][3:0][ 7:0] rgba8_o,
     output logic  [TileDim-1:0][3:0][15:0] half_o,
     output fp32_t [TileDim-1:0]            depth_o,
@@ -56,7 +56,7 @@ module dgs_writer_format
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (pix_i[c].trans),
-          .b_i   (background_i[ch]),
+          .b_i   (background_i[c][ch]),
           .c_i   (value),
           .y_o   (color[ch])
       );
@@ -84,7 +84,7 @@ module dgs_writer_format
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (pix_i[c].trans),
-        .b_i   (background_i[3]),
+        .b_i   (background_i[c][3]),
         .y_o   (t_bg)
     );
 

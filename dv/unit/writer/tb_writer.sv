@@ -1,9 +1,23 @@
-// Tile writer testbench: formats, planes, edge clipping, strobes and burst rules at the client port.
+// Tile writer testbench: formats, planes, clipping, backpressure, rate, error responses and flush.
 module tb_writer;
   import dgs_pkg::*;
 
-  localparam int unsigned Watchdog = 200000;
-  localparam int unsigned NumTiles = 3;
+  localparam int unsigned Watchdog = 30000;
+  localparam int unsigned NumTiles = 8;
+  localparam int unsigned NumRows = NumTiles * 16;
+
+  // PORT BEHAVIOUR PER JOB
+  typedef struct {
+    int unsigned req_ready_pct;
+    int unsigned beat_ready_pct;
+    int unsigned resp_min;
+    int unsigned resp_max;
+    int unsigned max_in_flight;   // accepted requests without a response
+    int unsigned err_pct;
+    int unsigned pix_valid_pct;
+  } port_cfg_t;
+
+  port_cfg_t cfg;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -13,7 +27,7 @@ module tb_writer;
   logic job_start = 1'b0, job_flush = 1'b0;
   logic idle, pix_valid, pix_ready, job_done, perf_tile;
   pix_row_t pix;
-  logic req_valid, req_ready, beat_valid, beat_ready, resp_valid;
+  logic req_valid, req_ready, beat_valid, beat_ready, resp_valid, resp_err;
   wr_req_t req;
   wr_beat_t beat;
   logic [WrOutstandingW-1:0] outstanding;
@@ -35,7 +49,7 @@ module tb_writer;
       .mem_wr_ready_i      (beat_ready),
       .mem_wr_beat_o       (beat),
       .mem_wr_resp_valid_i (resp_valid),
-      .mem_wr_resp_err_i   (1'b0),
+      .mem_wr_resp_err_i   (resp_err),
       .mem_wr_outstanding_i(outstanding),
       .job_done_o          (job_done),
       .perf_tile_o         (perf_tile)
@@ -72,10 +86,12 @@ module tb_writer;
   byte unsigned mem[longint unsigned];
   int unsigned writes[longint unsigned];
   wr_req_t pending[$];
-  int unsigned resp_delay[$];
+  int unsigned resp_due[$];
   int unsigned beats_left;
   longint unsigned beat_addr;
-  int unsigned accepted, responded;
+  int unsigned accepted, responded, err_responses;
+  int unsigned flush_reqs, flush_beats;
+  int unsigned cycle_count;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -90,8 +106,10 @@ module tb_writer;
         end
         pending.push_back(req);
         accepted++;
+        if (job_flush) flush_reqs++;
       end
       if (beat_valid && beat_ready) begin
+        if (job_flush) flush_beats++;
         if (beats_left == 0) begin
           if (pending.size() == 0) begin
             $error("beat without an accepted request");
@@ -115,21 +133,23 @@ module tb_writer;
         end
         if (beats_left == 0) begin
           void'(pending.pop_front());
-          resp_delay.push_back($urandom_range(40, 5));
+          // in order, each burst answered its own delay after its last beat
+          resp_due.push_back(cycle_count + $urandom_range(cfg.resp_max, cfg.resp_min));
         end
       end
       if (resp_valid) responded++;
+      if (resp_valid && resp_err) err_responses++;
       resp_valid <= 1'b0;
-      if (resp_delay.size() != 0) begin
-        if (resp_delay[0] == 0) begin
-          void'(resp_delay.pop_front());
-          resp_valid <= 1'b1;
-        end else begin
-          resp_delay[0]--;
-        end
+      resp_err   <= 1'b0;
+      if ((resp_due.size() != 0) && (resp_due[0] <= cycle_count)) begin
+        void'(resp_due.pop_front());
+        resp_valid <= 1'b1;
+        resp_err   <= ($urandom_range(99, 0) < cfg.err_pct);
       end
-      req_ready  <= ($urandom_range(99, 0) < 60);
-      beat_ready <= ($urandom_range(99, 0) < 70);
+      req_ready <= ($urandom_range(
+          99, 0
+      ) < cfg.req_ready_pct) && ((accepted - responded) < cfg.max_in_flight);
+      beat_ready <= ($urandom_range(99, 0) < cfg.beat_ready_pct);
     end
   end
 
@@ -145,26 +165,22 @@ module tb_writer;
     return int'($floor(x * 255.0 + 0.5));
   endfunction
 
+  // Full tiles, tiles clipped on the right, at the bottom and both, in both views
+  localparam int unsigned TileX[NumTiles] = '{0, 2, 1, 1, 0, 2, 1, 0};
+  localparam int unsigned TileY[NumTiles] = '{0, 0, 1, 0, 0, 1, 0, 1};
+  localparam bit TileView[NumTiles] = '{0, 1, 0, 0, 1, 0, 1, 0};
+  int unsigned tile_x[NumTiles] = TileX;
+  int unsigned tile_y[NumTiles] = TileY;
+  bit tile_view[NumTiles] = TileView;
+
   task automatic make_rows();
     tile_t tile;
     for (int unsigned t = 0; t < NumTiles; t++) begin
       tile = '0;
-      case (t)
-        0: begin
-          tile.tx = 7'd0;
-          tile.ty = 7'd0;
-        end
-        1: begin
-          tile.tx = 7'd2;
-          tile.ty = 7'd0;
-        end
-        default: begin
-          tile.tx = 7'd1;
-          tile.ty = 7'd1;
-        end
-      endcase
-      tile.view = (t == 1);
-      tile.seq  = tile_seq_t'(t);
+      tile.tx = 7'(tile_x[t]);
+      tile.ty = 7'(tile_y[t]);
+      tile.view = tile_view[t];
+      tile.seq = tile_seq_t'(t);
       tile.last = (t == NumTiles - 1);
       for (int unsigned r = 0; r < 16; r++) begin
         rows[t*16+r].tile = tile;
@@ -182,13 +198,13 @@ module tb_writer;
     end
   endtask
 
-  task automatic run_job(input bit fp16, input bit depth_en, input bit trans_en);
-    int unsigned sent, cycles;
+  task automatic start_job(input bit fp16, input bit color_en, input bit depth_en,
+                           input bit trans_en);
     mem.delete();
     writes.delete();
     job = '0;
     job.out_fmt = fp16 ? OutFp16 : OutRgba8;
-    job.color_en = 1'b1;
+    job.color_en = color_en;
     job.depth_en = depth_en;
     job.trans_en = trans_en;
     job.width = 11'd40;
@@ -209,36 +225,150 @@ module tb_writer;
     job_start <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
-    sent   = 0;
+  endtask
+
+  // Rows go in with random gaps. Accepted rows are counted, and the clocks
+  // between the first and the last accepted row give the intake rate.
+  int unsigned sent, first_accept, last_accept, jobs_done;
+
+  bit rate_armed;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (pix_valid && pix_ready && !job_flush) begin
+      if (rate_armed) first_accept = cycle_count;
+      rate_armed  = 1'b0;
+      last_accept = cycle_count;
+    end
+  end
+
+  task automatic feed_rows(input int unsigned stop_at, output int unsigned cycles);
     cycles = 0;
     pix_valid <= 1'b0;
-    while ((!job_done || sent < NumTiles * 16) && cycles < Watchdog) begin
+    while ((!job_done || sent < NumRows) && cycles < Watchdog &&
+           (sent < stop_at || stop_at >= NumRows)) begin
       @(posedge clk);
       cycles++;
       if (pix_valid && pix_ready) sent++;
-      if (sent < NumTiles * 16 && (!pix_valid || pix_ready)) begin
+      if (sent < NumRows && (!pix_valid || pix_ready)) begin
         pix_valid <= ($urandom_range(
             99, 0
-        ) < 80) && (sent + (pix_valid && pix_ready) < NumTiles * 16);
+        ) < cfg.pix_valid_pct) && (sent + (pix_valid && pix_ready) < NumRows);
         pix <= rows[sent];
-      end else if (sent >= NumTiles * 16) begin
+      end else if (sent >= NumRows) begin
         pix_valid <= 1'b0;
       end
     end
+  endtask
+
+  task automatic finish_job(input string name, input int unsigned cycles, input bit fp16,
+                            input bit color_en, input bit depth_en, input bit trans_en);
     if (cycles >= Watchdog) begin
-      $error("watchdog: %0d rows sent, job_done %b", sent, job_done);
+      $error("%s: watchdog, %0d rows sent, job_done %b", name, sent, job_done);
       errors++;
     end
-    check(fp16, depth_en, trans_en);
+    check(name, fp16, color_en, depth_en, trans_en);
     repeat (5) @(posedge clk);
     if (!idle) begin
-      $error("writer not idle after the job");
+      $error("%s: writer not idle after the job", name);
       errors++;
     end
   endtask
 
+  task automatic run_job(input string name, input bit fp16, input bit color_en, input bit depth_en,
+                         input bit trans_en);
+    int unsigned cycles;
+    start_job(fp16, color_en, depth_en, trans_en);
+    sent = 0;
+    feed_rows(NumRows, cycles);
+    finish_job(name, cycles, fp16, color_en, depth_en, trans_en);
+    jobs_done++;
+  endtask
+
+  // Intake rate with a port that never stalls: one row per beat of the row
+  task automatic run_rate(input string name, input bit fp16, input bit color_en, input bit depth_en,
+                          input bit trans_en, input int unsigned clocks_per_row);
+    int unsigned span;
+    rate_armed = 1'b1;
+    run_job(name, fp16, color_en, depth_en, trans_en);
+    span = last_accept - first_accept;
+    $display("%s: %0d rows in %0d clocks, %0d clocks per row expected", name, NumRows, span + 1,
+             clocks_per_row);
+    if (span > (NumRows - 1) * clocks_per_row + 1) begin
+      $error("%s: %0d clocks for %0d rows, expected %0d", name, span + 1, NumRows,
+             (NumRows - 1) * clocks_per_row + 1);
+      errors++;
+    end
+  endtask
+
+  // Flush with write requests accepted and unanswered, requests queued and
+  // rows in the format pipeline. Every accepted burst must be completed, no
+  // request may be raised under the flush, idle must wait for the last
+  // response, and job_done must stay low.
+  task automatic run_flush(input string name, input int unsigned rows_before);
+    int unsigned cycles;
+    bit idle_early;
+    start_job(1'b1, 1'b1, 1'b1, 1'b1);
+    sent = 0;
+    feed_rows(rows_before, cycles);
+    while (!(req_valid && (pending.size() != 0) && (accepted != responded + pending.size())) &&
+           cycles < Watchdog) begin
+      @(posedge clk);
+      cycles++;
+    end
+    flush_reqs  = 0;
+    flush_beats = 0;
+    job_flush <= 1'b1;
+    pix_valid <= 1'b1;
+    pix <= rows[sent];
+    idle_early = 1'b0;
+    cycles = 0;
+    @(posedge clk);
+    if (accepted == responded) begin
+      $error("%s: no request outstanding at the flush", name);
+      errors++;
+    end
+    while (!(idle && (accepted == responded) && (beats_left == 0) && (pending.size() == 0)) &&
+           cycles < Watchdog) begin
+      @(posedge clk);
+      cycles++;
+      if (idle && ((accepted != responded) || (pending.size() != 0))) begin
+        if (!idle_early)
+          $display(
+              "%s: idle at %0t with %0d accepted, %0d responded, %0d pending",
+              name,
+              $time,
+              accepted,
+              responded,
+              pending.size()
+          );
+        idle_early = 1'b1;
+      end
+      if (pix_valid && !pix_ready) begin
+        $error("%s: row held under the flush", name);
+        errors++;
+      end
+      if (job_done) begin
+        $error("%s: job_done under the flush", name);
+        errors++;
+      end
+    end
+    pix_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (cycles >= Watchdog || !idle || idle_early || flush_reqs != 0 || beats_left != 0) begin
+      $error("%s: idle %b (early %b), %0d requests under the flush, %0d beats of a burst missing",
+             name, idle, idle_early, flush_reqs, beats_left);
+      errors++;
+    end
+    $display("%s: flush after %0d rows, %0d beats sent under the flush, idle after %0d clocks",
+             name, rows_before, flush_beats, cycles);
+    job_flush <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // Expected planes from real arithmetic on the row values
-  task automatic check(input bit fp16, input bit depth_en, input bit trans_en);
+  task automatic check(input string name, input bit fp16, input bit color_en, input bit depth_en,
+                       input bit trans_en);
     int unsigned checked, far;
     checked = 0;
     far = 0;
@@ -259,18 +389,19 @@ module tb_writer;
           val[2] = from32(p.blue) + tr * bg[2];
           val[3] = (1.0 - tr) + tr * bg[3];
           a = job.view[v].color_base + y * job.view[v].color_stride + x * (fp16 ? 8 : 4);
-          if (x >= 40 || y >= 20) begin
+          if (x >= 40 || y >= 20 || !color_en) begin
             for (int k = 0; k < (fp16 ? 8 : 4); k++) begin
               if (writes.exists(a + k)) begin
-                $error("pixel %0d,%0d outside the viewport was written", x, y);
+                $error("%s: pixel %0d,%0d of a disabled plane or outside the viewport was written",
+                       name, x, y);
                 errors++;
                 break;
               end
             end
-            continue;
+            if (x >= 40 || y >= 20) continue;
           end
           checked++;
-          for (int ch = 0; ch < 4; ch++) begin
+          for (int ch = 0; ch < (color_en ? 4 : 0); ch++) begin
             if (fp16) begin
               logic [15:0] h;
               real got, tol;
@@ -305,39 +436,83 @@ module tb_writer;
         end
       end
     end
-    $display("job fp16=%0d depth=%0d trans=%0d: %0d pixels checked, %0d mismatches", fp16,
-             depth_en, trans_en, checked, far);
+    $display("%s: fp16=%0d color=%0d depth=%0d trans=%0d, %0d pixels checked, %0d mismatches",
+             name, fp16, color_en, depth_en, trans_en, checked, far);
     if (far != 0) errors++;
   endtask
 
   int unsigned tiles_counted;
   always @(posedge clk) if (perf_tile) tiles_counted++;
 
+  localparam port_cfg_t Random = '{60, 70, 5, 40, MaxWritesInFlight, 0, 80};
+  // Few writes in flight and slow responses hold requests back for long stretches
+  localparam port_cfg_t Stall = '{100, 50, 20, 80, 4, 0, 90};
+  localparam port_cfg_t Errors = '{60, 70, 5, 40, MaxWritesInFlight, 30, 80};
+  localparam port_cfg_t Open = '{100, 100, 5, 10, MaxWritesInFlight, 0, 100};
+
   initial begin
     errors = 0;
     accepted = 0;
     responded = 0;
+    err_responses = 0;
     beats_left = 0;
     tiles_counted = 0;
+    jobs_done = 0;
+    cycle_count = 0;
     pix_valid = 1'b0;
     pix = '0;
     req_ready = 1'b0;
     beat_ready = 1'b0;
     resp_valid = 1'b0;
+    resp_err = 1'b0;
     job = '0;
+    cfg = Random;
     make_rows();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    run_job(1'b0, 1'b1, 1'b1);
-    run_job(1'b1, 1'b1, 1'b1);
-    run_job(1'b0, 1'b0, 1'b0);
-    run_job(1'b1, 1'b0, 1'b1);
-    if (tiles_counted != 4 * NumTiles) begin
-      $error("perf_tile counted %0d tiles", tiles_counted);
+
+    // FORMATS AND PLANES
+    run_job("rgba8 all planes", 1'b0, 1'b1, 1'b1, 1'b1);
+    run_job("fp16 all planes", 1'b1, 1'b1, 1'b1, 1'b1);
+    run_job("rgba8 colour", 1'b0, 1'b1, 1'b0, 1'b0);
+    run_job("fp16 colour trans", 1'b1, 1'b1, 1'b0, 1'b1);
+
+    // BACKPRESSURE ON SEVERAL PLANES
+    cfg = Stall;
+    run_job("stall rgba8 all planes", 1'b0, 1'b1, 1'b1, 1'b1);
+    run_job("stall fp16 all planes", 1'b1, 1'b1, 1'b1, 1'b1);
+    run_job("stall depth trans", 1'b0, 1'b0, 1'b1, 1'b1);
+
+    // ERROR RESPONSES
+    cfg = Errors;
+    run_job("error responses", 1'b0, 1'b1, 1'b1, 1'b1);
+    if (err_responses == 0) begin
+      $error("no response carried the error flag");
       errors++;
     end
-    if (errors == 0) $display("tb_writer: PASS");
+
+    // INTAKE RATE
+    cfg = Open;
+    run_rate("rate rgba8 colour", 1'b0, 1'b1, 1'b0, 1'b0, 1);
+    run_rate("rate fp16 colour", 1'b1, 1'b1, 1'b0, 1'b0, 2);
+    run_rate("rate rgba8 all planes", 1'b0, 1'b1, 1'b1, 1'b1, 3);
+    run_rate("rate fp16 all planes", 1'b1, 1'b1, 1'b1, 1'b1, 4);
+    if (tiles_counted != jobs_done * NumTiles) begin
+      $error("perf_tile counted %0d tiles in %0d jobs", tiles_counted, jobs_done);
+      errors++;
+    end
+
+    // FLUSH
+    cfg = Stall;
+    run_flush("flush early", 12);
+    run_flush("flush late", 70);
+    cfg = Errors;
+    run_flush("flush with error responses", 40);
+    cfg = Random;
+    run_job("after flush", 1'b0, 1'b1, 1'b1, 1'b1);
+
+    if (errors == 0) $display("tb_writer: PASS, %0d clocks", cycle_count);
     else $fatal(1, "tb_writer: FAIL with %0d errors", errors);
     $finish;
   end
