@@ -355,13 +355,13 @@ critical.
      - tag RAM read data to tag RAM write data (both black box)
    * - ``synth-tile_writer``
      - ``dgs_tile_writer``
-     - 350,249
-     - 56,784
-     - 48,501
-     - -684
+     - 357,680
+     - 58,957
+     - n/a
+     - -39
      - +7
-     - ``job_i`` (port, background) to
-       ``u_format.g_pix[9].g_ch[2].u_over.u_mul.part_hi_q``
+     - a background copy, the row register or a reciprocal output into a
+       multiplier's first stage (netlist timing of the same run: +110)
    * - ``synth-ctrl``
      - ``dgs_ctrl``
      - 32,695
@@ -420,10 +420,12 @@ These are to be fixed in the RTL. The clock stays at 2,080 ps.
        +122 ps. Paths at the black-box RAMs must be timed again with the
        macros' own models.
    * - ``synth-tile_writer``
-     - ``job_i`` to the background multiply ``u_over.u_mul``
-     - The background colour goes from the port into stage 1 of the
-       background multiply of every pixel and channel, with no register, so
-       each bit has a wide fan-out as well as the 600 ps port budget.
+     - a background copy, the row register or a reciprocal output into the
+       first stage of a multiplier
+     - The job fields are now registered, with one kept copy of the
+       background per four pixels. The estimate misses by 39 ps and netlist
+       timing passes with +110 ps. The multiplier alone has 4 ps to spare, so
+       little more can come off in the writer.
    * - ``synth-project``
      - ``job_i`` to ``u_view.g_row[2].u_offset``, ``u_view`` cross terms and
        ``u_dilation_sq``

@@ -78,11 +78,59 @@ tool runs each step.
 
 ## Features
 
-FEATURES
+What the RTL does today, each item run at the top level by `make test`:
+
+- AXI4-Lite registers, an 8-job queue with staging registers, a 9-word status
+  FIFO, ABORT, parameter checks (status PARAM), memory-error capture, 13
+  performance counters and a level interrupt.
+- AXI4 512-bit memory port with 128 reads and 32 writes in flight, a read
+  reorder buffer with a reserved share per client, in-order return per client,
+  weighted round-robin arbitration and narrow 32-byte reads.
+- Fetch of FP16 and FP32 records, issued once per view, with non-finite
+  records culled and counted.
+- Projection of one Gaussian-view per clock in binary32, with the culls, the
+  factored conic, the eigenvalue radius and the binary32 depth key of the
+  specification.
+- SH color up to degree 3 (and a degree-0 build).
+- Binner with exact conservative coverage at eight tile rows per clock,
+  counting by row-span differences, band planning with a band-height cap, key
+  scatter through a write-combining buffer, and band hand-off with release.
+- Tile sorter with four scratch regions, runs of 64 at load, merge passes for
+  lists over 1,024 keys and two 16-way streaming mergers.
+- Splat fetch with a 2,048-record four-way cache, two lookups per clock and
+  the ping-pong splat queue.
+- Blend array of 256, 128 or 64 lanes with termination, giving bit-identical
+  output across lane counts and band splits.
+- Tile writer with background compositing, RGBA8 or FP16 color, and the
+  expected-depth and transmittance planes.
+
+Lists longer than the build's sort entries end the job with status LISTCAP,
+because the external merge is not built.
 
 ## Measured results
 
-RESULTS
+Figures from the targets named, on the default build unless a row says
+otherwise. The requirements' targets are in the last column, and a miss is
+also in the known-issues list.
+
+| Figure | Result | Make target | Target |
+|---|---|---|---|
+| RGBA8 channels within 1 LSB of the float64 model, measured scene | 100.0%, worst 1 LSB | `test-top-throughput` | 99.9%, none beyond 4 LSB |
+| FP16 channels within 2 ulps | 100.0% | `test-top-fp16-out` | 99.9% |
+| Output across 256, 128 and 64 lanes, and across three band splits | bit-identical | `test-top-lanes-identical`, `test-top-bands-identical` | bit-identical |
+| Output under random memory latency and backpressure | bit-identical | `test-top-random-mem` | bit-identical |
+| Blend accept rate while a tile has work, measured scene | 0.896 (121,604 of 135,654 cycles), missed | `test-top-throughput` | at least 0.90 |
+| Job cycles, measured scene | 201,515 against 193,924, missed | `test-top-throughput` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,739,744 bytes against 3,610,992 (keys) and 1,945,664 (evaluated pairs) | `test-top-throughput` | at most keys x 32 / 2 |
+| Pass one, measured scene | 40,332 cycles | `test-top-throughput` | (plan: G = 40,000) |
+
+Synthesis at the slow ASAP7 corner against the 2,080 ps clock is summarized
+per unit in `doc/timing.rst` (`make synth-<unit>`). The operators, the lane,
+fetch, SH color, the sorter, splat fetch, the memory port and the control unit
+meet the clock in the synthesis estimate. The binner and the tile writer miss
+the estimate by 57 ps and 39 ps and pass netlist timing. The projection misses
+by 211 ps. The whole block has not been synthesized at full size, and no
+layout of the whole block has been run.
 
 ## Known issues
 
