@@ -14,8 +14,7 @@ UNIT_TESTS += model-selftest
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
 
-.PHONY: mutants rtl-parse
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top tool-check clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants rtl-parse tool-check clean
 
 all: lint elab test
 
@@ -87,6 +86,3 @@ tool-check:
 
 clean:
 	rm -rf $(BUILD_DIR)
-
-print-known:
-	@echo $(KNOWN_FAIL)

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each listed mutant to a copy of the tree and runs its test.
-# Usage: run.sh ID...   Prints one line per mutant: killed, survived, no-build or line-gone.
+# Usage: run.sh ID...   Prints one line per mutant: killed, survived, timeout, no-test,
+# no-build or line-gone.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -35,7 +36,9 @@ for id in "$@"; do
   fi
   (cd "$copy" && timeout "$limit" make --no-print-directory "$test") > "$out/$id.log" 2>&1
   rc=$?
-  if [ $rc -eq 124 ]; then
+  if grep -q "No rule to make target" "$out/$id.log"; then
+    echo "$id $unit no-test $test"
+  elif [ $rc -eq 124 ]; then
     echo "$id $unit timeout"
   elif [ $rc -ne 0 ]; then
     echo "$id $unit killed by $test"
