@@ -21,13 +21,17 @@ Missed targets
 - Job cycles on the measured scene: 201,515 against 1.2 x (pairs +
   projections) = 193,924 (``test-top-throughput``). It follows mostly from the
   accept rate and from the exposed scatter of view 0.
-- Timing at 480 MHz in synthesis: the projection misses by 211 ps
-  (``make synth-project``) on paths from job fields into the first adder and
-  multiplier stages, and the tile writer's estimate misses by 39 ps while its
-  netlist timing passes with 110 ps (``make synth-tile_writer``). Splat fetch meets the clock with no margin in the
-  synthesis estimate (``make synth-splat_fetch``). The binner's estimate
-  misses by 57 ps while its netlist timing passes with 122 ps
-  (``make synth-binner``).
+- Timing of the projection at 480 MHz: the synthesis estimate misses by
+  211 ps (``make synth-project``) on paths from job fields into the first
+  adder and multiplier stages. A registered copy of the job fields was tried,
+  and the estimate still missed by 207 ps, now from the floor of the
+  eigenvalue discriminant into the seed lookup of the reciprocal square root,
+  so the copy was not kept.
+- Timing margins elsewhere: the tile writer's estimate misses by 39 ps while
+  its netlist timing passes with 110 ps (``make synth-tile_writer``), the
+  binner's estimate misses by 57 ps while its netlist timing passes with
+  122 ps (``make synth-binner``), and splat fetch meets the estimate with no
+  margin (``make synth-splat_fetch``).
 
 Not built or not run
 --------------------
