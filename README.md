@@ -64,8 +64,8 @@ target in ASAP7.
 
 ## Running
 
-The test command is `make lint test elab`, which `.ci/run` calls after
-installing what it needs.
+The test command is `make test`. `.ci/run` installs what it needs and then
+runs `make lint`, `make test`, `make elab` and `make mutants`.
 
 - `make lint` runs Verilator with `-Wall` and slang on every build.
 - `make test` runs every unit and top-level test and prints one line per test.
