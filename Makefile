@@ -58,7 +58,7 @@ test-top: $(TOP_TESTS)
 # MUTANTS
 # Deliberate test bugs of dv/mutants/table.tsv, each applied to a copy of the
 # tree. Only units whose own tests pass are run. A survivor fails the target
-# unless doc/known_issues.rst lists it as ``M<nn>``.
+# unless doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
 MUTANT_JOBS ?= 4
 MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1 } \

@@ -79,6 +79,16 @@ Weaknesses
 - The Verilator build of the top-level testbench finished for the 64-lane
   build only. The 256-lane build did not finish compiling in 30 minutes.
 
+Surviving mutants
+-----------------
+
+- ``M01``: in the sorter's merge pass, a scratch read that is requested but
+  not granted is counted as pending. No test makes a merge pass lose a
+  scratch bank to a stream read, so ``test-sorter``, ``test-top-random-mem``,
+  ``test-top-term-merge-passes`` and ``test-top-sort2048`` all pass with it.
+  A directed sorter case with that contention is needed. It has not been
+  shown to be equivalent, and it is not waived.
+
 Mutants waived as equivalent
 ----------------------------
 
