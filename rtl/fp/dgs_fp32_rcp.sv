@@ -93,20 +93,22 @@ module dgs_fp32_rcp (
   end
 
   // SIDE BAND
-  side_t [SideStages-1:0] side_q;
+  side_t side_delayed;
 
-  always_ff @(posedge clk_i) begin
-    side_q[0] <= side_d;
-    for (int i = 1; i < SideStages; i++) begin
-      side_q[i] <= side_q[i-1];
-    end
-  end
+  dgs_delay #(
+      .Width($bits(side_t)),
+      .Depth(SideStages)
+  ) u_side (
+      .clk_i(clk_i),
+      .d_i  (side_d),
+      .q_o  (side_delayed)
+  );
 
   // STAGE 5: ROUND AND PACK
   side_t side_out;
   dgs_pkg::fp32_t y_d, y_q;
 
-  assign side_out = side_q[SideStages-1];
+  assign side_out = side_delayed;
 
   dgs_fp_round #(
       .ExpWidth(ExpW)

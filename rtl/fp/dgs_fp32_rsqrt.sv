@@ -50,14 +50,16 @@ module dgs_fp32_rsqrt (
   );
 
   // SIDE BAND
-  side_t [CoreLat-1:0] side_q;
+  side_t side_delayed;
 
-  always_ff @(posedge clk_i) begin
-    side_q[0] <= side_d;
-    for (int i = 1; i < CoreLat; i++) begin
-      side_q[i] <= side_q[i-1];
-    end
-  end
+  dgs_delay #(
+      .Width($bits(side_t)),
+      .Depth(CoreLat)
+  ) u_side (
+      .clk_i(clk_i),
+      .d_i  (side_d),
+      .q_o  (side_delayed)
+  );
 
   // NORMALIZE, ROUND AND PACK
   side_t side_out;
@@ -67,7 +69,7 @@ module dgs_fp32_rsqrt (
   logic signed [ExpW-1:0] exp_norm;
   dgs_pkg::fp32_t y_d, y_q;
 
-  assign side_out = side_q[CoreLat-1];
+  assign side_out = side_delayed;
 
   always_comb begin
     if (rsqrt[OutW-1]) begin
