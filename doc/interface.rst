@@ -358,7 +358,11 @@ job posts PARAM at once and accesses no memory. A job is invalid when:
 - for a used view and an enabled plane, the base or stride is not a multiple
   of 64 (128 for the color plane with FP16 output), or the stride is below
   ceil(width/16) x 64 bytes (x 128 for the color plane with FP16 output);
-- the strip height is 0.
+- the strip height is 0;
+- DILATION is not a finite binary32 value of at least 2^-20 (0x3580_0000).
+  Every eigenvalue of a projected covariance is at least the dilation, so the
+  bound keeps the largest conic coefficient below 2^20 and every splat inside
+  the fixed-point range of the blend lanes.
 
 Each job posts one status word when it ends. STAT_HEAD and STAT_KEYS show the
 oldest unread word and have no read side effect. STAT_HEAD reads 0 when the
@@ -386,16 +390,16 @@ no effect on an empty FIFO. Posting a word sets IRQ_STATUS bit 0.
        output plane was written
    * - 4
      - SPILL
-     - the spill area is too small for a list
+     - the spill area is smaller than a long tile list needs (see the block
+       specification, Long lists)
    * - 5
      - INTERNAL
      - the binner's pass-two count differed from pass one
    * - 6
      - ABORTED
      - the job was aborted while running or queued
-   * - 7
-     - LISTCAP
-     - a tile list is longer than the build's sort entries
+
+Codes 7 to 15 are never posted.
 
 When several errors meet in one job, the first one detected sets the code. An
 ABORT changes the code only of a job that has no error yet. After any error the
@@ -421,12 +425,15 @@ and falls when software clears the status bits or the enables.
 Memory error capture
 ~~~~~~~~~~~~~~~~~~~~
 
-MEMERR_INFO, MEMERR_ADDR_LO and MEMERR_ADDR_HI capture the first transfer of
-a job that returned SLVERR or DECERR, provided MEMERR_INFO bit 31 is clear at
-that time: the client, read or write, and the request address of the burst.
-Software clears bit 31 by writing 1 to it, which arms the capture for the next
-job that sees an error. When a read and a write fail in the same clock, the
-read is captured.
+MEMERR_INFO, MEMERR_ADDR_LO and MEMERR_ADDR_HI capture a transfer that
+returned SLVERR or DECERR while MEMERR_INFO bit 31 is clear: the client, read
+or write, and the request address of the burst. Capture sets bit 31, and the
+three registers then hold until software clears bit 31 by writing 1 to it.
+The clear takes effect at once, also in the middle of a job, so the next
+failed transfer of the same job, or of any later job, is captured. A failed
+transfer in the clock of the clear is captured. When a read and a write fail
+in the same clock, the read is captured. The status word of a job is not
+changed by the capture registers.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~

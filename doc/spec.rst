@@ -300,13 +300,49 @@ this order. The tile order has no effect on the output.
 Long lists
 ----------
 
-A tile list longer than the build's sort entries S is not sorted in this
-release. The job ends with status LISTCAP, and the known-issues list carries
-the missing external merge. When memory runs are built, the sorter must issue
-no list read for a later tile while a tile whose list exceeds S still has run
-reads to issue. Read data returns to the sorter in request order, so a later
-list read ahead of the runs would sit in front of the run data and the job
-would hang.
+A tile list of L keys with L <= S, the build's sort entries, is sorted on
+chip and the spill area is not used. A longer list is sorted in runs:
+
+- The list is cut into R = ceil(L/S) chunks of S keys in list order, the last
+  one shorter. Each chunk is sorted on chip and written as run c to the spill
+  area at SPILL_BASE + c x 8S bytes, in 64-byte aligned bursts. The bytes of a
+  last run past its keys up to the next 64-byte boundary may be written with
+  any value.
+- With R <= 16 the final merge reads the runs back and streams the tile's keys
+  in key order.
+- With R > 16 spill passes run first. A pass merges each group of 16
+  consecutive runs (the last group may be smaller) into one run in the other
+  half of the spill area. The halves start at SPILL_BASE and SPILL_BASE + A,
+  with A = 8S x R bytes, and a run of the pass holds 16 times the keys of the
+  runs it merges, so its slot is 16 times as large. Passes alternate between
+  the halves until at most 16 runs remain, and the final merge streams from
+  those.
+- The spill area needed by the tile is A bytes for R <= 16 and 2A bytes
+  otherwise. When SPILL_SIZE is smaller, the job ends with status SPILL before
+  the first run of that tile is written, and no byte outside
+  [SPILL_BASE, SPILL_BASE + SPILL_SIZE) is ever written.
+- One tile at a time uses the spill area. A later long tile starts its runs
+  only after the earlier one has streamed its last key or has been dropped.
+
+Run data is read back only after every write response of the runs it reads
+has returned. A run write that returns an error ends the job with status MEM,
+and so does a run read that returns an error.
+
+Read data returns to the sorter in request order, and the sorter's reads for
+tile lists, the tile table and runs share one return path. To avoid a return
+path blocked by data that cannot be taken:
+
+- While a tile whose list exceeds S still has run reads to issue, no list read
+  for a later tile is issued. A later list read in front of the run data could
+  wait for scratch that the long tile holds.
+- A tile-table read is issued only when its entries can be taken at once.
+- A run read is issued only when its leaf buffer has room for every beat of
+  the read, so run data never waits in the return path.
+
+A tile that terminates while it streams from memory runs stops its run reads.
+The beats still in flight for it are counted and discarded on return, its
+leaf buffers and scratch are freed, and the next tile starts with no key of
+the terminated tile. ABORT and a memory error drop the runs in the same way.
 
 Blending
 --------

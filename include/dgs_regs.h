@@ -49,7 +49,6 @@
 #define DGS_STATUS_SPILL      4u
 #define DGS_STATUS_INTERNAL   5u
 #define DGS_STATUS_ABORTED    6u
-#define DGS_STATUS_LISTCAP    7u
 
 /* MEMORY PORT */
 #define DGS_MEMERR_INFO       0x028u

@@ -116,7 +116,7 @@ three clocks later. ``job_o`` does not change from the start pulse until the
 next entry is loaded, which an assertion checks during Run and Flush.
 
 In Run the first error sets the code. Errors arriving in one clock are ranked
-MEM, KEYBUF, SPILL, LISTCAP, INTERNAL, because a memory error can cause the
+MEM, KEYBUF, SPILL, INTERNAL, because a memory error can cause the
 others. An error in the same clock as ``job_done_i`` wins over completion. In
 Flush the code no longer changes, so ABORT overrides only a job without an
 error and a later error does not replace the first. Error inputs outside Run
@@ -199,7 +199,7 @@ register header and the register rules.
    * - errors
      - SPILL before KEYBUF gives SPILL with flush raised and dropped, MEM with
        the capture registers, no capture while valid is set, W1C of valid,
-       LISTCAP kept over a later ABORT
+       SPILL kept over a later ABORT
    * - reset
      - readies and flush low in reset, a read presented in the first clock
        after reset completes, registers back at reset values

@@ -39,7 +39,6 @@ module dgs_ctrl #(
     input logic err_keybuf_i,
     input logic err_internal_i,
     input logic err_spill_i,
-    input logic err_listcap_i,
     input logic mem_err_i,
     input dgs_pkg::client_e mem_err_client_i,
     input logic mem_err_write_i,
@@ -215,7 +214,6 @@ module dgs_ctrl #(
       .err_keybuf_i  (err_keybuf_i),
       .err_internal_i(err_internal_i),
       .err_spill_i   (err_spill_i),
-      .err_listcap_i (err_listcap_i),
       .mem_err_i     (mem_err_i),
       .counting_o    (counting),
       .keys_i        (keys_total)

@@ -29,7 +29,6 @@ module dgs_ctrl_seq
     input  logic                err_keybuf_i,
     input  logic                err_internal_i,
     input  logic                err_spill_i,
-    input  logic                err_listcap_i,
     input  logic                mem_err_i,
     // counters
     output logic                counting_o,
@@ -66,8 +65,6 @@ module dgs_ctrl_seq
       error_code = StatusKeybuf;
     end else if (err_spill_i) begin
       error_code = StatusSpill;
-    end else if (err_listcap_i) begin
-      error_code = StatusListCap;
     end else if (err_internal_i) begin
       error_code = StatusInternal;
     end else begin

@@ -87,8 +87,7 @@ package dgs_pkg;
     StatusKeybuf   = 4'd3,
     StatusSpill    = 4'd4,
     StatusInternal = 4'd5,
-    StatusAborted  = 4'd6,
-    StatusListCap  = 4'd7
+    StatusAborted  = 4'd6
   } job_status_e;
 
   typedef enum logic [2:0] {

@@ -38,8 +38,7 @@ module dgs_sorter #(
     output dgs_pkg::key_tok_t [1:0] key_tok_o,
     input logic term_valid_i,
     input dgs_pkg::tile_seq_t term_seq_i,
-    output logic err_spill_o,
-    output logic err_listcap_o
+    output logic err_spill_o
 );
 
   import dgs_pkg::*;
@@ -334,7 +333,6 @@ module dgs_sorter #(
     end
   end
 
-  assign err_listcap_o = entry_valid && over_cap && !capped_q && !clear;
   // Spill passes belong to lists above the sort entries, which end the job at the cap
   assign err_spill_o   = 1'b0;
 

@@ -83,7 +83,7 @@ module dgs_top
   logic job_flush;
   logic job_done;
   logic [NumUnits-1:0] unit_idle;
-  logic err_keybuf, err_internal, err_spill, err_listcap;
+  logic err_keybuf, err_internal, err_spill;
   logic mem_err, mem_err_write;
   client_e mem_err_client;
   addr_t   mem_err_addr;
@@ -187,7 +187,6 @@ module dgs_top
       .err_keybuf_i    (err_keybuf),
       .err_internal_i  (err_internal),
       .err_spill_i     (err_spill),
-      .err_listcap_i   (err_listcap),
       .mem_err_i       (mem_err),
       .mem_err_client_i(mem_err_client),
       .mem_err_write_i (mem_err_write),
@@ -406,8 +405,7 @@ module dgs_top
       .key_tok_o           (key_tok),
       .term_valid_i        (term_valid),
       .term_seq_i          (term_seq),
-      .err_spill_o         (err_spill),
-      .err_listcap_o       (err_listcap)
+      .err_spill_o         (err_spill)
   );
 
   // SPLAT FETCH

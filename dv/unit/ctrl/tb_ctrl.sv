@@ -71,7 +71,7 @@ module tb_ctrl;
   logic [NumUnits-1:0] unit_idle = '1;
   logic force_busy = 1'b0;
   logic job_done = 1'b0;
-  logic err_keybuf = 1'b0, err_internal = 1'b0, err_spill = 1'b0, err_listcap = 1'b0;
+  logic err_keybuf = 1'b0, err_internal = 1'b0, err_spill = 1'b0;
   logic mem_err = 1'b0, mem_err_write = 1'b0;
   client_e mem_err_client = ClientFetch;
   addr_t   mem_err_addr = '0;
@@ -114,7 +114,6 @@ module tb_ctrl;
       .err_keybuf_i    (err_keybuf),
       .err_internal_i  (err_internal),
       .err_spill_i     (err_spill),
-      .err_listcap_i   (err_listcap),
       .mem_err_i       (mem_err),
       .mem_err_client_i(mem_err_client),
       .mem_err_write_i (mem_err_write),
@@ -662,13 +661,13 @@ module tb_ctrl;
     wr(ACmd, 32'h1);
     repeat (30) @(negedge clk);
     hold_units  = 1'b1;
-    err_listcap = 1'b1;
+    err_spill = 1'b1;
     @(negedge clk);
-    err_listcap = 1'b0;
+    err_spill = 1'b0;
     wr(ACmd, 32'h2);
     hold_units = 1'b0;
     wait_posts(1);
-    pop_check(16'h504, StatusListCap);
+    pop_check(16'h504, StatusSpill);
     job_cycles = 50;
 
     // Reset with a job running, then an access in the first cycle after it

@@ -68,8 +68,7 @@ module tb_sorter;
       .key_tok_o           (key_tok),
       .term_valid_i        (term_valid),
       .term_seq_i          (term_seq),
-      .err_spill_o         (err_spill),
-      .err_listcap_o       (err_listcap)
+      .err_spill_o         (err_spill)
   );
 
   // SETTINGS OF THE CURRENT PHASE
