@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws mutant lines from the unit RTL and appends them to table.tsv.
 # Usage: draw.sh COUNT SEED  (half of COUNT from control lines, half from datapath lines)
+# DRAW_UNITS limits the draw to some unit folders, for lines added to one unit.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
@@ -12,7 +13,7 @@ trap 'rm -rf "$work"' EXIT
 # CANDIDATE LINES
 # A candidate holds an operator of the fault list and is not a comment,
 # declaration, assertion or preprocessor line.
-for dir in ctrl mem fp front binner sorter splat raster writer; do
+for dir in ${DRAW_UNITS:-ctrl mem fp front binner sorter splat raster writer}; do
   for file in rtl/$dir/*.sv; do
     [ -e "$file" ] || continue
     grep -n -E "( == | != | && | \|\| | < | > | \+ | - |1'b1|1'b0|!|~)" "$file" \

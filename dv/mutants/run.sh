@@ -20,11 +20,17 @@ for id in "$@"; do
   mkdir -p "$copy"
   cp -r Makefile rtl dv include tools doc syn "$copy"/
 
-  # The line must still hold the old text
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  # The drawn line may have moved since the draw: it is found again by its
+  # text when that text occurs exactly once in the file
+  current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "$id $unit line-gone"
-    continue
+    matches=$(OLD="$old" perl -ne 'my $t = $_; chomp $t; $t =~ s/^\s+//; print "$.\n" if $t eq $ENV{OLD}' \
+      "$copy/$file" 2>/dev/null)
+    if [ "$(printf '%s' "$matches" | grep -c .)" -ne 1 ]; then
+      echo "$id $unit line-gone"
+      continue
+    fi
+    line=$matches
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' \
