@@ -72,6 +72,8 @@ sorter/dgs_sorter_merge4.sv
 sorter/dgs_sorter_pass.sv
 sorter/dgs_sorter_merge_node.sv
 sorter/dgs_sorter_merger.sv
+sorter/dgs_sorter_run_writer.sv
+sorter/dgs_sorter_spill.sv
 sorter/dgs_sorter_load.sv
 sorter/dgs_sorter.sv
 splat/dgs_splat_pkg.sv

@@ -1,4 +1,4 @@
-// Tile sorter: tile order, on-chip sort and two streaming mergers.
+// Tile sorter: tile order, on-chip sort, runs in memory for long lists and two streaming mergers.
 `include "dgs_assert.svh"
 
 module dgs_sorter #(
@@ -51,19 +51,24 @@ module dgs_sorter #(
   localparam int unsigned OutstandingDepth = 32;
   localparam int unsigned TableDepth = 4;
   localparam int unsigned ListBeatsW = $clog2(SortEntries / 8 + 1);
+  localparam int unsigned EntriesShift = $clog2(SortEntries);
+  localparam int unsigned LeafW = $clog2(MergeWays);
 
   logic clear;
   assign clear = job_start_i || job_flush_i;
 
   // KEY-BUFFER HALVES, job fields are stable for the job, so two register stages are free
-  addr_t keybuf_base_q, half_base_q[2];
+  addr_t keybuf_base_q, half_base_q[2], spill_base_q;
   logic [31:1] keybuf_size_q;
+  logic [31:0] spill_size_q;
 
   always_ff @(posedge clk_i) begin
     keybuf_base_q  <= job_i.keybuf_base;
     keybuf_size_q  <= job_i.keybuf_size[31:1];
     half_base_q[0] <= keybuf_base_q;
     half_base_q[1] <= keybuf_base_q + addr_t'(keybuf_size_q);
+    spill_base_q   <= job_i.spill_base;
+    spill_size_q   <= job_i.spill_size;
   end
 
   // TILE ORDER
@@ -122,7 +127,24 @@ module dgs_sorter #(
   assign tile_half = seq_head.half;
   assign tile_band_end = seq_head.band_end;
 
-  // READ REQUESTS, table entries ahead of list bursts
+  // LONG-LIST AND MERGER SIGNALS
+  logic run_req_valid, spill_job_valid, spill_parity, spill_kill, spill_drop, spill_drop_half;
+  logic leaf_read, spill_key_ready, spill_job_done;
+  logic [3:0] run_req_beats;
+  logic [LeafW-1:0] run_req_leaf, leaf_pick;
+  logic [MergeWays-1:0] leaf_avail;
+  addr_t run_req_addr;
+  mem_job_t spill_job;
+  group_t leaf_data;
+  logic [1:0] mem_job_ready, mem_mode, run_valid, run_last, run_ready, finish_memory;
+  logic [1:0][ KeyW-1:0] run_key;
+  logic [1:0][LeafW-1:0] read_leaf;
+  logic [1:0] read_valid, read_grant, bank_grant, read_bank, finish_valid, finish_half;
+  logic [1:0] finish_dropped, merger_busy, key_half, tile_closed;
+  logic [1:0][BankAddrW-1:0] read_addr;
+  logic [1:0][  Regions-1:0] finish_regions;
+
+  // READ REQUESTS, table entries and run reads ahead of list bursts
   typedef struct packed {
     tile_t      tile;
     logic       half;
@@ -138,10 +160,11 @@ module dgs_sorter #(
     logic [31:0] count;
   } table_entry_t;
 
-  logic req_valid_q, req_load, table_go, list_go;
+  logic req_valid_q, req_load, table_go, list_go, run_go;
   rd_req_t req_q, req_d;
   logic kind_space_unused, wait_space_unused, entry_space_unused;
-  logic kind_push, kind_table_d, kind_space, kind_valid, kind_table, kind_pop;
+  logic kind_push, kind_space, kind_valid, kind_table, kind_list, kind_run, kind_pop;
+  read_tag_t kind_in, kind_head;
   logic [$clog2(OutstandingDepth+1)-1:0] kind_count;
   logic wait_valid, wait_pop;
   logic [$clog2(TableDepth+1)-1:0] wait_count, entry_count;
@@ -160,16 +183,22 @@ module dgs_sorter #(
       ((wait_count + entry_count) < ($clog2(
       TableDepth + 1
   ))'(TableDepth));
-  assign list_go = req_load && !clear && !table_go && list_want && kind_space;
+  assign run_go = req_load && !clear && !table_go && run_req_valid && kind_space;
+  assign list_go = req_load && !clear && !table_go && !run_req_valid && list_want && kind_space;
   assign tile_ready = table_go;
-  assign kind_push = table_go || list_go;
-  assign kind_table_d = table_go;
+  assign kind_push = table_go || run_go || list_go;
+  assign kind_in.kind = table_go ? ReadTable : run_go ? ReadRun : ReadList;
+  assign kind_in.leaf = run_req_leaf;
 
   always_comb begin
     req_d = req_q;
     if (table_go) begin
       req_d.addr = half_base_q[tile_half] + addr_t'({tile_index[TileIdxW-1:3], 6'b0});
       req_d.len = '0;
+      req_d.narrow = 1'b0;
+    end else if (run_go) begin
+      req_d.addr = run_req_addr;
+      req_d.len = BurstLenW'(run_req_beats - 1'b1);
       req_d.narrow = 1'b0;
     end else if (list_go) begin
       req_d.addr = {list_beat_addr_q, 6'b0};
@@ -203,7 +232,7 @@ module dgs_sorter #(
   end
 
   dgs_fifo #(
-      .Width(1),
+      .Width($bits(read_tag_t)),
       .Depth(OutstandingDepth)
   ) u_kind (
       .clk_i      (clk_i),
@@ -211,12 +240,16 @@ module dgs_sorter #(
       .flush_i    (job_start_i),
       .in_valid_i (kind_push),
       .in_ready_o (kind_space_unused),
-      .in_data_i  (kind_table_d),
+      .in_data_i  (kind_in),
       .out_valid_o(kind_valid),
       .out_ready_i(kind_pop),
-      .out_data_o (kind_table),
+      .out_data_o (kind_head),
       .count_o    (kind_count)
   );
+
+  assign kind_table = (kind_head.kind == ReadTable);
+  assign kind_list  = (kind_head.kind == ReadList);
+  assign kind_run   = (kind_head.kind == ReadRun);
 
   dgs_fifo #(
       .Width($bits(table_wait_t)),
@@ -234,14 +267,16 @@ module dgs_sorter #(
       .count_o    (wait_count)
   );
 
-  // READ RETURN, beats go to the table decoder or the loader in request order
-  logic beat_fire, load_beat_valid, load_beat_ready;
+  // READ RETURN, beats go to the table decoder, the loader or a leaf prefetch in request order
+  logic beat_fire, load_beat_valid, load_beat_ready, run_beat_valid;
   logic [KeyW-1:0] entry_word;
 
-  assign load_beat_valid = mem_rd_valid_i && kind_valid && !kind_table && !job_flush_i;
-  assign mem_rd_ready_o = kind_valid && (job_flush_i || kind_table || load_beat_ready);
+  // Run beats always have room, a run read reserves its prefetch slots
+  assign load_beat_valid = mem_rd_valid_i && kind_valid && kind_list && !job_flush_i;
+  assign mem_rd_ready_o = kind_valid && (job_flush_i || !kind_list || load_beat_ready);
   assign beat_fire = mem_rd_valid_i && mem_rd_ready_o;
   assign kind_pop = beat_fire && mem_rd_beat_i.last;
+  assign run_beat_valid = beat_fire && kind_run;
 
   assign entry_word = mem_rd_beat_i.data[KeyW*wait_head.entry+:KeyW];
   assign wait_pop = beat_fire && kind_table && !job_flush_i;
@@ -273,25 +308,56 @@ module dgs_sorter #(
   );
 
   // LIST BURSTS, each aligned to its own size
-  logic capped_q, over_cap, list_start, load_push, load_space;
+  logic list_start, chunk_start, load_push, load_space, entry_long, spill_stop_q;
+  logic check_q, fits_q, long_ok, long_refused;
+  logic spill_busy, spill_reads_open;
+  logic [LongCountW-1:0] long_left_q, chunk_count;
+  logic [39:0] spill_runs_bytes;
+  logic [31:0] entry_runs;
+  sort_tile_t long_info_q;
   addr_t list_start_addr;
 
   assign list_start_addr = half_base_q[entry_head.half] + addr_t'(entry_head.offset);
   sort_tile_t load_in;
   logic [1:0] load_count_unused;
 
-  assign over_cap = (entry_head.count > 32'(OnChipKeys));
-  assign list_start = entry_valid && !list_active_q && !over_cap && !capped_q && load_space &&
-      !clear;
-  assign load_push = list_start;
+  // Spill area of a long list, registered, so a long list starts one clock after its entry
+  assign entry_long = (entry_head.count > 32'(OnChipKeys));
+  assign entry_runs = (entry_head.count + 32'(OnChipKeys - 1)) >> EntriesShift;
+  assign spill_runs_bytes = {8'b0, entry_runs} << (EntriesShift + 3);
+
+  // Both sizes are compared at once, the run count only picks the result
+  always_ff @(posedge clk_i) begin
+    check_q <= entry_valid && !entry_pop && !clear;
+    fits_q  <= (entry_head.count <= 32'(MaxGaussians)) &&
+        ((entry_head.count > 32'(MergeWays * OnChipKeys)) ?
+         ({spill_runs_bytes, 1'b0} <= 41'(spill_size_q)) :
+         (spill_runs_bytes <= 40'(spill_size_q)));
+  end
+
+  // A later tile's list waits while the long tile has run reads to issue
+  assign long_ok = !entry_long || (check_q && fits_q && !spill_busy);
+  assign long_refused = entry_valid && entry_long && check_q && !fits_q && !list_active_q &&
+      (long_left_q == '0) && !spill_stop_q && !clear;
+  assign list_start = entry_valid && !list_active_q && (long_left_q == '0) && !spill_stop_q &&
+      !spill_reads_open && long_ok && load_space && !clear;
+  assign chunk_start = !list_active_q && (long_left_q != '0) && load_space && !clear;
+  assign load_push = list_start || chunk_start;
   assign entry_pop = list_start;
   assign list_want = list_active_q;
+  assign chunk_count = (long_left_q > LongCountW'(OnChipKeys)) ? LongCountW'(OnChipKeys) :
+      long_left_q;
 
   always_comb begin
     load_in.tile = entry_head.tile;
     load_in.half = entry_head.half;
     load_in.band_end = entry_head.band_end;
-    load_in.count = ListCountW'(entry_head.count);
+    load_in.chunk = entry_long;
+    load_in.count = entry_long ? ListCountW'(OnChipKeys) : ListCountW'(entry_head.count);
+    if (chunk_start) begin
+      load_in = long_info_q;
+      load_in.count = ListCountW'(chunk_count);
+    end
   end
 
   always_comb begin
@@ -307,16 +373,22 @@ module dgs_sorter #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_active_q <= 1'b0;
-      capped_q <= 1'b0;
+      spill_stop_q  <= 1'b0;
+      long_left_q   <= '0;
     end else if (clear) begin
       list_active_q <= 1'b0;
-      capped_q <= 1'b0;
+      spill_stop_q  <= 1'b0;
+      long_left_q   <= '0;
     end else begin
-      if (entry_valid && over_cap) begin
-        capped_q <= 1'b1;
+      if (long_refused) begin
+        spill_stop_q <= 1'b1;
       end
       if (list_start) begin
         list_active_q <= (entry_head.count != '0);
+        long_left_q   <= entry_long ? LongCountW'(entry_head.count - 32'(OnChipKeys)) : '0;
+      end else if (chunk_start) begin
+        list_active_q <= 1'b1;
+        long_left_q   <= long_left_q - chunk_count;
       end else if (list_go && (list_beats_q == ListBeatsW'(burst_beats))) begin
         list_active_q <= 1'b0;
       end
@@ -326,15 +398,19 @@ module dgs_sorter #(
   always_ff @(posedge clk_i) begin
     if (list_start) begin
       list_beat_addr_q <= list_start_addr[AddrW-1:6];
-      list_beats_q <= ListBeatsW'((entry_head.count + 32'd7) >> 3);
+      list_beats_q <= entry_long ? ListBeatsW'(OnChipKeys / 8) :
+          ListBeatsW'((entry_head.count + 32'd7) >> 3);
+      long_info_q <= load_in;
+    end else if (chunk_start) begin
+      list_beats_q <= ListBeatsW'((chunk_count + LongCountW'(7)) >> 3);
     end else if (list_go) begin
       list_beat_addr_q <= list_beat_addr_q + (AddrW - 6)'(burst_beats);
       list_beats_q <= list_beats_q - ListBeatsW'(burst_beats);
     end
   end
 
-  // Spill passes belong to lists above the sort entries, which end the job at the cap
-  assign err_spill_o   = 1'b0;
+  // A list that does not fit the spill area ends the job before any of its runs is written
+  assign err_spill_o = long_refused;
 
   // SCRATCH LOAD
   logic load_valid, load_ready, alloc_valid, write_valid, write_grant, write_bank;
@@ -420,13 +496,68 @@ module dgs_sorter #(
     );
   end
 
+  // LONG LISTS
+  assign leaf_read = (read_valid[0] && mem_mode[0]) || (read_valid[1] && mem_mode[1]);
+  assign leaf_pick = mem_mode[1] ? read_leaf[1] : read_leaf[0];
+  assign spill_job_done = finish_valid[spill_parity] && finish_memory[spill_parity] && !spill_kill;
+
+  dgs_sorter_spill #(
+      .SortEntries(SortEntries)
+  ) u_spill (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (job_start_i),
+      .clear_i            (clear),
+      .spill_base_i       (spill_base_q),
+      .long_valid_i       (list_start && entry_long),
+      .long_tile_i        (entry_head.tile),
+      .long_half_i        (entry_head.half),
+      .long_count_i       (LongCountW'(entry_head.count)),
+      .long_runs_i        (SpillRunsW'(entry_runs)),
+      .busy_o             (spill_busy),
+      .reads_open_o       (spill_reads_open),
+      .term_valid_i       (term_valid_i),
+      .term_seq_i         (term_seq_i),
+      .drop_valid_o       (spill_drop),
+      .drop_half_o        (spill_drop_half),
+      .job_valid_o        (spill_job_valid),
+      .job_ready_i        (mem_job_ready[spill_parity]),
+      .job_o              (spill_job),
+      .parity_o           (spill_parity),
+      .kill_o             (spill_kill),
+      .job_done_i         (spill_job_done),
+      .leaf_read_i        (leaf_read),
+      .leaf_i             (leaf_pick),
+      .leaf_avail_o       (leaf_avail),
+      .leaf_data_o        (leaf_data),
+      .run_req_valid_o    (run_req_valid),
+      .run_req_go_i       (run_go),
+      .run_req_addr_o     (run_req_addr),
+      .run_req_beats_o    (run_req_beats),
+      .run_req_leaf_o     (run_req_leaf),
+      .run_beat_valid_i   (run_beat_valid),
+      .run_beat_leaf_i    (kind_head.leaf),
+      .run_beat_i         (mem_rd_beat_i),
+      .key_valid_i        (run_valid[spill_parity]),
+      .key_ready_o        (spill_key_ready),
+      .key_i              (run_key[spill_parity]),
+      .key_last_i         (run_last[spill_parity]),
+      .mem_wr_req_valid_o (mem_wr_req_valid_o),
+      .mem_wr_req_ready_i (mem_wr_req_ready_i),
+      .mem_wr_req_o       (mem_wr_req_o),
+      .mem_wr_valid_o     (mem_wr_valid_o),
+      .mem_wr_ready_i     (mem_wr_ready_i),
+      .mem_wr_beat_o      (mem_wr_beat_o),
+      .mem_wr_resp_valid_i(mem_wr_resp_valid_i),
+      .mem_wr_resp_err_i  (mem_wr_resp_err_i)
+  );
+
   // STREAMING MERGERS
-  logic [1:0] read_valid, read_grant, read_bank, finish_valid, finish_half, finish_dropped;
-  logic [1:0] merger_busy, key_half, tile_closed;
-  logic [1:0][BankAddrW-1:0] read_addr;
-  logic [1:0][  Regions-1:0] finish_regions;
 
   for (genvar p = 0; p < 2; p++) begin : g_merger
+    assign read_grant[p] = mem_mode[p] ? read_valid[p] : bank_grant[p];
+    assign run_ready[p]  = spill_key_ready && (spill_parity == 1'(p));
+
     dgs_sorter_merger #(
         .SortEntries(SortEntries)
     ) u_merger (
@@ -436,8 +567,16 @@ module dgs_sorter #(
         .tile_valid_i    (ready_valid[p]),
         .tile_ready_o    (merger_take[p]),
         .tile_i          (ready_tile[p]),
+        .mem_job_valid_i (spill_job_valid && (spill_parity == 1'(p))),
+        .mem_job_ready_o (mem_job_ready[p]),
+        .mem_job_i       (spill_job),
+        .mem_kill_i      (spill_kill),
+        .mem_avail_i     (leaf_avail),
+        .mem_data_i      (leaf_data),
+        .mem_mode_o      (mem_mode[p]),
         .read_valid_o    (read_valid[p]),
         .read_grant_i    (read_grant[p]),
+        .read_leaf_o     (read_leaf[p]),
         .read_bank_o     (read_bank[p]),
         .read_addr_o     (read_addr[p]),
         .bank_data_i     (bank_data),
@@ -447,10 +586,15 @@ module dgs_sorter #(
         .key_ready_i     (key_ready_i[p]),
         .key_tok_o       (key_tok_o[p]),
         .key_half_o      (key_half[p]),
+        .run_valid_o     (run_valid[p]),
+        .run_ready_i     (run_ready[p]),
+        .run_key_o       (run_key[p]),
+        .run_last_o      (run_last[p]),
         .finish_valid_o  (finish_valid[p]),
         .finish_regions_o(finish_regions[p]),
         .finish_half_o   (finish_half[p]),
         .finish_dropped_o(finish_dropped[p]),
+        .finish_memory_o (finish_memory[p]),
         .busy_o          (merger_busy[p])
     );
   end
@@ -477,8 +621,8 @@ module dgs_sorter #(
     logic bank_req, bank_we;
     logic [BankAddrW-1:0] bank_addr;
 
-    assign want[0] = read_valid[0] && (read_bank[0] == 1'(b));
-    assign want[1] = read_valid[1] && (read_bank[1] == 1'(b));
+    assign want[0] = read_valid[0] && !mem_mode[0] && (read_bank[0] == 1'(b));
+    assign want[1] = read_valid[1] && !mem_mode[1] && (read_bank[1] == 1'(b));
     assign grant[0] = want[0] && (!want[1] || !merger_first_q[b]);
     assign grant[1] = want[1] && (!want[0] || merger_first_q[b]);
     assign pass_grant_bank[b] = pass_read_valid && (pass_read_bank == 1'(b)) && (want == '0);
@@ -513,8 +657,8 @@ module dgs_sorter #(
     `DGS_ASSERT_NEVER(double_grant, grant == 2'b11, clk_i, rst_ni)
   end
 
-  assign read_grant[0] = g_bank[0].grant[0] || g_bank[1].grant[0];
-  assign read_grant[1] = g_bank[0].grant[1] || g_bank[1].grant[1];
+  assign bank_grant[0] = g_bank[0].grant[0] || g_bank[1].grant[0];
+  assign bank_grant[1] = g_bank[0].grant[1] || g_bank[1].grant[1];
   assign write_grant = |write_grant_bank;
   assign pass_read_grant = |pass_grant_bank;
 
@@ -551,7 +695,8 @@ module dgs_sorter #(
         logic [1:0] ends;
         ends[0] = tile_closed[0] && ((finish_dropped[0] ? finish_half[0] : key_half[0]) == 1'(h));
         ends[1] = tile_closed[1] && ((finish_dropped[1] ? finish_half[1] : key_half[1]) == 1'(h));
-        finished_q[h] <= finished_q[h] + TileIdxW'(ends[0]) + TileIdxW'(ends[1]);
+        finished_q[h] <= finished_q[h] + TileIdxW'(ends[0]) + TileIdxW'(ends[1]) +
+            TileIdxW'(spill_drop && (spill_drop_half == 1'(h)));
         if (table_go && (tile_half == 1'(h))) begin
           issued_q[h] <= issued_q[h] + 1'b1;
           if (tile_band_end) begin
@@ -567,23 +712,17 @@ module dgs_sorter #(
     end
   end
 
-  // WRITE PORT, used only by run write-back of lists above the sort entries
-  assign mem_wr_req_valid_o = 1'b0;
-  assign mem_wr_req_o = '0;
-  assign mem_wr_valid_o = 1'b0;
-  assign mem_wr_beat_o = '0;
-
   // IDLE
   logic reads_idle, tiles_idle;
 
-  assign reads_idle = !req_valid_q && !kind_valid && !wait_valid && !entry_valid && !list_active_q;
+  assign reads_idle = !req_valid_q && !kind_valid && !wait_valid && !entry_valid &&
+      !list_active_q && (long_left_q == '0);
   assign tiles_idle = !seq_valid && !tile_valid && !load_valid && !load_busy &&
-      (ready_valid == '0) && (merger_busy == '0);
+      (ready_valid == '0) && (merger_busy == '0) && !spill_busy;
   assign idle_o = reads_idle && tiles_idle;
 
   logic unused_inputs;
-  assign unused_inputs = ^{job_i, list_start_addr[5:0], seq_count_unused, mem_wr_req_ready_i,
-                          mem_wr_ready_i};
+  assign unused_inputs = ^{job_i, list_start_addr[5:0], seq_count_unused, mem_wr_outstanding_i};
 
   // ASSERTIONS
   `DGS_ASSERT(rd_req_hold,
@@ -605,9 +744,22 @@ module dgs_sorter #(
   assign free_not_held[0] = finish_valid[0] && ((finish_regions[0] & ~region_busy_q) != '0);
   assign free_not_held[1] = finish_valid[1] && ((finish_regions[1] & ~region_busy_q) != '0);
   `DGS_ASSERT_NEVER(region_free_twice, free_not_held != '0, clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(write_response,
-                    mem_wr_resp_valid_i || mem_wr_resp_err_i || (mem_wr_outstanding_i != '0),
+  `DGS_ASSERT_NEVER(run_and_list, run_go && list_active_q, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(list_behind_runs, list_start && spill_reads_open, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(run_beat_stalled, mem_rd_valid_i && kind_valid && kind_run && !mem_rd_ready_o,
                     clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(table_beat_stalled,
+                    mem_rd_valid_i && kind_valid && kind_table && !mem_rd_ready_o, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(two_memory_mergers, mem_mode == 2'b11, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(
+      spill_outside_area,
+      mem_wr_req_valid_o && ((mem_wr_req_o.addr < spill_base_q) || ((mem_wr_req_o.addr + addr_t'({mem_wr_req_o.len, 6'b0}) + addr_t'(64)) > (spill_base_q + addr_t'(spill_size_q)))),
+      clk_i, rst_ni)
+  `DGS_ASSERT(spill_hold, err_spill_o |=> !err_spill_o, clk_i, rst_ni)
+  `DGS_ASSERT(
+      wr_req_hold,
+      (mem_wr_req_valid_o && !mem_wr_req_ready_i && !job_start_i) |=> (mem_wr_req_valid_o && $stable
+      (mem_wr_req_o)), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(release_early,
                     release_valid_o && (finished_q[release_pick] > issued_q[release_pick]), clk_i,
                     rst_ni)

@@ -209,5 +209,7 @@ module dgs_sorter_pass
   assign push_full[1] = side_push[1] && (32'(side_count[1]) == SideDepth);
   `DGS_ASSERT_NEVER(side_overflow, push_full != '0, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(write_beyond, write_valid_o && (written_q >= groups_q), clk_i, rst_ni)
+  `DGS_ASSERT(push_after_grant, (side_push != '0) |-> $past(read_valid_o && read_grant_i), clk_i,
+              rst_ni)
 
 endmodule

@@ -14,6 +14,13 @@ package dgs_sorter_pkg;
   localparam int unsigned GroupCountW = $clog2(MaxSortEntries / 4 + 1);
   localparam logic [KeyW-1:0] PadKey = '1;  // above every real key, depth bits are a NaN
 
+  // LONG LISTS, sized for one key per Gaussian
+  localparam int unsigned LongCountW = GaussCntW;
+  localparam int unsigned SpillRunsW = LongCountW - 9;  // runs of at least 1,024 keys
+  localparam int unsigned LeafBeats = 32;  // run prefetch per leaf
+  localparam int unsigned LeafBeatW = $clog2(LeafBeats);
+  localparam int unsigned LeafWordsW = LongCountW - 1;  // 256-bit words of one run, pad included
+
   typedef logic [3:0][KeyW-1:0] group_t;
 
   // Tile after its table entry is read
@@ -21,6 +28,7 @@ package dgs_sorter_pkg;
     tile_t                 tile;
     logic                  half;
     logic                  band_end;
+    logic                  chunk;     // S keys or fewer of a longer list, merged into a run
     logic [ListCountW-1:0] count;
   } sort_tile_t;
 
@@ -35,5 +43,28 @@ package dgs_sorter_pkg;
     logic [1:0]              passes;
     logic [RunCountW-1:0]    runs;
   } slot_tile_t;
+
+  // Merge of up to sixteen runs from memory, runs before the last hold run_words each
+  typedef struct packed {
+    tile_t                 tile;
+    logic                  half;
+    logic                  to_runs;     // a spill pass, keys go back to memory
+    logic [LongCountW-1:0] count;
+    logic [RunCountW-1:0]  runs;
+    logic [LeafWordsW-1:0] run_words;
+    logic [LeafWordsW-1:0] last_words;
+  } mem_job_t;
+
+  // Kind of an outstanding read, in request order
+  typedef enum logic [1:0] {
+    ReadTable = 2'd0,
+    ReadList  = 2'd1,
+    ReadRun   = 2'd2
+  } read_kind_e;
+
+  typedef struct packed {
+    read_kind_e                   kind;
+    logic [$clog2(MergeWays)-1:0] leaf;
+  } read_tag_t;
 
 endpackage

@@ -6,9 +6,10 @@ module tb_sorter;
 
   parameter int unsigned SortEntries = 4096;
 
-  localparam int unsigned Watchdog = 400000;
   localparam longint unsigned KeybufBase = 64'h10_0000_0000;
-  localparam longint unsigned KeybufSize = 64'h0040_0000;
+  localparam longint unsigned KeybufSize = 64'h0100_0000;
+  localparam longint unsigned SpillBase = 64'h20_0000_0040;  // one beat past a burst boundary
+  localparam longint unsigned SpillSizeLarge = 64'h0400_0000;
   localparam int unsigned MaxSeq = 4096;
 
   // DUT
@@ -23,14 +24,16 @@ module tb_sorter;
   rd_req_t rd_req;
   logic rd_valid = 1'b0, rd_ready;
   rd_beat_t rd_beat;
-  logic wr_req_valid, wr_valid;
-  wr_req_t  wr_req;
+  logic wr_req_valid, wr_valid, wr_req_ready = 1'b0, wr_ready = 1'b0;
+  logic wr_resp_valid = 1'b0, wr_resp_err = 1'b0;
+  wr_req_t wr_req;
   wr_beat_t wr_beat;
+  int wr_out = 0;
   logic [1:0] key_valid, key_ready = 2'b11;
   key_tok_t [1:0] key_tok;
   logic term_valid = 1'b0;
   tile_seq_t term_seq = '0;
-  logic err_spill, err_listcap;
+  logic err_spill;
 
   always #1 clk = ~clk;
 
@@ -55,14 +58,14 @@ module tb_sorter;
       .mem_rd_ready_o      (rd_ready),
       .mem_rd_beat_i       (rd_beat),
       .mem_wr_req_valid_o  (wr_req_valid),
-      .mem_wr_req_ready_i  (1'b1),
+      .mem_wr_req_ready_i  (wr_req_ready),
       .mem_wr_req_o        (wr_req),
       .mem_wr_valid_o      (wr_valid),
-      .mem_wr_ready_i      (1'b1),
+      .mem_wr_ready_i      (wr_ready),
       .mem_wr_beat_o       (wr_beat),
-      .mem_wr_resp_valid_i (1'b0),
-      .mem_wr_resp_err_i   (1'b0),
-      .mem_wr_outstanding_i('0),
+      .mem_wr_resp_valid_i (wr_resp_valid),
+      .mem_wr_resp_err_i   (wr_resp_err),
+      .mem_wr_outstanding_i(WrOutstandingW'(wr_out)),
       .key_valid_o         (key_valid),
       .key_ready_i         (key_ready),
       .key_tok_o           (key_tok),
@@ -78,10 +81,15 @@ module tb_sorter;
   longint cycle = 0;
   int lat_min = 1, lat_max = 40;
   int req_ready_pct = 100, beat_gap_pct = 0, key_ready_pct = 100, term_pct = 0;
+  int wr_ready_pct = 100;
+  longint watchdog = 400000;
+  longint unsigned spill_size = SpillSizeLarge;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  bit trace;
+  bit trace, trace_gaps;
+  longint t_last_item[2];
+  initial trace_gaps = $test$plusargs("gaps");
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace) begin
@@ -102,6 +110,17 @@ module tb_sorter;
   longint q_due[$];
   int beat_idx = 0;
   int outstanding_beats = 0;
+  int line_pending[longint unsigned];  // lines of write bursts without a response
+  bit spill_written[longint unsigned];
+  int rd_err_countdown = -1, wr_err_at = -1, wr_bursts = 0;
+  longint rd_err_cycle = -1, wr_err_cycle = -1;
+  longint unsigned pass_mark_addr = 0;
+  longint pass_mark_cycle = -1;
+  longint spill_beats_read = 0, spill_beats_written = 0;
+
+  function automatic bit in_spill(longint unsigned addr);
+    return addr >= SpillBase && addr < SpillBase + spill_size;
+  endfunction
 
   function automatic logic [511:0] mem_read(longint unsigned beat_addr);
     if (mem.exists(beat_addr)) return mem[beat_addr];
@@ -132,6 +151,20 @@ module tb_sorter;
           errors++;
         end
       end
+      if (in_spill(64'(rd_req.addr))) begin
+        for (int k = 0; k < beats; k++) begin
+          longint unsigned line;
+          line = (64'(rd_req.addr) >> 6) + longint'(k);
+          if (line_pending.exists(line) && line_pending[line] > 0) begin
+            $error("run read of line %h before its write response", line << 6);
+            errors++;
+          end
+          if (!spill_written.exists(line)) begin
+            $error("run read of line %h that was never written", line << 6);
+            errors++;
+          end
+        end
+      end
       q_addr.push_back(64'(rd_req.addr));
       q_len.push_back(beats);
       q_due.push_back(cycle + longint'($urandom_range(lat_max, lat_min)));
@@ -154,13 +187,116 @@ module tb_sorter;
         ) >= beat_gap_pct)) begin
       rd_valid <= (q_addr.size() > 0);
       if (q_addr.size() > 0) begin
-        rd_beat.data <= mem_read((q_addr[0] >> 6) + longint'(beat_idx));
-        rd_beat.last <= (beat_idx == q_len[0] - 1);
-        rd_beat.err  <= 1'b0;
+        bit err;
+        err = 0;
+        if (in_spill(q_addr[0]) && !(rd_valid && !rd_ready)) begin
+          spill_beats_read++;
+          if (rd_err_countdown == 0) begin
+            err = 1;
+            rd_err_cycle = cycle;
+          end
+          if (rd_err_countdown >= 0) rd_err_countdown--;
+        end
+        if (!(rd_valid && !rd_ready)) begin
+          rd_beat.data <= err ? {16{32'hbad0_bad0}} : mem_read(
+              (q_addr[0] >> 6) + longint'(beat_idx)
+          );
+          rd_beat.last <= (beat_idx == q_len[0] - 1);
+          rd_beat.err <= err;
+        end
       end
     end else begin
       rd_valid <= 1'b0;
     end
+  end
+
+  // WRITE MODEL, responses in request order after a random latency
+  longint unsigned aw_addr[$];
+  int aw_beats[$];
+  int w_idx = 0;
+  longint resp_due[$];
+  bit resp_err[$];
+  longint unsigned resp_addr[$];
+  int resp_beats[$];
+
+  always @(posedge clk) begin
+    if (wr_req_valid && wr_req_ready) begin
+      int beats;
+      longint unsigned addr;
+      beats = int'(wr_req.len) + 1;
+      addr  = 64'(wr_req.addr);
+      if (!(beats inside {1, 2, 4, 8, 16}) || ((addr & (64'(beats) * 64 - 1)) != 0)) begin
+        $error("bad write request addr %h len %0d", addr, wr_req.len);
+        errors++;
+      end
+      if (addr < SpillBase || addr + 64'(beats) * 64 > SpillBase + spill_size) begin
+        $error("write of %h, %0d beats, outside the spill area", addr, beats);
+        errors++;
+      end
+      if (pass_mark_addr != 0 && addr >= pass_mark_addr && pass_mark_cycle < 0) begin
+        pass_mark_cycle = cycle;
+      end
+      for (int k = 0; k < beats; k++) begin
+        longint unsigned line;
+        line = (addr >> 6) + longint'(k);
+        if (!line_pending.exists(line)) line_pending[line] = 0;
+        line_pending[line]++;
+      end
+      aw_addr.push_back(addr);
+      aw_beats.push_back(beats);
+      resp_addr.push_back(addr);
+      resp_beats.push_back(beats);
+      resp_due.push_back(-1);
+      resp_err.push_back(wr_bursts == wr_err_at);
+      wr_bursts++;
+      wr_out++;
+    end
+    if (wr_valid && wr_ready) begin
+      if (aw_addr.size() == 0) begin
+        $error("write beat without a burst");
+        errors++;
+      end else begin
+        longint unsigned line;
+        line = (aw_addr[0] >> 6) + longint'(w_idx);
+        if (wr_beat.strb != '1 || wr_beat.last != (w_idx == aw_beats[0] - 1)) begin
+          $error("write beat %0d of burst %h has strobes %h last %0d", w_idx, aw_addr[0],
+                 wr_beat.strb, wr_beat.last);
+          errors++;
+        end
+        mem[line] = wr_beat.data;
+        spill_written[line] = 1;
+        spill_beats_written++;
+        if (w_idx == aw_beats[0] - 1) begin
+          for (int i = 0; i < resp_due.size(); i++) begin
+            if (resp_due[i] < 0) begin
+              resp_due[i] = cycle + longint'($urandom_range(lat_max, lat_min));
+              break;
+            end
+          end
+          void'(aw_addr.pop_front());
+          void'(aw_beats.pop_front());
+          w_idx = 0;
+        end else begin
+          w_idx++;
+        end
+      end
+    end
+    wr_resp_valid <= 1'b0;
+    wr_resp_err   <= 1'b0;
+    if (resp_due.size() > 0 && resp_due[0] >= 0 && resp_due[0] <= cycle) begin
+      wr_resp_valid <= 1'b1;
+      wr_resp_err   <= resp_err[0];
+      if (resp_err[0]) wr_err_cycle = cycle;
+      for (int k = 0; k < resp_beats[0]; k++) line_pending[(resp_addr[0]>>6)+longint'(k)]--;
+      void'(resp_due.pop_front());
+      void'(resp_err.pop_front());
+      void'(resp_addr.pop_front());
+      void'(resp_beats.pop_front());
+    end
+    // The outstanding count falls in the clock after the response
+    if (wr_resp_valid) wr_out--;
+    wr_req_ready <= ($urandom_range(99) < wr_ready_pct);
+    wr_ready <= ($urandom_range(99) < wr_ready_pct);
   end
 
   // JOB AND BAND DATA
@@ -188,6 +324,11 @@ module tb_sorter;
   bit job_running = 0;
   int fixed_len = -1;
   int len_pool[$];
+  int len_seq[$];  // lengths of the next tiles, in tile order
+  bit started[MaxSeq];
+  int pass_term_seq = -1;
+  longint term_cycle0 = -1;
+  longint pass_term_delay = -1;
 
   function automatic longint unsigned make_key(int mode);
     logic [31:0] depth, index;
@@ -205,6 +346,7 @@ module tb_sorter;
   endfunction
 
   function automatic int pick_len();
+    if (len_seq.size() > 0) return len_seq.pop_front();
     if (fixed_len >= 0) return fixed_len;
     if (len_pool.size() > 0 && $urandom_range(3) == 0) begin
       return len_pool[$urandom_range(len_pool.size()-1)];
@@ -254,8 +396,10 @@ module tb_sorter;
       t = (order_y[i] - first) * tiles_x + order_x[i];
       len = pick_len();
       mode = (list_mode >= 0) ? list_mode : $urandom_range(3);
-      for (int j = 0; j < len; j++) keys.push_back(make_key(mode));
-      keys.shuffle();
+      for (int j = 0; j < len; j++) keys.push_back(make_key(mode == 4 ? 0 : mode));
+      // Mode 4 stores the list sorted, so the merge drains one run after the other
+      if (mode == 4) keys.sort();
+      else keys.shuffle();
       mem_write_key(half_base + longint'(t) * 8, {32'(len), 32'(list_at - half_base)});
       for (int j = 0; j < len; j++) mem_write_key(list_at + longint'(j) * 8, keys[j]);
       list_at += ((longint'(len) * 8 + 63) / 64) * 64;
@@ -270,6 +414,7 @@ module tb_sorter;
       exp_tile[seq].last = (b == n_bands - 1) && (i == ntiles - 1);
       tile_done[seq] = 0;
       tile_term[seq] = 0;
+      started[seq] = 0;
       items_rx[seq] = 0;
       gap_cycles[seq] = 0;
       term_at[seq] = (len >= 2 && $urandom_range(99) < term_pct) ? $urandom_range(len - 1, 1) : -1;
@@ -345,10 +490,15 @@ module tb_sorter;
         end else begin
           case (tk.kind)
             TokStart: begin
-              if (s != last_seq[p] + 2 || tk.tile != exp_tile[s]) begin
-                $error("stream %0d start of tile %0d, expected seq %0d", p, s, last_seq[p] + 2);
+              int e;
+              // A long tile dropped while its runs were merged never starts
+              e = last_seq[p] + 2;
+              while (e < s && tile_term[e] && !started[e]) e += 2;
+              if (s != e || tk.tile != exp_tile[s]) begin
+                $error("stream %0d start of tile %0d, expected seq %0d", p, s, e);
                 errors++;
               end
+              started[s] = 1;
               if (last_seq[p] >= 0 && !tile_done[last_seq[p]] && !tile_term[last_seq[p]]) begin
                 $error("tile %0d left unfinished on stream %0d", last_seq[p], p);
                 errors++;
@@ -368,6 +518,15 @@ module tb_sorter;
                   errors++;
                 end
                 if (items_rx[s] == 0) t_first[s] = cycle;
+                if (trace_gaps && items_rx[s] > 0 && t_last_item[p] != cycle - 1)
+                  $display(
+                      "%0d gap of %0d before item %0d of tile %0d",
+                      cycle,
+                      cycle - t_last_item[p] - 1,
+                      items_rx[s],
+                      s
+                  );
+                t_last_item[p] = cycle;
                 items_checked++;
                 items_rx[s]++;
               end
@@ -427,6 +586,18 @@ module tb_sorter;
         late_term_pending = 0;
       end
     end
+    // Term for a long tile at a set delay after its first spill-pass write
+    if (!term_now && pass_term_delay >= 0 && pass_mark_cycle >= 0 &&
+        cycle >= pass_mark_cycle + pass_term_delay) begin
+      term_now = 1;
+      term_s = 16'(pass_term_seq);
+      term_cycle0 = cycle;
+      if (!tile_done[pass_term_seq] && !tile_term[pass_term_seq]) begin
+        tile_term[pass_term_seq] = 1;
+        tiles_dropped++;
+      end
+      pass_term_delay = -1;
+    end
     term_valid <= term_now && !job_flush;
     term_seq   <= term_s;
     // With pacing the stream of the tile after the current one stops at the run-ahead cap
@@ -442,17 +613,18 @@ module tb_sorter;
 
   end
 
-  // WRITE PORT AND SPILL, unused in this build
+  // SPILL ERROR WATCH
+  int spill_seen = 0;
+  bit expect_spill = 0;
   always @(posedge clk) begin
-    if (rst_n && (wr_req_valid || wr_valid || err_spill)) begin
-      $error("write request or spill error raised");
-      errors++;
+    if (err_spill) begin
+      spill_seen++;
+      if (!expect_spill) begin
+        $error("SPILL raised with a spill area of %0d bytes", spill_size);
+        errors++;
+      end
     end
   end
-
-  // LISTCAP WATCH
-  int listcap_seen = 0;
-  always @(posedge clk) if (err_listcap) listcap_seen++;
 
   // JOB CONTROL
   task automatic start_job(int width, int height, int strip, int bands_wanted);
@@ -463,6 +635,8 @@ module tb_sorter;
     job.strip_height = 8'(strip);
     job.keybuf_base = 40'(KeybufBase);
     job.keybuf_size = 32'(KeybufSize);
+    job.spill_base = 40'(SpillBase);
+    job.spill_size = 32'(spill_size);
     tiles_x = (width + 15) / 16;
     strip_h = strip;
     n_bands = 0;
@@ -490,8 +664,13 @@ module tb_sorter;
     half_free[0] = 1;
     half_free[1] = 1;
     exp_flat.delete();
-    listcap_seen = 0;
-    job_running  = 0;
+    spill_seen = 0;
+    spill_written.delete();
+    pass_mark_cycle = -1;
+    rd_err_cycle = -1;
+    wr_err_cycle = -1;
+    wr_bursts = 0;
+    job_running = 0;
     @(posedge clk);
     job_start <= 1'b1;
     @(posedge clk);
@@ -509,10 +688,11 @@ module tb_sorter;
         ok = 1;
         break;
       end
-      if (listcap_seen > 0) break;
-      if (cycle - t0 > Watchdog) begin
-        $error("%s: watchdog after %0d cycles", name, Watchdog);
+      if (spill_seen > 0 || rd_err_cycle >= 0 || wr_err_cycle >= 0) break;
+      if (cycle - t0 > watchdog) begin
+        $error("%s: watchdog after %0d cycles", name, watchdog);
         errors++;
+        flush_job(name);
         break;
       end
     end
@@ -524,8 +704,9 @@ module tb_sorter;
           ok = 0;
         end
       end
-      if (outstanding_beats != 0) begin
-        $error("%s: %0d beats outstanding at idle", name, outstanding_beats);
+      if (outstanding_beats != 0 || resp_due.size() != 0) begin
+        $error("%s: %0d beats and %0d writes outstanding at idle", name, outstanding_beats,
+               resp_due.size());
         errors++;
       end
     end
@@ -542,9 +723,9 @@ module tb_sorter;
       $error("%s: no band taken under the flush", name);
       errors++;
     end
-    while (!(idle && q_addr.size() == 0)) begin
+    while (!(idle && q_addr.size() == 0 && resp_due.size() == 0 && !wr_resp_valid)) begin
       @(posedge clk);
-      if (cycle - t0 > Watchdog) begin
+      if (cycle - t0 > watchdog) begin
         $error("%s: flush did not reach idle", name);
         errors++;
         break;
@@ -576,35 +757,78 @@ module tb_sorter;
   longint table_ready[$], table_stream[$];
   int gap_total;
   longint t_pace0, t_pace1;
+  int jobs_done = 0;
+  string long_report[$];
 
-  initial begin
+  // One job of one tile row, tile i has list length lens[i]
+  task automatic run_row(string name, int lens[$], output bit ok);
+    len_seq = lens;
+    start_job(16 * lens.size(), 16, 1, 1);
+    wait_job(name, ok);
+    len_seq.delete();
+    jobs_done++;
+  endtask
+
+  // Stream figures of tile s
+  function automatic string stream_figures(int s);
+    return $sformatf(
+        "%0d keys: band to start %0d, start to first key %0d, first key to end %0d, %0d idle clocks inside the stream",
+        exp_len[s],
+        t_start[s] - t_band_taken[0],
+        t_first[s] - t_start[s],
+        t_end[s] - t_first[s],
+        gap_cycles[s]
+    );
+  endfunction
+
+  // The control unit flushes a few clocks after it sees the memory error
+  task automatic flush_after_error(string name);
+    repeat ($urandom_range(20, 3)) @(posedge clk);
+    flush_job(name);
+  endtask
+
+  task automatic clean_job(string name);
     bit ok;
-    int jobs_done;
+    int lens[$];
+    lens = '{300, SortEntries + 3, 0, 65};
+    run_row(name, lens, ok);
+    if (!ok) begin
+      $error("%s: the job after did not end cleanly", name);
+      errors++;
+    end
+  endtask
+
+  task automatic set_spill_traffic(bit stress);
+    set_traffic(stress);
+    wr_ready_pct = stress ? 70 : 100;
+    if (!stress) begin
+      lat_min = 20;
+      lat_max = 60;
+    end
+  endtask
+
+  task automatic run_ci();
+    bit ok;
     int build_cap;
-    jobs_done = 0;
-    gap_total = 0;
+    int lens[$];
     build_cap = SortEntries;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
 
     // Cycles per list length, one tile per job, memory latency 20, no backpressure
     set_traffic(0);
     term_pct  = 0;
     list_mode = 0;
     for (int i = 0; i < 12; i++) begin
-      automatic int lens[12] = '{1, 63, 64, 65, 128, 256, 414, 512, 1024, 1025, 2048, 4096};
-      if (lens[i] > SortEntries) continue;
-      fixed_len = lens[i];
+      automatic int lens12[12] = '{1, 63, 64, 65, 128, 256, 414, 512, 1024, 1025, 2048, 4096};
+      if (lens12[i] > SortEntries) continue;
+      fixed_len = lens12[i];
       start_job(16, 16, 4, 1);
       wait_job("measure", ok);
       if (ok) begin
-        table_len.push_back(lens[i]);
+        table_len.push_back(lens12[i]);
         table_ready.push_back(t_start[0] - t_band_taken[0]);
         table_stream.push_back(t_end[0] - t_start[0]);
         if (gap_cycles[0] != 0) begin
-          $error("measure: %0d idle cycles inside a stream of %0d keys", gap_cycles[0] - 1 + 1,
-                 lens[i]);
+          $error("measure: %0d idle cycles inside a stream of %0d keys", gap_cycles[0], lens12[i]);
           errors++;
         end
       end
@@ -640,40 +864,219 @@ module tb_sorter;
     fixed_len = -1;
     jobs_done++;
 
-    // Random and adversarial lists under stress, with termination
-    set_traffic(1);
+    // Random and adversarial lists under stress, with termination, long lists included
+    set_spill_traffic(1);
     for (int j = 0; j < 6; j++) begin
       int w, h, strip;
       w = 16 * $urandom_range(8, 1) - $urandom_range(15);
       h = 16 * $urandom_range(8, 1);
       strip = $urandom_range(5, 1);
       list_mode = -1;
-      len_pool = '{0, 1, 63, 64, 65, 1024, SortEntries / 2, SortEntries};
-      foreach (len_pool[k]) if (len_pool[k] > build_cap) len_pool[k] = build_cap;
+      len_pool = '{
+          0,
+          1,
+          63,
+          64,
+          65,
+          1024,
+          SortEntries / 2,
+          SortEntries,
+          SortEntries + 1,
+          2 * SortEntries + 5
+      };
+      foreach (len_pool[k]) if (len_pool[k] > 2 * build_cap + 5) len_pool[k] = build_cap;
       term_pct = (j == 0) ? 0 : 40;
       start_job(w, h, strip, $urandom_range(4, 1));
       wait_job("random", ok);
       jobs_done++;
     end
-
-    // List above the sort entries, then a clean job
-    set_traffic(1);
+    term_pct = 0;
     len_pool.delete();
-    fixed_len = SortEntries + 1;
-    term_pct  = 0;
-    start_job(16, 32, 4, 1);
-    wait_job("listcap", ok);
-    if (listcap_seen == 0) begin
-      $error("listcap: no error for a list of %0d keys", SortEntries + 1);
+
+    // Pass tiles beside streams: a pass reads a bank that a merger streams from
+    set_traffic(0);
+    list_mode = 0;
+    lens = '{
+        SortEntries / 4,
+        SortEntries / 2,
+        SortEntries / 4,
+        SortEntries / 2,
+        SortEntries / 4,
+        SortEntries / 2,
+        SortEntries / 4,
+        SortEntries / 2
+    };
+    run_row("pass beside stream", lens, ok);
+
+    // Lists above the sort entries, under random latency and backpressure
+    set_spill_traffic(1);
+    list_mode = -1;
+    for (int i = 0; i < 4; i++) begin
+      automatic
+      int
+      long_lens[4] = '{SortEntries + 1, 2 * SortEntries, 16 * SortEntries, 16 * SortEntries + 1};
+      lens = '{long_lens[i]};
+      run_row("long list", lens, ok);
+      if (ok) long_report.push_back(stream_figures(0));
+    end
+
+    // Two spill passes, over 256 runs
+    if (SortEntries == 1024) begin
+      set_spill_traffic(0);
+      list_mode = 0;
+      lens = '{256 * SortEntries + 1};
+      watchdog = 3000000;
+      run_row("two spill passes", lens, ok);
+      watchdog = 400000;
+      if (ok) long_report.push_back(stream_figures(0));
+    end
+
+    // Case S2, a long tile and a short one behind it, scaled to the build
+    set_spill_traffic(0);
+    lat_min = 150;
+    lat_max = 150;
+    list_mode = 0;
+    lens = '{5000 * SortEntries / 4096, 400 * SortEntries / 4096};
+    run_row("case S2", lens, ok);
+    if (gap_cycles[0] != 0 || gap_cycles[1] != 0) begin
+      $error("case S2: %0d and %0d idle clocks inside the streams", gap_cycles[0], gap_cycles[1]);
       errors++;
     end
-    flush_job("listcap");
-    fixed_len = 100;
-    start_job(48, 32, 2, 2);
-    wait_job("after listcap", ok);
-    jobs_done += 2;
+    if (ok) begin
+      long_report.push_back({"case S2 first tile, ", stream_figures(0)});
+      long_report.push_back(
+          $sformatf(
+          "case S2 second tile starts %0d clocks after the first ends", t_start[1] - t_end[0]));
+    end
+
+    // A list stored sorted drains one run at a time, the hardest case for the leaf prefetch
+    list_mode = 4;
+    lens = '{16 * SortEntries};
+    run_row("sorted long list", lens, ok);
+    if (gap_cycles[0] != 0) begin
+      $error("sorted long list: %0d idle clocks inside the stream", gap_cycles[0]);
+      errors++;
+    end
+    if (ok) long_report.push_back({"stored sorted, ", stream_figures(0)});
+
+    // Terms at random points of streaming merges, then short tiles that must be clean
+    set_spill_traffic(1);
+    list_mode = -1;
+    term_pct = 100;
+    lens = '{2 * SortEntries + 5, 3 * SortEntries + 1, 300, 17 * SortEntries, 100};
+    run_row("term in merge", lens, ok);
+    term_pct = 0;
+
+    // Term at a random point of a spill pass
+    for (int i = 0; i < 2; i++) begin
+      set_spill_traffic(i == 1);
+      lens = '{16 * SortEntries + 1, 300};
+      pass_mark_addr = SpillBase + 8 * longint'(SortEntries) * 17;
+      pass_term_seq = 0;
+      pass_term_delay = longint'($urandom_range(16 * SortEntries));
+      term_cycle0 = -1;
+      run_row("term in pass", lens, ok);
+      long_report.push_back($sformatf(
+                            "term in pass: term %0d clocks after the first pass write, the tile %s",
+                            term_cycle0 - pass_mark_cycle,
+                            started[0] ? $sformatf(
+                                "had started %0d clocks before", term_cycle0 - t_start[0]
+                            ) : "never started"
+                            ));
+      if (started[0] && t_start[0] > term_cycle0 + 2) begin
+        $error("term in pass: tile 0 started %0d clocks after its term", t_start[0] - term_cycle0);
+        errors++;
+      end
+      pass_term_delay = -1;
+      pass_mark_addr  = 0;
+      if (!tile_term[0]) begin
+        $error("term in pass: the long tile ended before the term");
+        errors++;
+      end
+    end
+
+    // Flush in the middle of a streaming merge and of a spill pass
+    set_spill_traffic(1);
+    begin
+      int cut;
+      lens = '{2 * SortEntries + 5};
+      cut = $urandom_range(lens[0] - 1, 1);
+      len_seq = lens;
+      start_job(16, 16, 1, 1);
+      while (items_rx[0] < cut && cycle < t_band_taken[0] + watchdog) @(posedge clk);
+      flush_job("flush in merge");
+      len_seq.delete();
+      clean_job("after flush in merge");
+    end
+    begin
+      lens = '{16 * SortEntries + 1};
+      pass_mark_addr = SpillBase + 8 * longint'(SortEntries) * 17;
+      len_seq = lens;
+      start_job(16, 16, 1, 1);
+      while (pass_mark_cycle < 0 && cycle < t_band_taken[0] + watchdog) @(posedge clk);
+      if (pass_mark_cycle < 0) begin
+        $error("flush in pass: no spill pass began");
+        errors++;
+      end
+      repeat ($urandom_range(8 * SortEntries)) @(posedge clk);
+      flush_job("flush in pass");
+      pass_mark_addr = 0;
+      len_seq.delete();
+      clean_job("after flush in pass");
+    end
+
+    // SLVERR on a run read and on a run write, the control unit then flushes
+    for (int i = 0; i < 2; i++) begin
+      lens = '{2 * SortEntries + 7};
+      if (i == 0) rd_err_countdown = $urandom_range(2 * SortEntries / 8);
+      else wr_err_at = $urandom_range(SortEntries / 64);
+      run_row(i == 0 ? "run read error" : "run write error", lens, ok);
+      if ((i == 0 && rd_err_cycle < 0) || (i == 1 && wr_err_cycle < 0)) begin
+        $error("%s error was not injected", i == 0 ? "read" : "write");
+        errors++;
+      end
+      flush_after_error("memory error");
+      rd_err_countdown = -1;
+      wr_err_at = -1;
+      clean_job(i == 0 ? "after run read error" : "after run write error");
+    end
+
+    // Spill area too small, then exactly large enough
+    for (int i = 0; i < 3; i++) begin
+      automatic int sizes_lens[3] = '{2 * SortEntries, 16 * SortEntries + 1, 16 * SortEntries + 1};
+      automatic
+      longint unsigned
+      sizes[3] = '{
+          16 * longint'(SortEntries) - 64,
+          8 * longint'(SortEntries) * 17,
+          16 * longint'(SortEntries) * 17
+      };
+      set_spill_traffic(0);
+      spill_size = sizes[i];
+      expect_spill = (i < 2);
+      lens = '{300, sizes_lens[i], 200};
+      run_row("spill size", lens, ok);
+      if (i < 2) begin
+        if (spill_seen == 0) begin
+          $error("spill size: no SPILL for %0d keys in %0d bytes", sizes_lens[i], sizes[i]);
+          errors++;
+        end
+        if (wr_bursts != 0) begin
+          $error("spill size: %0d write bursts before SPILL", wr_bursts);
+          errors++;
+        end
+        flush_job("spill size");
+      end else if (!ok) begin
+        $error("spill size: %0d keys in %0d bytes did not complete", sizes_lens[i], sizes[i]);
+        errors++;
+      end
+      expect_spill = 0;
+      spill_size   = SpillSizeLarge;
+      clean_job("after spill size");
+    end
 
     // Flush in the middle of a job, then a clean job
+    set_traffic(1);
     fixed_len = -1;
     len_pool  = '{300};
     start_job(64, 64, 4, 2);
@@ -682,29 +1085,61 @@ module tb_sorter;
     start_job(64, 32, 3, 2);
     wait_job("after flush", ok);
     jobs_done += 2;
-
-    // Lists of S/2 and S keys
-    set_traffic(0);
     len_pool.delete();
-    for (int i = 0; i < 2; i++) begin
-      fixed_len = (i == 0) ? SortEntries / 2 : SortEntries;
-      start_job(16, 16, 4, 1);
-      wait_job("long list", ok);
-      if (listcap_seen > 0) begin
-        $error("long list: a list of %0d keys raised LISTCAP", fixed_len);
-        errors++;
-        flush_job("long list");
-      end
-      jobs_done++;
-    end
+  endtask
 
-    $display(
-        "terminating tiles: 64 tiles of 414 keys cut at 177, %0d cycles, %0d in which the raster found no key of its tile",
-        t_pace1 - t_pace0, idle_current);
-    $display("cycles per list (latency 20, no backpressure): keys, band to start, start to end");
-    foreach (table_len[i]) begin
-      $display("  %5d %6d %6d", table_len[i], table_ready[i], table_stream[i]);
+  initial begin
+    bit ok;
+    int lens[$];
+    gap_total = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    if ($test$plusargs("huge")) begin
+      // One tile covered by every Gaussian
+      set_spill_traffic(0);
+      list_mode = 0;
+      lens = '{int'(MaxGaussians)};
+      watchdog = 8000000;
+      run_row("huge", lens, ok);
+      if (ok) long_report.push_back(stream_figures(0));
+    end else if ($test$plusargs("perf_long")) begin
+      // Stream rate of a long list at a memory latency of 150
+      set_spill_traffic(0);
+      lat_min = 150;
+      lat_max = 150;
+      list_mode = 0;
+      lens = '{20000};
+      for (int i = 0; i < 2; i++) begin
+        list_mode = (i == 0) ? 0 : 4;
+        run_row("perf long", lens, ok);
+        if (ok) begin
+          long_report.push_back({(i == 0) ? "random order, " : "stored sorted, ", stream_figures(0)
+                                });
+          long_report.push_back($sformatf(
+                                "rate %0.4f keys per clock from first key to end",
+                                real'(exp_len[0]) / real'(t_end[0] - t_first[0])
+                                ));
+        end
+        if (gap_cycles[0] != 0) begin
+          $error("perf long: %0d idle clocks inside the stream", gap_cycles[0]);
+          errors++;
+        end
+      end
+    end else begin
+      run_ci();
+      $display(
+          "terminating tiles: 64 tiles of 414 keys cut at 177, %0d cycles, %0d in which the raster found no key of its tile",
+          t_pace1 - t_pace0, idle_current);
+      $display("cycles per list (latency 20, no backpressure): keys, band to start, start to end");
+      foreach (table_len[i]) begin
+        $display("  %5d %6d %6d", table_len[i], table_ready[i], table_stream[i]);
+      end
     end
+    foreach (long_report[i]) $display("long list: %s", long_report[i]);
+    $display("spill traffic: %0d beats written, %0d beats read", spill_beats_written,
+             spill_beats_read);
     $display(
         "tb_sorter: SortEntries %0d, %0d jobs, %0d tiles ended, %0d terminated, %0d keys checked, %0d errors",
         SortEntries, jobs_done, tiles_ended, tiles_dropped, items_checked, errors);
