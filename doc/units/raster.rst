@@ -8,9 +8,11 @@ These are broadcast to ``Lanes`` lanes. Lane ``l`` owns pixels ``l``,
 ``l + Lanes``, and so on, so a splat takes ``256/Lanes`` clocks (one slot). Each
 lane evaluates the polynomial exactly with its own constant offsets, computes
 alpha from a table-and-quadratic exponential, and keeps the transmittance and
-the binary32 colour and depth sums of its pixels. A finished tile moves to one
-of two output banks, which stream it to the tile writer as 16 ``pix_row_t``
-rows while the next tile runs.
+the binary32 colour and depth sums of its pixels. At the end of a tile every
+lane copies its pixel state into its own output register. These registers form
+one shift chain in pixel order, which drains a row per clock through the
+even-odd join into tile RAMs. The tile writer reads the tiles from there as 16
+``pix_row_t`` rows while the next tiles run.
 
 Structure
 ---------
@@ -29,11 +31,11 @@ Structure
    * - ``dgs_raster_scale``
      - splat scale, conversion to lane words, range test
    * - ``dgs_raster_lane``
-     - one lane: polynomial, support, exponential, alpha, transmittance, interleaved sums
+     - one lane: polynomial, support, exponential, alpha, transmittance, interleaved sums, output shift chain
    * - ``dgs_exp_table``
      - 32-segment quadratic table of 2^-f, written by ``gen_exp_table.py``
    * - ``dgs_raster_out``
-     - two output banks, even and odd sums joined, row stream with replay
+     - chain drain, even and odd sums joined, tile RAMs, tile places, row read
    * - ``dgs_raster_pkg``, ``dgs_raster_delay``
      - formats, stage numbers, datapath delay lines
 
@@ -50,11 +52,10 @@ too. The tile change therefore costs no clock.
 
 Every slot carries a control word (``ctl_t``) down a control pipeline shared by
 all lanes: splat present, splat index 0 or 1, index parity, boundary marker,
-capture, output bank, pixel group and tile tag. A boundary marker resets the
-pixel state of each pixel as it passes the stage that holds that state, after
-the old value has been captured for the output bank. A finished tile needs a
-free output bank, so ``TokEnd`` waits while both banks still hold unsent
-tiles.
+capture, pixel group and tile tag. A boundary marker resets the pixel state of
+each pixel as it passes the stage that holds that state, after the old value
+has been copied into the lane's output register. The hand-off rules are in
+`Output buffer`_.
 
 After a termination the controller sets a discard window on the tile's stream.
 Tokens with that tile's tag are taken and dropped until a token with another
@@ -88,9 +89,53 @@ in units of ``2^(K-28)``. For a tile that the splat can reach, ``c00 < 2^(K+11)`
 and ``|c10|, |c01| < 2^(K+7)``. When a converted coefficient is above these
 bounds, every pixel of the tile has ``y`` above ``2^(K+9)``, which is at least
 the support level, so the splat is marked out of range and skipped at every
-pixel of the tile. The same happens for a non-finite coefficient, an invalid
-record or ``K`` above 22. ``K`` below -26 is raised to -26. The setup latency is
-17 clocks.
+pixel of the tile. The same happens for a non-finite coefficient or an invalid
+record. ``K`` below -26 is raised to -26. The setup latency is 17 clocks.
+
+Range of the splat scale
+------------------------
+
+Job validation refuses a DILATION below 2^-20. We show that the conic then
+never needs ``K`` above 21, so the setup has no skip for a large ``K``. The
+assertion ``ConicBeyondScale`` of ``dgs_raster_scale`` still flags a valid,
+finite record whose conic asks for more than 22.
+
+- Every eigenvalue of the projected covariance ``S`` is at least the
+  dilation, so every eigenvalue of the conic ``S^-1`` is at most 2^20.
+- The record's ``a = Syy/D`` and ``a*r^2 + e = Sxx/D`` are the diagonal
+  entries of ``S^-1``, so both are at most 2^20. The projection forms ``D``
+  as a sum of squares and dilation terms, so its binary32 result is within a
+  few ulps.
+- ``a``, ``r`` and ``e`` are float24 with 15 fraction bits, so each is
+  rounded by at most 2^-16 relative. All terms of ``a*r^2 + e`` are
+  non-negative, so the stored values give at most ``2^20 (1 + 2^-16)^3``.
+- The setup scales by ``L = 0.7213`` and rounds about four times in
+  binary32. ``c20`` and ``c02`` stay below ``0.7214 * 2^20``, which is below
+  2^20, so their binary32 exponent is at most 19.
+- ``K`` is that exponent plus 2, at most 21, against the limit of 22.
+
+The support level can still ask for a larger ``K``, but only for ``K_SIGMA``
+above about 54,000, since ``L*k^2`` must reach 2^31. ``K`` is then held at 22
+and the support level saturates at the largest word, so every pixel of the
+polynomial's range passes the support test.
+
+The far test removes no pixel that could blend. With ``Q`` the scaled
+quadratic and ``d`` the offset of a pixel from the tile origin,
+``Q(origin) <= 2 Q(pixel) + 2 Q(d)``, and ``Q(d) <= 450 * 2^K`` because the
+trace of the scaled conic is below ``2^K`` and ``|d|^2 <= 450``. A tile with
+``c00 >= 2^(K+11)`` therefore has ``y >= 574 * 2^K`` at every pixel, above
+the support level (below ``2^(K+9)``) and, for ``K >= -3``, above 64, where
+alpha is below 2^-64. The tests on ``c10`` and ``c01`` follow from the one on
+``c00``, because positive definiteness gives ``c10^2 <= 4 c00 c20`` and
+``c01^2 <= 4 c00 c02``.
+
+A tile also never lies 2^13 pixels from a splat that reaches the blend
+array. The OFFSCREEN cull keeps a splat only when the square of half-side
+radius (at most 2,047) around its mean meets the viewport (at most 1,440
+pixels), so the mean lies within 2,047 pixels of the viewport on each axis.
+Every pixel of the viewport is then within 3,487 pixels on each axis and
+4,932 pixels in all, below 2^13 = 8,192. The far test is therefore a guard
+for the fixed-point words and not a limit on distance.
 
 Row groups
 ----------
@@ -181,16 +226,94 @@ in the next slot. The pulse comes about 38 clocks after the slot of the
 completing splat, so about 38 splats of a terminated tile are taken and
 evaluated without effect at 256 lanes.
 
-Output banks
-------------
+Output buffer
+-------------
 
-When the boundary marker passes stage 16 the lanes' transmittance values are
-written to the bank, and when it passes stage 23 the even and odd sums. The
-bank then streams rows 0 to 15. A row is read, its 64 sums are joined by
-binary32 adders, and the row waits in the output register until
-``pix_ready_i``. The adders cannot stall, so a row that finds the register
-still full is dropped and issued again. Each bank holds 256 pixels of nine
-binary32 words (73,728 bits of flops).
+When the boundary marker passes stage 16 (``StT``) each lane copies the
+transmittance of its pixel group into its output register, and when it
+passes stage 23 (``StAcc``) the even and odd sums. A capture takes priority
+over a shift. Entry ``g`` of lane ``l`` holds pixel ``l + g*Lanes``, and the
+array wires its shift input to the entry of the pixel 16 places on (lane
+``l + 16``, or entry ``g + 1`` of lane ``l + 16 - Lanes``). The
+transmittance and sum chains are therefore two shift registers in pixel
+order whose bottom row is entry 0 of lanes 0 to 15.
+
+After the last pixel group is captured, ``dgs_raster_out`` shifts each chain
+once per clock for 16 clocks. Each transmittance row goes straight into a
+RAM whose word is one row, and each sum row goes through 64 binary32 adders,
+which join the even and odd chains, into a second RAM. The join is the same single add per
+channel as before, so the output is bit-identical for 64, 128 and 256
+lanes. Both RAMs are ``dgs_ram_1r1w`` wrappers with ``OutTiles`` = 6 tile
+places of 16 rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Bits
+   * - transmittance
+     - 96 x 512
+     - 49,152
+   * - joined sums (red, green, blue, depth sum)
+     - 96 x 2,048
+     - 196,608
+
+A tile is readable once its last sum row is written. Rows are read in order,
+and the RAM's read register holds the row until ``pix_ready_i``, so it serves
+as the output register and no row is read twice.
+
+Hand-off
+~~~~~~~~
+
+The controller ends a tile only when it can guarantee both drains:
+
+- a tile place is free (``space_o``). The place is taken when the tile ends
+  and returned when its last row is read, so a drain never waits for the
+  writer.
+- the previous tile ended at least ``16 + Groups - 1`` clocks earlier. The
+  chains have then drained the previous tile by the time the next capture
+  arrives, whatever the tiles' lengths.
+
+Tiles of any length, empty ones included, therefore follow each other at one
+tile per 16 clocks at 256 lanes (18 at 128 and 20 at 64 lanes), which is the
+rate at which the writer takes the rows of RGBA8 colour. At 256 lanes a tile
+end reaches ``StAcc`` 41 clocks later, its sums are in the RAM 19 clocks after
+that, and its last row is read 16 clocks later if the writer never waits. A
+place is thus held for 76 clocks, and six places cover that at one tile per
+16 clocks. A writer that takes fewer rows per clock fills the places and
+then holds the tile ends back. On the measured scene the tiles are long
+enough that the hand-off does not set the pace: ``make test-top-throughput``
+gave an accept rate of 0.882 and 194,824 job cycles with it.
+
+We keep the second bank as registers in the lanes and hold only the tiles
+that wait for the writer in RAM wrappers, for these reasons:
+
+- The capture stays a single register load at a fixed stage, so the lanes
+  never stall and their two-clock loops are untouched.
+- The chain needs no row multiplexer. Each lane's output register takes one
+  2:1 choice between capture and shift.
+- Writing RAM banks directly from the lanes needs a port as wide as a whole
+  tile (73,728 bits at 256 lanes) or lanes that hold their state for 16
+  clocks, which would stall the splat stream at every tile end.
+- The even-odd join costs 64 adders at the bottom of the chain. Joining in
+  the lanes would take 4 adders per lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Before
+     - Now
+   * - flops of the output banks
+     - 147,456 in two banks in ``dgs_raster_out``
+     - 73,728 in the lanes, 288 per pixel group (1,152 per lane at 64 lanes)
+   * - row multiplexer
+     - 16 to 1, 4,608 bits
+     - none
+   * - RAM bits in wrappers
+     - none
+     - 245,760
 
 Fixed-point formats
 -------------------
@@ -252,20 +375,65 @@ most ``opacity*exp(-k^2/2)``, 0.011 at ``k = 3``), the minimum alpha (one step
 of ``alpha_min``) or termination (a change of at most ``t_term`` in
 transmittance).
 
+Lane structure
+--------------
+
+Every lane is the same module with the same parameters (``Lanes`` only), so
+a simulator or a hierarchical flow can compile it once. The lane's pixel
+position comes in on two ports, ``col_i`` (``l mod 16``) and ``row_i``
+(``l / 16``), which the array ties to constants. The lane forms ``i^2``,
+``i*j`` and ``j^2`` from them, so the products of stage 1 are general 44 x 8
+multiplies in a separate compile and constant multiplies once flattened. The
+output chain's neighbour wiring is done in ``dgs_raster``, and the lane sees
+it only as the ``trans_next_i`` and ``sum_next_i`` arrays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Function
+   * - ``col_i``, ``row_i``
+     - 4 each
+     - pixel position of group 0, constant per lane
+   * - ``ctl_i``
+     - ``Stages`` x ``ctl_t``
+     - control word at every stage
+   * - ``coef_i``, ``k2_i``, ``shift_i``, ``in_range_i``, ``opacity_i``, ``color_i``
+     - 
+     - splat fields at their stages
+   * - ``alpha_cap_i``, ``alpha_min_i``, ``t_term_i``
+     - 32 each
+     - job fields
+   * - ``done_o``
+     - 1
+     - all pixels of the lane done
+   * - ``shift_trans_i``, ``shift_sum_i``
+     - 1 each
+     - shift the output chains
+   * - ``trans_next_i``, ``sum_next_i``
+     - ``Groups`` x 32, ``Groups`` x 256
+     - chain input from the next pixel row
+   * - ``trans_bank_o``, ``sum_bank_o``
+     - ``Groups`` x 32, ``Groups`` x 256
+     - the lane's output registers
+
 Known limits
 ------------
 
-- Tiles farther than 2^13 pixels from the splat centre, or splats whose
-  scaled conic needs ``K`` above 22 (a standard deviation below about 1/2000
-  pixel) are skipped at the tile.
+- At the dilation bound a splat needs ``K = 21``, where the lane words keep
+  only 7 fraction bits of ``y`` and the coefficients of a tile origin 16
+  pixels away are near 2^27 in binary32. ``tb_raster`` scores such splats
+  apart (see Verification): a few pixels that the reference blends are not
+  blended, and colour errors reach 164 LSB.
 - The setup rounds in binary32. A long, thin splat evaluated far from its
   centre has ``w`` as the small difference of large terms, with an error of
   up to 2^-24 times ``|X0|``.
 - Termination is seen about 38 clocks after the completing splat enters, and
   those splats count as evaluated pairs.
-- A tile needs a free output bank to end, and a bank is busy for about 40
-  clocks plus the 16 rows. Runs of tiles shorter than about 30 clocks each
-  wait for the banks.
+- With 128 and 64 lanes the chains start to drain only after every pixel
+  group is captured, and a tile ends only at a slot boundary, so short tiles
+  take 18 and 20 clocks instead of 16.
 
 Synthesis
 ---------
@@ -280,7 +448,11 @@ The unit targets of ``syn/syn.mk`` synthesize at the slow corner with the
      - Cells (registers)
      - Area (um2)
      - Result
-   * - ``synth-raster_lane64`` (lane 63 of a 64-lane build)
+   * - ``synth-raster_lane`` (256 lanes, position on ports)
+     - 25,758 (2,860)
+     - 3,504
+     - met by 15 ps in the layout estimate, netlist -17 ps setup from ``col_i`` and +8 ps hold, transmittance loop 457 ps and accumulator loops 453 ps of slack
+   * - ``synth-raster_lane64`` (lane 63 of a 64-lane build, position as a parameter)
      - 28,422 (3,727)
      - 3,911
      - met by 39 ps in the layout estimate, transmittance loop 532 ps and accumulator loops 505 ps of slack
@@ -289,22 +461,32 @@ The unit targets of ``syn/syn.mk`` synthesize at the slow corner with the
      - 4,857
      - met by 8 ps in the layout estimate, worst register path inside a binary32 adder
 
-The worst netlist paths of both runs start at input ports, whose 600 ps input
-delay stands for logic that is a register inside the array. Hold is not
-fixed before layout. The whole array has not been synthesized.
+Only ``synth-raster_lane`` was run with the current lane. Against its
+earlier run (22,198 cells, 2,308 registers, lane 0), most of the 552 extra
+registers are the output chain (288) and the five stage-1 products, which
+were constant zero for lane 0. A lane synthesized alone sees ``col_i`` and ``row_i`` as ports
+with a 600 ps input delay, so its stage-1 products become general 44 x 8
+multiplies, and the worst netlist path runs from ``col_i`` into ``t11_q``. In
+the array these ports are constants. The other worst paths start at input
+ports, whose input delay stands for logic that is a register inside the
+array. The two older rows are from the lane with its position as a parameter.
+Hold is not fixed before layout. The whole array, the output buffer and its
+join adders have not been synthesized.
 
 Verification
 ------------
 
 ``make test-raster`` runs ``tb_raster`` three times. The testbench holds three
-arrays (256, 128 and 64 lanes) fed the same 40 tiles through their own random
+arrays (256, 128 and 64 lanes) fed the same 73 tiles through their own random
 stream timing and ``pix_ready`` backpressure. Tiles are empty, whole-tile
 opaque (terminating on the third splat), equal-depth groups, termination in
-mid-list, thin and long splats, and random ones. Records are packed from random
-splats with the float24 and ufloat19 rounding of the specification, and a
-float64 reference computed from the packed values gives the expected colour,
-transmittance and depth sum of every pixel. After a termination, upstream drops
-the rest of the tile on two tiles in three and keeps sending on the third.
+mid-list, thin and long splats, random ones, two tiles of splats at the
+dilation bound and, at the end, a run of 32 tiles that alternate between
+empty and one splat. Records are packed from random splats with the float24
+and ufloat19 rounding of the specification, and a float64 reference computed
+from the packed values gives the expected colour, transmittance and depth sum
+of every pixel. After a termination, upstream drops the rest of the tile on
+two tiles in three and keeps sending on the third.
 
 The checks are: every row in order, the outputs of the three builds equal bit
 for bit, composited RGBA8 and binary16 values against the targets with a
@@ -316,6 +498,19 @@ repeat the first bit for bit. The third configuration also starts the lanes'
 registers from random values. Throughput is the accept count over cycles with
 ``perf_work_o`` high.
 
+The short run is timed from row 0 of its second tile to row 0 of its last.
+With full streams and ``pix_ready`` always high, the testbench's stand-in for
+the writer takes a row per clock, so a tile may take at most 16 clocks plus
+one slot (``256/Lanes`` clocks), and at 256 lanes no clock inside the run may
+pass without a row. The array with two output banks, run on a copy, took 30.5
+clocks per tile at 256 lanes in run 2 and fails both checks.
+
+The dilation-bound tiles hold round splats of variance 2^-20 within 0.002
+pixel of a pixel centre and thin splats of variance 9 by 2^-20. They are
+scored apart from the targets and do not fail the run: the testbench reports
+the pixels that only the reference blends, those that only the design blends,
+and the RGB channels beyond 1 LSB.
+
 .. list-table::
    :header-rows: 1
 
@@ -323,22 +518,45 @@ registers from random values. Throughput is the accept count over cycles with
      - RGBA8 channels, beyond 1 LSB, worst
      - binary16 channels beyond 2 ulps, worst
      - accept / work cycles at 256 lanes
+     - short run, clocks per tile at 256, 128, 64 lanes
    * - 1, 80%, 70%
-     - 40,960, 0, 0 LSB
+     - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 733 / 942
+     - 779 / 982
+     - 24.63, 23.47, 21.63
    * - 2, 100%, 100%
-     - 40,960, 0, 0 LSB
+     - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 571 / 580
+     - 831 / 857
+     - 16.00, 18.00, 20.00
    * - 3, 50%, 25%, random register start
-     - 40,960, 0, 0 LSB
+     - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 784 / 1,575
+     - 791 / 1,644
+     - 64.23, 61.83, 63.27
 
-Worst transmittance error against the reference was 7.1e-6, and worst relative
-depth-sum error 1.0e-5. With full streams, 98% of work cycles at 256 lanes take
-a splat, counting the tile changes of 40 short tiles. This is not the
-throughput target, which is measured on the measured scene at the top level.
-Every run passed with no assertion failure. The three array builds together
-have 448 lanes, which makes this the slowest unit test to compile.
+.. list-table:: Dilation-bound tiles (512 pixels)
+   :header-rows: 1
+
+   * - Run
+     - blended by the reference only
+     - blended by the design only
+     - RGB channels beyond 1 LSB, worst
+   * - 1
+     - 2
+     - 4
+     - 275, 164 LSB
+   * - 2
+     - 4
+     - 2
+     - 284, 159 LSB
+   * - 3
+     - 3
+     - 4
+     - 265, 111 LSB
+
+Worst transmittance error against the reference, outside the bound tiles,
+was 7.4e-7, and worst relative depth-sum error 7.8e-6. In run 2 no clock of
+the short run at 256 lanes passed without a row. Every run passed with no
+assertion failure. The three array builds together have 448 lanes, which
+makes this the slowest unit test to compile.

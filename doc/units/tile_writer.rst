@@ -43,10 +43,17 @@ Per pixel the format pipeline computes, with the shared binary32 operators:
 
 RGBA8 clamps to [0, 1] and computes ``floor(v*255 + 0.5)`` exactly in fixed
 point from the binary32 value (NaN gives 0). Binary16 goes through
-``dgs_fp32_to_fp16`` without a clamp. The pipeline is 11 clocks long: add,
-reciprocal and multiply for the depth, then two format registers, because the
-RGBA8 scaling and its rounding do not fit one clock together. Every operator
-input comes straight from a register.
+``dgs_fp32_to_fp16`` without a clamp. The pipeline is 12 clocks long:
+
+- an input register per pixel, holding the pixel and its own copy of the
+  background
+- add, reciprocal and multiply for the depth, with the reciprocal on the
+  multiplier's a side
+- two format registers, because the RGBA8 scaling and its rounding do not fit
+  one clock together.
+
+Every operator input comes straight from a register that feeds one pixel
+only.
 
 Bursts and addresses
 --------------------
@@ -203,7 +210,9 @@ the design.
 Synthesis
 ---------
 
-The ``synth-tile_writer`` target of ``syn/syn.mk`` gave these results:
+The ``synth-tile_writer`` target of ``syn/syn.mk`` gave these results. The
+last row was synthesized with the RAM wrappers mapped to the platform's
+macros, the earlier rows with black-box wrappers.
 
 .. list-table::
    :header-rows: 1
@@ -223,15 +232,30 @@ The ``synth-tile_writer`` target of ``syn/syn.mk`` gave these results:
      - 58,957
      - misses 2.08 ns by 39 ps
      - +110 ps
+   * - input register per pixel with its own background copy, reciprocal into the multiplier's a side
+     - 368,545
+     - 63,705
+     - misses 2.08 ns by 90 ps
+     - +95 ps (hold -9 ps)
 
 With the job fields taken from the port, a path from the background input
 into the multipliers missed the clock by far, and synthesis relaxed the whole
 clock, which left the paths inside the operators short as well. A single
 local copy of the background still missed by about 200 ps, because each of
 its bits fed the multipliers of all 16 pixels. With four kept copies the worst
-paths of the layout estimate (39 ps short and less) run from a background
+paths of the layout estimate (39 ps short and less) ran from a background
 copy, from the row register and from a reciprocal output into the first stage
-of a multiplier. The multiplier alone has 4 ps to spare in the layout
-estimate of ``synth-fp32_mul``, so the writer can take little more off these
-paths. This is an open timing issue. The netlist slack is timed with ideal
-clocks.
+of a multiplier.
+
+Each pixel now has an input register, so no register feeds more than one
+pixel's operators. A register between the reciprocal and the depth multiplier
+was tried first. Synthesis built that multiplier's first stage as a ripple
+chain, the estimate missed by 525 ps, and the register was taken out again.
+In the kept version the worst paths of the estimate are the address sum from
+``color_off_q`` into ``meta_in`` (15 ps short) and a pixel's input register
+into the colour multiply (4 ps short). The whole-design figure of 90 ps comes
+from the path from ``u_t_bg`` into the alpha adder, inside the format
+pipeline. The hold figure is a path from ``ser_data_q`` into the beat
+buffer's RAM macro at the fast corner. The timing of 480 MHz is therefore
+still open. The multiplier alone has 4 ps to spare in the layout estimate of
+``synth-fp32_mul``. The netlist slack is timed with ideal clocks.

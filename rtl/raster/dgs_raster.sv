@@ -37,7 +37,7 @@ module dgs_raster
   ctl_t slot_ctl;
   logic [Lanes-1:0] lane_done;
   ctl_t ctl_pipe[Stages];
-  logic bank_free, bank_sel, out_idle, capture;
+  logic out_space, out_idle, capture;
   tile_t capture_tile;
 
   dgs_raster_ctrl #(
@@ -59,8 +59,7 @@ module dgs_raster
       .ctl_term_i    (ctl_pipe[StTerm]),
       .term_valid_o  (term_valid_o),
       .term_seq_o    (term_seq_o),
-      .bank_free_i   (bank_free),
-      .bank_sel_i    (bank_sel),
+      .out_space_i   (out_space),
       .out_idle_i    (out_idle),
       .capture_o     (capture),
       .capture_tile_o(capture_tile),
@@ -168,38 +167,67 @@ module dgs_raster
   );
 
   // LANES
+  // Lane l owns pixels l, l + Lanes and so on. Its output bank entry g takes
+  // the next pixel row's entry from lane l + 16, or from entry g + 1 of lane
+  // l + 16 - Lanes, so the banks drain as one chain in pixel order.
   ctl_t [Stages-1:0] ctl_lanes;
-  fp32_t [Lanes-1:0] trans_old;
-  acc_pair_t [Lanes-1:0] acc_old;
+  logic shift_trans, shift_sum;
+  fp32_t [Lanes-1:0][Groups-1:0] trans_bank, trans_next;
+  acc_pair_t [Lanes-1:0][Groups-1:0] sum_bank, sum_next;
+  fp32_t [TileDim-1:0] trans_row;
+  acc_pair_t [TileDim-1:0] sum_row;
 
   for (genvar s = 0; s < Stages; s++) begin : g_ctl
     assign ctl_lanes[s] = ctl_pipe[s];
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    localparam int unsigned Source = (l + TileDim) % Lanes;
+    localparam int unsigned Step = (l + TileDim >= Lanes) ? 1 : 0;
+
+    for (genvar g = 0; g < Groups; g++) begin : g_chain
+      if (g + Step < Groups) begin : g_link
+        assign trans_next[l][g] = trans_bank[Source][g+Step];
+        assign sum_next[l][g]   = sum_bank[Source][g+Step];
+      end else begin : g_end
+        assign trans_next[l][g] = '0;
+        assign sum_next[l][g]   = '0;
+      end
+    end
+
     dgs_raster_lane #(
-        .Lanes  (Lanes),
-        .LaneIdx(l)
+        .Lanes(Lanes)
     ) u_lane (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .ctl_i      (ctl_lanes),
-        .coef_i     (coef_q),
-        .k2_i       (k2_q),
-        .shift_i    (shift_q),
-        .in_range_i (in_range_q),
-        .opacity_i  (opacity_m),
-        .color_i    (color_w),
-        .alpha_cap_i(job_i.alpha_cap),
-        .alpha_min_i(job_i.alpha_min),
-        .t_term_i   (job_i.t_term),
-        .done_o     (lane_done[l]),
-        .trans_old_o(trans_old[l]),
-        .acc_old_o  (acc_old[l])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .col_i        (4'(l % TileDim)),
+        .row_i        (4'(l / TileDim)),
+        .ctl_i        (ctl_lanes),
+        .coef_i       (coef_q),
+        .k2_i         (k2_q),
+        .shift_i      (shift_q),
+        .in_range_i   (in_range_q),
+        .opacity_i    (opacity_m),
+        .color_i      (color_w),
+        .alpha_cap_i  (job_i.alpha_cap),
+        .alpha_min_i  (job_i.alpha_min),
+        .t_term_i     (job_i.t_term),
+        .done_o       (lane_done[l]),
+        .shift_trans_i(shift_trans),
+        .shift_sum_i  (shift_sum),
+        .trans_next_i (trans_next[l]),
+        .sum_next_i   (sum_next[l]),
+        .trans_bank_o (trans_bank[l]),
+        .sum_bank_o   (sum_bank[l])
     );
   end
 
-  // OUTPUT BANK
+  for (genvar c = 0; c < TileDim; c++) begin : g_row
+    assign trans_row[c] = trans_bank[c][0];
+    assign sum_row[c]   = sum_bank[c][0];
+  end
+
+  // OUTPUT BUFFER
   dgs_raster_out #(
       .Lanes(Lanes)
   ) u_out (
@@ -210,10 +238,11 @@ module dgs_raster
       .capture_tile_i(capture_tile),
       .ctl_trans_i   (ctl_pipe[StT]),
       .ctl_acc_i     (ctl_pipe[StAcc]),
-      .trans_old_i   (trans_old),
-      .acc_old_i     (acc_old),
-      .bank_free_o   (bank_free),
-      .bank_sel_o    (bank_sel),
+      .trans_row_i   (trans_row),
+      .sum_row_i     (sum_row),
+      .shift_trans_o (shift_trans),
+      .shift_sum_o   (shift_sum),
+      .space_o       (out_space),
       .idle_o        (out_idle),
       .pix_valid_o   (pix_valid_o),
       .pix_ready_i   (pix_ready_i),

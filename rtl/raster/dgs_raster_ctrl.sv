@@ -26,9 +26,8 @@ module dgs_raster_ctrl
     input  ctl_t                    ctl_term_i,      // slot at stage StTerm
     output logic                    term_valid_o,
     output tile_seq_t               term_seq_o,
-    // output bank
-    input  logic                    bank_free_i,
-    input  logic                    bank_sel_i,
+    // output buffer
+    input  logic                    out_space_i,
     input  logic                    out_idle_i,
     output logic                    capture_o,
     output tile_t                   capture_tile_o,
@@ -43,6 +42,10 @@ module dgs_raster_ctrl
   localparam int unsigned HoldClocks = 8;
   localparam int unsigned QuietClocks = 80;
   localparam int unsigned DoneGroups = (Lanes + 15) / 16;
+  // A tile's 16 rows leave the lanes' shift chains one per clock after the
+  // last group is captured, so tile ends are at least this far apart.
+  localparam int unsigned EndSpacing = TileDim + Groups - 1;
+  localparam int unsigned SpacingW = $clog2(EndSpacing);
 
   // SLOT PHASE
   logic [PhaseW-1:0] phase_q;
@@ -150,7 +153,21 @@ module dgs_raster_ctrl
   logic finish, start, take_first, take_item;
   tile_t new_tile;
 
-  assign finish = slot && cur_active_q && (cur_end || term_pending_q) && bank_free_i;
+  logic [SpacingW-1:0] spacing_q;
+
+  assign finish = slot && cur_active_q && (cur_end || term_pending_q) && out_space_i &&
+      (spacing_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_q <= '0;
+    end else if (finish) begin
+      spacing_q <= SpacingW'(EndSpacing - 1);
+    end else if (spacing_q != '0) begin
+      spacing_q <= spacing_q - 1'b1;
+    end
+  end
+
   assign start = slot && nxt_valid_q && (finish || !cur_active_q);
   assign new_tile = nxt_tile_q;
   assign take_first = start && splat_valid_i[nxt_tile_q.seq[0]] && !drop[nxt_tile_q.seq[0]] &&
@@ -267,7 +284,6 @@ module dgs_raster_ctrl
     ctl_new.marker = finish || (slot && reset_marker_q);
     ctl_new.capture = finish;
     ctl_new.live = slot_live;
-    ctl_new.bank = bank_sel_i;
     ctl_new.phase = phase_q;
     ctl_new.seq = slot_tile.seq;
   end
@@ -275,7 +291,7 @@ module dgs_raster_ctrl
   // The marker of slot 0 covers every phase of the slot, so marker and capture
   // are held through the phases of a multi-clock slot.
   logic marker_hold_q, capture_hold_q, live_hold_q, item_hold_q, first_hold_q, second_hold_q;
-  logic parity_hold_q, bank_hold_q;
+  logic parity_hold_q;
   tile_seq_t seq_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,7 +303,6 @@ module dgs_raster_ctrl
       first_hold_q   <= 1'b0;
       second_hold_q  <= 1'b0;
       parity_hold_q  <= 1'b0;
-      bank_hold_q    <= 1'b0;
       seq_hold_q     <= '0;
     end else if (phase_q == '0) begin
       marker_hold_q  <= ctl_new.marker;
@@ -297,7 +312,6 @@ module dgs_raster_ctrl
       first_hold_q   <= ctl_new.first;
       second_hold_q  <= ctl_new.second;
       parity_hold_q  <= ctl_new.parity;
-      bank_hold_q    <= ctl_new.bank;
       seq_hold_q     <= ctl_new.seq;
     end
   end
@@ -312,7 +326,6 @@ module dgs_raster_ctrl
       ctl_o.marker  = marker_hold_q;
       ctl_o.capture = capture_hold_q;
       ctl_o.live    = live_hold_q;
-      ctl_o.bank    = bank_hold_q;
       ctl_o.seq     = seq_hold_q;
     end
   end
@@ -359,5 +372,7 @@ module dgs_raster_ctrl
       (cur_active_q && !term_pending_q && splat_valid_i[cur_stream] && !drop[cur_stream]) |-> (splat_tok_i[cur_stream].kind != TokStart),
       clk_i, rst_ni)
   `DGS_ASSERT(TermOnce, term_now |=> !term_now, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(FinishWithoutSpace, finish && !out_space_i, clk_i, rst_ni)
+  `DGS_ASSERT(EndsSpaced, finish |=> !finish [* EndSpacing - 1], clk_i, rst_ni)
 
 endmodule

@@ -5,48 +5,56 @@ module dgs_raster_lane
   import dgs_pkg::*;
   import dgs_raster_pkg::*;
 #(
-    parameter  int unsigned Lanes   = 256,
-    parameter  int unsigned LaneIdx = 0,
-    localparam int unsigned Groups  = TilePixels / Lanes
+    parameter  int unsigned Lanes  = 256,
+    localparam int unsigned Groups = TilePixels / Lanes
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
+    input  logic      [          3:0] col_i,          // pixel column, tied per lane
+    input  logic      [          3:0] row_i,          // pixel row in group 0, tied per lane
     input  ctl_t      [   Stages-1:0] ctl_i,
-    input  coef_t                     coef_i,       // stage 0
-    input  qword_t                    k2_i,         // stage StQ
-    input  logic      [   ShiftW-1:0] shift_i,      // stage StQ
-    input  logic                      in_range_i,   // stage StQ
-    input  logic      [UFloat19W-1:0] opacity_i,    // stage StM
-    input  fp32_t     [          3:0] color_i,      // stage StW, red, green, blue, depth
+    input  coef_t                     coef_i,         // stage 0
+    input  qword_t                    k2_i,           // stage StQ
+    input  logic      [   ShiftW-1:0] shift_i,        // stage StQ
+    input  logic                      in_range_i,     // stage StQ
+    input  logic      [UFloat19W-1:0] opacity_i,      // stage StM
+    input  fp32_t     [          3:0] color_i,        // stage StW, red, green, blue, depth
     input  fp32_t                     alpha_cap_i,
     input  fp32_t                     alpha_min_i,
     input  fp32_t                     t_term_i,
     output logic                      done_o,
-    output fp32_t                     trans_old_o,  // stage StT, state before the boundary
-    output acc_pair_t                 acc_old_o     // stage StAcc
+    // finished tile, shifted one row per clock towards lane 0
+    input  logic                      shift_trans_i,
+    input  logic                      shift_sum_i,
+    input  fp32_t     [   Groups-1:0] trans_next_i,
+    input  acc_pair_t [   Groups-1:0] sum_next_i,
+    output fp32_t     [   Groups-1:0] trans_bank_o,
+    output acc_pair_t [   Groups-1:0] sum_bank_o
 );
 
-  localparam int unsigned PixI = LaneIdx % TileDim;
-  localparam int unsigned PixJ = LaneIdx / TileDim;
-  localparam qword_t ConstI = qword_t'(PixI);
-  localparam qword_t ConstJ = qword_t'(PixJ);
-  localparam qword_t ConstII = qword_t'(PixI * PixI);
-  localparam qword_t ConstIJ = qword_t'(PixI * PixJ);
-  localparam qword_t ConstJJ = qword_t'(PixJ * PixJ);
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
   // State arrays span the whole index range; with 256 lanes entry 1 is never used.
   localparam int unsigned Entries = 1 << GroupW;
 
-  // CONSTANT PRODUCTS
+  // PIXEL POSITION
+  qword_t pos_i, pos_j, pos_ii, pos_ij, pos_jj;
+
+  assign pos_i  = qword_t'(col_i);
+  assign pos_j  = qword_t'(row_i);
+  assign pos_ii = qword_t'({4'b0, col_i} * {4'b0, col_i});
+  assign pos_ij = qword_t'({4'b0, col_i} * {4'b0, row_i});
+  assign pos_jj = qword_t'({4'b0, row_i} * {4'b0, row_i});
+
+  // POSITION PRODUCTS
   qword_t c00_q, t10_q, t01_q, t20_q, t11_q, t02_q;
 
   always_ff @(posedge clk_i) begin
     c00_q <= coef_i.c00;
-    t10_q <= coef_i.c10 * ConstI;
-    t01_q <= coef_i.c01 * ConstJ;
-    t20_q <= coef_i.c20 * ConstII;
-    t11_q <= coef_i.c11 * ConstIJ;
-    t02_q <= coef_i.c02 * ConstJJ;
+    t10_q <= coef_i.c10 * pos_i;
+    t01_q <= coef_i.c01 * pos_j;
+    t20_q <= coef_i.c20 * pos_ii;
+    t11_q <= coef_i.c11 * pos_ij;
+    t02_q <= coef_i.c02 * pos_jj;
   end
 
   // POLYNOMIAL SUM
@@ -324,7 +332,6 @@ module dgs_raster_lane
       .q_o  (alpha_t)
   );
 
-  assign trans_old_o = trans_q[group_t];
   assign done_before = ctl_i[StT].marker ? 1'b0 : done_q[group_t];
   assign trans_before = ctl_i[StT].marker ? FpOne : trans_q[group_t];
   assign term = ctl_i[StT].item && pass_t && !done_before && (trans_next < t_term_i);
@@ -388,6 +395,7 @@ module dgs_raster_lane
   // Even and odd splats sum in separate chains, joined once per tile at the output.
   fp32_t acc_q[Entries][2][4];
   fp32_t acc_in[4], acc_add[4], acc_next[4];
+  acc_pair_t acc_old;
   logic forward_acc;
 
   assign forward_acc = ctl_i[StAcc].item && (ctl_i[StAcc].phase == ctl_i[StX].phase) &&
@@ -414,8 +422,8 @@ module dgs_raster_lane
         .y_o   (acc_next[c])
     );
 
-    assign acc_old_o.even[c] = acc_q[group_acc][0][c];
-    assign acc_old_o.odd[c]  = acc_q[group_acc][1][c];
+    assign acc_old.even[c] = acc_q[group_acc][0][c];
+    assign acc_old.odd[c]  = acc_q[group_acc][1][c];
   end
 
   always_ff @(posedge clk_i) begin
@@ -428,6 +436,35 @@ module dgs_raster_lane
         end
       end
     end
+  end
+
+  // OUTPUT SHIFT CHAIN
+  // A capture loads the state that the boundary marker leaves behind, and
+  // takes priority over a shift. The neighbour wiring in the array makes the
+  // banks of all lanes one chain in pixel order.
+  fp32_t trans_bank_q[Groups];
+  acc_pair_t sum_bank_q[Groups];
+  logic capture_t, capture_acc;
+
+  assign capture_t   = ctl_i[StT].marker && ctl_i[StT].capture;
+  assign capture_acc = ctl_i[StAcc].marker && ctl_i[StAcc].capture;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_bank
+    always_ff @(posedge clk_i) begin
+      if (capture_t && (32'(group_t) == g)) begin
+        trans_bank_q[g] <= trans_q[group_t];
+      end else if (shift_trans_i) begin
+        trans_bank_q[g] <= trans_next_i[g];
+      end
+      if (capture_acc && (32'(group_acc) == g)) begin
+        sum_bank_q[g] <= acc_old;
+      end else if (shift_sum_i) begin
+        sum_bank_q[g] <= sum_next_i[g];
+      end
+    end
+
+    assign trans_bank_o[g] = trans_bank_q[g];
+    assign sum_bank_o[g]   = sum_bank_q[g];
   end
 
   logic unused_low;

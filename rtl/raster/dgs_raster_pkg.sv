@@ -13,6 +13,7 @@ package dgs_raster_pkg;
   localparam int signed KMax = 22;
   localparam int unsigned MW = 27;  // exp mantissa, 26 fraction bits
   localparam int unsigned ScaleLat = 4;  // splat scale to lane words
+  localparam int unsigned OutTiles = 6;  // finished tiles held for the tile writer
 
   localparam fp32_t FpOne = 32'h3f80_0000;
   localparam fp32_t FpHalfLog2e = 32'h3f38_aa3b;  // log2(e)/2
@@ -50,7 +51,6 @@ package dgs_raster_pkg;
     logic       marker;   // tile boundary, pixel state is reset before the item
     logic       capture;  // the boundary ends a tile whose state goes to the output bank
     logic       live;     // slot belongs to a started tile
-    logic       bank;     // output bank that the capture fills
     logic [1:0] phase;    // pixel group within the lane
     tile_seq_t  seq;
   } ctl_t;
@@ -70,7 +70,7 @@ package dgs_raster_pkg;
   localparam int unsigned StAcc = StX + FpAddLat;
   localparam int unsigned Stages = StAcc + 1;
 
-  // Output bank word of one pixel before the even and odd sums are joined
+  // Finished sums of one pixel before the even and odd chains are joined
   typedef struct packed {
     fp32_t [3:0] even;  // red, green, blue, depth sum at index 0..3
     fp32_t [3:0] odd;

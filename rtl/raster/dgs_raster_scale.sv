@@ -25,9 +25,12 @@ module dgs_raster_scale
 
   // SPLAT SCALE
   // 2^K bounds the largest eigenvalue of the scaled conic and k^2/512, so that
-  // every coefficient of a tile that the splat can reach fits its word.
+  // every coefficient of a tile that the splat can reach fits its word. With
+  // the dilation bound of job validation the conic alone never asks for more
+  // than KMax - 1. Only a huge support radius can, and K is then held at KMax
+  // with the support level saturated.
   logic signed [9:0] exp_a, exp_c02, exp_level, k_conic, k_level, k_d, k_q;
-  logic finite, k_big_q, finite_q, valid_k;
+  logic finite, conic_big_q, finite_q, valid_k;
   fp32_t [Terms-1:0] term_d, term_k;
   logic [UFloat19W-1:0] opa_k;
   fp32_t [3:0] color_k;
@@ -48,13 +51,19 @@ module dgs_raster_scale
   end
 
   always_ff @(posedge clk_i) begin
-    k_q      <= (k_d < 10'(KMin)) ? 10'(KMin) : k_d;
-    k_big_q  <= k_d > 10'(KMax);
-    finite_q <= finite;
-    term_k   <= term_d;
-    valid_k  <= valid_i;
-    opa_k    <= opacity_i;
-    color_k  <= color_i;
+    if (k_d < 10'(KMin)) begin
+      k_q <= 10'(KMin);
+    end else if (k_d > 10'(KMax)) begin
+      k_q <= 10'(KMax);
+    end else begin
+      k_q <= k_d;
+    end
+    conic_big_q <= k_conic > 10'(KMax);
+    finite_q    <= finite;
+    term_k      <= term_d;
+    valid_k     <= valid_i;
+    opa_k       <= opacity_i;
+    color_k     <= color_i;
   end
 
   // FIXED POINT
@@ -93,7 +102,7 @@ module dgs_raster_scale
   logic [Terms-1:0][QW:0] shifted_d, shifted_q;
   logic [Terms-1:0][QW-1:0] mag_q;
   logic [Terms-1:0] sign_q, sign2_q, ovf;
-  logic usable_q, usable2_q;
+  logic usable_q, usable2_q, level_sat_q, level_sat2_q;
   logic [ShiftW-1:0] shift_q, shift2_q;
   logic [UFloat19W-1:0] opa_s1_q, opa_s2_q;
   fp32_t [3:0] color_s1_q, color_s2_q;
@@ -107,7 +116,8 @@ module dgs_raster_scale
     for (int unsigned t = 0; t < Terms; t++) begin
       sign_q[t] <= term_k[t][31];
     end
-    usable_q   <= valid_k && finite_q && !k_big_q && !(|ovf);
+    usable_q    <= valid_k && finite_q && !(|ovf[Terms-2:0]);
+    level_sat_q <= ovf[Terms-1];
     shift_q    <= ShiftW'(22 - k_q);
     opa_s1_q   <= opa_k;
     color_s1_q <= color_k;
@@ -119,7 +129,8 @@ module dgs_raster_scale
       mag_q[t] <= QW'((shifted_q[t] + 1'b1) >> 1);
     end
     sign2_q    <= sign_q;
-    usable2_q  <= usable_q;
+    usable2_q    <= usable_q;
+    level_sat2_q <= level_sat_q;
     shift2_q   <= shift_q;
     opa_s2_q   <= opa_s1_q;
     color_s2_q <= color_s1_q;
@@ -149,13 +160,16 @@ module dgs_raster_scale
     out_q.coef.c20 <= signed_word(mag_q[3], sign2_q[3]);
     out_q.coef.c11 <= signed_word(mag_q[4], sign2_q[4]);
     out_q.coef.c02 <= signed_word(mag_q[5], sign2_q[5]);
-    out_q.k2       <= signed_word(mag_q[6], sign2_q[6]);
+    out_q.k2       <= level_sat2_q ? {1'b0, {(QW - 1) {1'b1}}} : signed_word(mag_q[6], sign2_q[6]);
     out_q.shift    <= shift2_q;
     out_q.in_range <= usable2_q && !far;
   end
 
   assign setup_o = out_q;
 
+  // ASSERTIONS
   `DGS_ASSERT(ShiftInRange, usable_q |-> (shift_q <= ShiftW'(22 - KMin)), clk_i, rst_ni)
+  // The setup pipeline has no reset, so the first clocks after reset are not known.
+  `DGS_ASSERT_NEVER(ConicBeyondScale, (valid_k && finite_q && conic_big_q) === 1'b1, clk_i, rst_ni)
 
 endmodule

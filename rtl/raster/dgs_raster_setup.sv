@@ -86,7 +86,7 @@ module dgs_raster_setup
     green_q   <= ufloat19_to_fp32(rec_i.green);
     blue_q    <= ufloat19_to_fp32(rec_i.blue);
     depth_q   <= rec_i.depth;
-    valid_q   <= rec_i.valid;
+    valid_q   <= rec_i.valid && ctl_i.item;
   end
 
   // SUPPORT LEVEL

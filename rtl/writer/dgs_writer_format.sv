@@ -40,6 +40,18 @@ module dgs_writer_format
   endfunction
 
   for (genvar c = 0; c < TileDim; c++) begin : g_pix
+    // INPUT REGISTERS
+    // Each pixel's operators read their own copy of the row and of the
+    // background, so no register fans out to more than one pixel. keep stops
+    // synthesis from merging the equal background copies.
+    pix_t pix_q;
+    (* keep *) fp32_t [3:0] background_q;
+
+    always_ff @(posedge clk_i) begin
+      pix_q        <= pix_i[c];
+      background_q <= background_i[c];
+    end
+
     // COLOUR OVER BACKGROUND
     fp32_t color[3];
     fp32_t one_minus_t, t_bg, alpha;
@@ -50,13 +62,13 @@ module dgs_writer_format
 
     for (genvar ch = 0; ch < 3; ch++) begin : g_ch
       fp32_t value;
-      assign value = (ch == 0) ? pix_i[c].red : ((ch == 1) ? pix_i[c].green : pix_i[c].blue);
+      assign value = (ch == 0) ? pix_q.red : ((ch == 1) ? pix_q.green : pix_q.blue);
 
       dgs_fp32_madd u_over (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
-          .a_i   (pix_i[c].trans),
-          .b_i   (background_i[c][ch]),
+          .a_i   (pix_q.trans),
+          .b_i   (background_q[ch]),
           .c_i   (value),
           .y_o   (color[ch])
       );
@@ -76,15 +88,15 @@ module dgs_writer_format
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (FpOne),
-        .b_i   ({~pix_i[c].trans[31], pix_i[c].trans[30:0]}),
+        .b_i   ({~pix_q.trans[31], pix_q.trans[30:0]}),
         .y_o   (one_minus_t)
     );
 
     dgs_fp32_mul u_t_bg (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .a_i   (pix_i[c].trans),
-        .b_i   (background_i[c][3]),
+        .a_i   (pix_q.trans),
+        .b_i   (background_q[3]),
         .y_o   (t_bg)
     );
 
@@ -106,6 +118,8 @@ module dgs_writer_format
     );
 
     // EXPECTED DEPTH
+    // The reciprocal goes to the multiplier's a side, because the longest
+    // first-stage paths of the multiplier start at b.
     dgs_fp32_rcp u_rcp (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
@@ -118,26 +132,26 @@ module dgs_writer_format
         .Depth(FpAddLat + FpRcpLat)
     ) u_depth_sum_d (
         .clk_i(clk_i),
-        .d_i  (pix_i[c].depth_sum),
+        .d_i  (pix_q.depth_sum),
         .q_o  (depth_sum_d)
     );
 
     dgs_fp32_mul u_depth (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .a_i   (depth_sum_d),
-        .b_i   (rcp),
+        .a_i   (rcp),
+        .b_i   (depth_sum_d),
         .y_o   (depth)
     );
 
-    assign opaque_none = pix_i[c].trans == FpOne;
+    assign opaque_none = pix_q.trans == FpOne;
 
     dgs_delay #(
         .Width(33),
         .Depth(Latency)
     ) u_trans_d (
         .clk_i(clk_i),
-        .d_i  ({opaque_none, pix_i[c].trans}),
+        .d_i  ({opaque_none, pix_q.trans}),
         .q_o  ({opaque_none_d, trans_d})
     );
 

@@ -36,6 +36,9 @@ module tb_raster;
   // DUT RESULTS
   logic [31:0] dut_pix[Builds][MaxTiles][TilePixels][5];
   int unsigned rows_seen[Builds];
+  longint unsigned row0_at[Builds][MaxTiles];
+  longint unsigned now;
+  int unsigned run_gaps[Builds];  // clocks without a row inside the short run
   bit term_seen[Builds][MaxTiles];
   int unsigned errors;
 
@@ -113,6 +116,73 @@ module tb_raster;
     num_recs++;
   endtask
 
+  // One splat from a given 2D covariance, dilation included
+  task automatic add_splat_cov(input real u, input real v, input real sxx, input real syy,
+                               input real sxy, input real depth, input real opa);
+    real det;
+    rec2d_t rec;
+    det = sxx * syy - sxy * sxy;
+    rec = '0;
+    rec.valid = 1'b1;
+    rec.radius = 11'd1;
+    rec.mean_x = f32(u);
+    rec.mean_y = f32(v);
+    rec.depth = f32(depth);
+    rec.conic_a = to_f24(syy / det);
+    rec.conic_r = to_f24(-sxy / syy);
+    rec.conic_e = to_f24(1.0 / syy);
+    rec.opacity = to_uf19(opa);
+    rec.red = to_uf19(urand());
+    rec.green = to_uf19(urand());
+    rec.blue = to_uf19(urand());
+    recs[num_recs] = rec;
+    num_recs++;
+  endtask
+
+  // Splats at the smallest dilation that a job may have, 2^-20 pixels squared:
+  // round ones near pixel centres and thin ones along a row
+  localparam real DilationMin = 1.0 / 1048576.0;
+  bit bound_tile[MaxTiles];
+
+  task automatic add_bound_tile();
+    int unsigned s, tx, ty;
+    real u, v;
+    s = num_tiles;
+    tx = $urandom_range(89, 0);
+    ty = $urandom_range(89, 0);
+    tiles[s] = '0;
+    tiles[s].tx = tile_coord_t'(tx);
+    tiles[s].ty = tile_coord_t'(ty);
+    tiles[s].seq = tile_seq_t'(s);
+    tile_first[s] = num_recs;
+    for (int unsigned k = 0; k < 8; k++) begin
+      u = 16.0 * tx + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.004;
+      v = 16.0 * ty + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.004;
+      add_splat_cov(u, v, DilationMin, DilationMin, 0.0, 2.0 + k, 0.5 + 0.5 * urand());
+    end
+    for (int unsigned k = 0; k < 4; k++) begin
+      u = 16.0 * tx + 8.0 + (urand() - 0.5) * 8.0;
+      v = 16.0 * ty + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.002;
+      add_splat_cov(u, v, 9.0 + DilationMin, DilationMin, 0.0, 10.0 + k, 0.9);
+    end
+    tile_count[s] = 12;
+    bound_tile[s] = 1'b1;
+    num_tiles++;
+  endtask
+
+  // A run of empty and one-splat tiles, which must follow each other at the
+  // rate at which the writer takes rows
+  localparam int unsigned RunTiles = 32;
+  int unsigned run_first;
+
+  task automatic add_short_run();
+    run_first = num_tiles;
+    for (int unsigned k = 0; k < RunTiles; k++) begin
+      if (k % 2 == 0) add_tile(1);
+      else add_tile(6);
+    end
+  endtask
+
   // Tile kinds: 0 random, 1 empty, 2 whole-tile opaque (terminates), 3 equal depths,
   // 4 termination in mid-list, 5 thin long splats
   task automatic add_tile(input int unsigned kind);
@@ -130,6 +200,7 @@ module tb_raster;
     case (kind)
       1: n = 0;
       2: n = 12;
+      6: n = 1;
       3: n = $urandom_range(30, 8);
       4: n = $urandom_range(60, 30);
       default: n = $urandom_range(48, 1);
@@ -300,12 +371,17 @@ module tb_raster;
   end
 
   // ROW MONITOR
+  always @(posedge clk) now++;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int d = 0; d < Builds; d++) begin
+        if (!pix_valid[d] && rows_seen[d] > 16 * run_first && rows_seen[d] < 16 * num_tiles)
+          run_gaps[d]++;
         if (pix_valid[d] && pix_ready[d]) begin
           automatic int unsigned s = rows_seen[d] / 16;
           automatic int unsigned row = rows_seen[d] % 16;
+          if (row == 0) row0_at[d][s] = now;
           if (pix[d].tile.seq != tile_seq_t'(s) || pix[d].row != 4'(row)) begin
             $error("build %0d: row %0d of tile %0d arrived as row %0d of tile %0d", LaneCount[d],
                    row, s, pix[d].row, pix[d].tile.seq);
@@ -365,6 +441,29 @@ module tb_raster;
   bit verbose;
   int unsigned shown;
 
+  // Splats at the dilation bound are scored on their own and reported without
+  // failing the run. At a splat scale of 2^21 the lane words keep only 7
+  // fraction bits of y, which the known issues list.
+  int unsigned bound_pixels, bound_missing, bound_extra, bound_over1, bound_worst_lsb;
+
+  task automatic score_bound(input int unsigned s, input int unsigned p, input real t_d,
+                             input real t_r);
+    int a, b;
+    bound_pixels++;
+    if (t_r < 1.0 && t_d == 1.0) begin
+      bound_missing++;
+      if (verbose) $display("bound tile %0d px %0d: T dut %f ref %f", s, p, t_d, t_r);
+    end
+    if (t_r == 1.0 && t_d < 1.0) bound_extra++;
+    for (int ch = 0; ch < 3; ch++) begin
+      a = rgba8(from32(dut_pix[0][s][p][ch]) + t_d * background[ch]);
+      b = rgba8(ref_pix[s][p][ch] + t_r * background[ch]);
+      if ((a - b > 1) || (b - a > 1)) bound_over1++;
+      if (a - b > int'(bound_worst_lsb)) bound_worst_lsb = a - b;
+      if (b - a > int'(bound_worst_lsb)) bound_worst_lsb = b - a;
+    end
+  endtask
+
   task automatic score();
     real dv, rv, t_d, t_r;
     int a, b;
@@ -374,6 +473,10 @@ module tb_raster;
       for (int unsigned p = 0; p < TilePixels; p++) begin
         t_d = from32(dut_pix[0][s][p][3]);
         t_r = ref_pix[s][p][3];
+        if (bound_tile[s]) begin
+          score_bound(s, p, t_d, t_r);
+          continue;
+        end
         if ((t_d - t_r > worst_trans) || (t_r - t_d > worst_trans))
           worst_trans = (t_d > t_r) ? t_d - t_r : t_r - t_d;
         dv = from32(dut_pix[0][s][p][4]);
@@ -430,6 +533,7 @@ module tb_raster;
     @(posedge clk);
     for (int d = 0; d < Builds; d++) begin
       rows_seen[d] = 0;
+      run_gaps[d]  = 0;
       for (int h = 0; h < 2; h++) begin
         drv_tile[d][h] = h;
         drv_pos[d][h]  = 0;
@@ -524,7 +628,10 @@ module tb_raster;
     add_tile(0);
     add_tile(1);
     add_tile(2);
+    add_bound_tile();
     while (num_tiles < 40) add_tile($urandom_range(5, 0));
+    add_bound_tile();
+    add_short_run();
     tiles[num_tiles-1].last = 1'b1;
     for (int unsigned s = 0; s < num_tiles; s++) reference(s);
 
@@ -597,12 +704,33 @@ module tb_raster;
     $display("FP16: %0d channels, %0d beyond 2 ulp, worst %0d ulp", half_total, half_over2,
              worst_ulp);
     $display("terminating tiles %0d, termination mismatches %0d", term_tiles, term_mismatch);
+    $display(
+        "dilation bound: %0d pixels, %0d blended by the reference only, %0d by the design only, %0d RGB channels beyond 1 LSB, worst %0d LSB",
+        bound_pixels, bound_missing, bound_extra, bound_over1, bound_worst_lsb);
     $display("transmittance worst abs error %g, depth sum worst rel error %g", worst_trans,
              worst_depth);
     for (int d = 0; d < Builds; d++)
     $display(
         "%0d lanes: accept %0d of %0d work cycles", LaneCount[d], accept_cycles[d], work_cycles[d]
     );
+    // short run: from row 0 of its second tile to row 0 of its last
+    for (int d = 0; d < Builds; d++) begin
+      automatic
+      real
+      per_tile = real'(row0_at[d][num_tiles-1] - row0_at[d][run_first+1]) / real'(RunTiles - 2);
+      $display("%0d lanes: short run %.2f clocks per tile, %0d clocks without a row", LaneCount[d],
+               per_tile, run_gaps[d]);
+      // The writer stand-in takes a row per clock when always ready, so a
+      // tile is 16 clocks. A slot of 256/Lanes clocks may round each up.
+      if (ready_pct == 100 && valid_pct == 100 && per_tile > 16.0 + 256.0 / LaneCount[d]) begin
+        $error("%0d lanes: short tiles take %.2f clocks each", LaneCount[d], per_tile);
+        errors++;
+      end
+      if (ready_pct == 100 && valid_pct == 100 && LaneCount[d] == 256 && run_gaps[d] != 0) begin
+        $error("256 lanes: the short run left %0d clocks without a row", run_gaps[d]);
+        errors++;
+      end
+    end
     if (term_mismatch != 0) begin
       $error("%0d tiles terminate differently from the reference", term_mismatch);
       errors++;
