@@ -53,7 +53,10 @@ The staging registers (40 job words and 2 x 27 view words) are flops, and
 ``dgs_ctrl_regs`` packs them into a ``job_t`` continuously. ``dgs_ctrl_check``
 evaluates the PARAM rules on that packed job in two register stages, and the
 result is written into the queue entry beside the job. The checks read
-GAUSS_COUNT in full 32 bits, because ``job_t`` keeps only 20 of them. An
+GAUSS_COUNT in full 32 bits, because ``job_t`` keeps only 20 of them. The
+DILATION check compares bits 30:0 with 0x3580_0000 as an integer, which
+orders positive binary32 values, and refuses a set sign bit and an all-ones
+exponent, so zero, negative values, subnormals, infinity and NaN all fail. An
 AXI4-Lite write takes three clocks at least, so the result always covers the
 last staging write before a submit. An assertion checks that spacing. The
 outcome is the same as checking at job start, because a queue entry never
@@ -135,11 +138,28 @@ job is the KEYS count up to the post, and 0 for a PARAM or cancelled job.
 Memory error capture
 --------------------
 
-``mem_err_i`` is the port's first error of the current job and stays high
-until the next job start. The registers capture client, write flag and
-address on its rising edge when MEMERR_INFO bit 31 is clear. A second error
-in the same job is invisible at the port, so clearing bit 31 within a job
-re-arms the capture only for the next job.
+The unit expects ``mem_err_i`` high for one clock for every failed transfer,
+that is every read beat and every write response with SLVERR or DECERR, with
+``mem_err_client_i``, ``mem_err_write_i`` and ``mem_err_addr_i`` describing
+that transfer in the same clock. When a read and a write fail in the same
+clock the memory port presents the read. The sequencer takes the same input
+as the MEM error of the running job.
+
+MEMERR_INFO bit 31 and the three capture registers follow these rules:
+
+- A failure is captured when bit 31 is clear, or when a write of 1 to bit 31
+  takes effect in the same clock. Bit 31 is then set, so a failure in the
+  clock of the clear wins over the clear.
+- The clear takes effect in the clock of the write, also in the middle of a
+  job, and the next failure of the same job or of a later job is captured.
+- While bit 31 is set and not being cleared, the registers hold.
+- Failures are taken only in Run and Flush, like the sequencer's error
+  inputs. No transfer can fail outside those states, because the units start
+  no transfer before the start pulse and the post waits for the memory port
+  to be idle.
+
+Clearing bit 31 leaves the client, write flag and address readable. The
+status word depends only on the sequencer, never on the capture registers.
 
 Performance counters
 --------------------
@@ -156,7 +176,7 @@ Testbench
 ---------
 
 ``make test-ctrl`` runs ``dv/unit/ctrl/tb_ctrl.sv`` against the unit alone
-(about 2,800 cycles). Simple unit models go busy on ``job_start_o``, report
+(about 3,450 cycles). Simple unit models go busy on ``job_start_o``, report
 ``job_done_i`` after a set number of clocks (or never while held), and go idle
 a few clocks after ``job_flush_o``. Expected values are typed in from the
 register header and the register rules.
@@ -186,8 +206,11 @@ register header and the register rules.
    * - set over clear
      - a status post in the clock of an IRQ_STATUS clear leaves bit 0 set
    * - PARAM
-     - 21 invalid jobs each post PARAM without a start, a one-view job with
-       a bad view 1 and an FP16 job with wide strides run
+     - 32 invalid jobs each post PARAM without a start, 11 of them for
+       DILATION (0x357F_FFFF, +0, -0, a subnormal, -2^-20, -0.3, both
+       infinities and three NaNs), a one-view job with a bad view 1, an FP16
+       job with wide strides and jobs with DILATION 0x3580_0000 and
+       0x7F7F_FFFF run
    * - queue full
      - one running and eight queued, the ninth submit refused with
        ERR_STICKY and IRQ_STATUS bit 1
@@ -197,37 +220,93 @@ register header and the register rules.
        nothing, an ABORT in the clock the head is popped, a submit after
        ABORT runs
    * - errors
-     - SPILL before KEYBUF gives SPILL with flush raised and dropped, MEM with
-       the capture registers, no capture while valid is set, W1C of valid,
-       SPILL kept over a later ABORT
+     - SPILL before KEYBUF gives SPILL with flush raised and dropped, SPILL
+       kept over a later ABORT, MEM with the capture registers
+   * - memory-error capture
+     - no capture while bit 31 is set in a later job, which still posts MEM;
+       in one job held in Flush: a capture, a clear, a second capture, no
+       capture while set, then two clears each in the clock of a failure,
+       both captured (the testbench checks that the write took effect in
+       that clock)
    * - reset
      - readies and flush low in reset, a read presented in the first clock
        after reset completes, registers back at reset values
 
-Results: ``make test-ctrl`` passes with seed 1, and with seeds 2 to 10. The
-make target starts the unit from a random register state before reset. The
-testbench also builds and passes in Verilator 5. Deliberate test bugs applied
-to copies of the RTL (capacity rule off by one, no SLVERR on read-only
-writes, wrong cancel count when ABORT meets a pop, errors ignored in Run,
-STAT_KEYS not zeroed when empty, refused submit not flagged, readies high in
-reset, a clear winning over a post, a counter fed from the wrong event,
-counting outside the job) each failed the test.
+Results: ``make test-ctrl`` passes with seed 1, and with seeds 2 to 10 run
+by hand. The make target starts the unit from a random register state before
+reset. The testbench also builds and passes in Verilator 5 with ``--binary
+--assert --timing``, its lint warnings switched off. Deliberate
+test bugs applied to copies of the RTL (capacity rule off by one, no SLVERR
+on read-only writes, wrong cancel count when ABORT meets a pop, errors
+ignored in Run, STAT_KEYS not zeroed when empty, refused submit not flagged,
+readies high in reset, a clear winning over a post, a counter fed from the
+wrong event, counting outside the job) each failed the test. So did these,
+run with seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Caught by
+   * - no capture in the clock of a clear
+     - MEMERR_INFO read after the clear
+   * - capture while bit 31 is set
+     - ``memerr_held`` assertion
+   * - the clear of bit 31 ignored
+     - ``memerr_cleared`` assertion
+   * - DILATION check left out of the result
+     - ``dilation_checked`` assertion
+   * - DILATION bound compared with ``>``
+     - status of the job at 0x3580_0000
+   * - sign bit of DILATION not checked
+     - status of the job at -0
+   * - all-ones exponent of DILATION not checked
+     - status of the job at +infinity
 
 Timing
 ------
 
-``synth-ctrl`` of ``syn/syn.mk`` synthesizes the unit with the queue RAM as a
-black box at the slow corner against ``syn/dgs_top.sdc``. Its estimate meets
-the 2,080 ps clock with 80 ps to spare. The target's own timing step failed
-because the timer refused the netlist, which keeps the black box's
-parameters, so there is no timer figure yet.
+``synth-ctrl`` of ``syn/syn.mk`` synthesizes the unit at the slow corner
+against ``syn/dgs_top.sdc``. In the last run the RAM wrapper mapped the queue
+to 59 register-file macros (``fakeregfile_32x46``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells, registers
+     - 32,694, of which 6,882 registers
+   * - area
+     - 9,506 um^2, of which 4,862 in the macros
+   * - setup slack, synthesis estimate
+     - +170 ps, ``u_axil.aw_addr_q`` to ``job_start_o`` (port)
+   * - setup slack, netlist at the slow corner
+     - -583 ps
+   * - hold slack, netlist at the fast corner
+     - -18.7 ps
+
+Both netlist figures come from nets that layout buffers. The setup path runs
+from the queue's read pointer through a single unbuffered inverter that drives
+the address pins of all 59 macros (1.9 ns). The hold path ends at a macro's
+write-data pin, fed from ``u_check.valid_o`` through one inverter, against
+the macro's 50 ps hold time.
 
 Known weaknesses
 ----------------
 
 - The unit test drives the units with simple models, so the protocol with
   the real units is covered only at the top level.
-- MEMERR capture follows the port's first error per job, see above.
+- The capture rule needs one ``mem_err_i`` pulse per failed transfer. The
+  memory port still holds its first error of a job until the next start, so
+  at the top level a clear in the middle of a job captures that first error
+  again instead of the next failure. Capture between jobs and the first
+  capture of a job are not affected.
+- Failures presented outside Run and Flush are not captured. The unit test
+  does not drive such failures.
+- Netlist timing of ``synth-ctrl`` misses setup by 583 ps and hold by
+  18.7 ps at the queue's macros, as described under Timing. The unit has not
+  been laid out, so it is not shown that buffering closes both.
 
 Review findings
 ---------------

@@ -18,7 +18,7 @@ of an operator latency.
    * - ``dgs_fetch.sv``
      - read requests, beat pairing, unpack, non-finite check, fork
    * - ``dgs_project.sv``
-     - input, credits, job constants, cull tests, output buffer
+     - job registers, input, credits, job constants, cull tests, output buffer
    * - ``dgs_project_world.sv``
      - quaternion normalization, R times S, cull planes
    * - ``dgs_project_view.sv``
@@ -30,9 +30,8 @@ of an operator latency.
    * - ``dgs_sh_basis.sv``
      - view direction and basis functions of degree 1 to 3
    * - ``dgs_front_pkg.sv``
-     - schedules, binary32 constants, exact sign and power-of-two helpers
-   * - ``dgs_front_delay.sv``
-     - fixed delay line of datapath flops
+     - schedules, job fields held by projection, binary32 constants, exact
+       sign and power-of-two helpers
    * - ``dgs_front_outbuf.sv``
      - RAM queue with a 4-entry head FIFO behind a non-stalling pipeline
 
@@ -68,6 +67,12 @@ with two views is one Gaussian-view per clock.
 Projection
 ----------
 
+At the start pulse projection copies the job fields it uses into registers
+of its own: the view matrices, focal lengths and principal points of both
+views, the cull planes and their enables, the viewport, DILATION, K_SIGMA,
+NEAR, ALPHA_MIN and GUARD. Every path from a job field into an operator
+therefore starts at a register inside the unit, not at ``job_i``.
+
 Projection accepts an item only when its output buffer has a free entry for
 it and for every item in flight, because no operator can stall. A credit
 counter counts items from acceptance until they leave the output buffer. The
@@ -102,12 +107,16 @@ computed as ``h^2 + Sxy^2`` with h half the difference of the diagonal. The
 conic follows as ``e = 1/Syy``, ``r = -Sxy*e`` and ``a = Syy*(1/D)``, and
 the radius as the ceiling of ``k*sqrt(m + sqrt(max(0.1, h^2 + Sxy^2)))``,
 saturated at 2,047. The specification leaves the order of these steps free.
+The floor at 0.1 takes two clocks, the compare and then the choice, and the
+square root reads the floored value straight from its register, because the
+seed table and first product of the root fill most of a clock.
 
 Job constants (W + g, H + g, d^2 and the viewport in binary32) come from
-operators with static inputs. The unit holds ``geo_ready_o`` low for
-``max(FpCvtLat + FpAddLat, FpMulLat) + 1`` clocks after job start while they
-settle. The offscreen test compares the mean with the integers -r, W + r and
-H + r converted to binary32, which is exact. The cull reason is chosen at the
+operators whose inputs are the job registers. The unit holds ``geo_ready_o``
+low for ``1 + max(FpCvtLat + FpAddLat, FpMulLat) + 1`` clocks (5) after job
+start, one for the job registers and the rest while the constants settle.
+The offscreen test compares the mean with the integers -r, W + r and H + r
+converted to binary32, which is exact. The cull reason is chosen at the
 output in the order NONFINITE, PLANE, NEAR, GUARD, DET, ALPHA, OFFSCREEN.
 
 SH color
@@ -161,9 +170,9 @@ conversion 1). The measured ones were taken by ``make test-front``.
      - 1,000 Gaussian-views in 1,004 clocks after the first beat (two views,
        no backpressure, 150-cycle memory), measured
    * - Projection
-     - 65 from input handshake to output valid, measured (``ProjLat`` = 61
+     - 66 from input handshake to output valid, measured (``ProjLat`` = 62
        inside)
-     - 600 Gaussian-views in 665 clocks with one view and none refused,
+     - 600 Gaussian-views in 666 clocks with one view and none refused,
        measured
    * - SH color
      - 42, measured (``ShLat`` = 38 inside), and 9 with ``ShDegreeMax = 0``
@@ -195,7 +204,7 @@ sides report no cull, because the fields of a culled record are unspecified.
      - 6e-5 px
    * - conic a, e
      - 2e-3 relative
-     - 3.6e-6
+     - 4.3e-6
    * - conic r
      - 2e-3 x max(abs(r), 1)
      - 7.6e-6
@@ -216,8 +225,9 @@ sides report no cull, because the fields of a culled record are unspecified.
        have a determinant of exactly zero and the reference a rounding residue
 
 Over the sweep of seeds 10 to 50 the worst values were 6.8e-5 px for the
-mean, 4.3e-6 for conic a and e, 8.8e-5 for r and 8.2e-8 for color, with up
-to 19 threshold cases in the job without dilation and none elsewhere.
+mean, 1.0e-5 for conic a and e (in the job at the least dilation), 8.8e-5
+for r and 8.2e-8 for color, with up to 19 threshold cases in the job without
+dilation and none elsewhere.
 
 The conic bounds were set well above the errors seen, so that they hold for
 needle-thin splats in other scenes too. In the job made only of needles the
@@ -241,7 +251,9 @@ simulator and checks these jobs in turn.
   request and data stalls, random memory latency of 4 to 60 clocks and
   random output backpressure. Fetch with FP32 records and one view.
 - One job for each SH degree up to ``ShDegreeMax``.
-- A job without dilation, which must show determinant culls.
+- A job without dilation, which must show determinant culls, and a job with
+  DILATION at 0x3580_0000 (2^-20), the least a job may have, where flat
+  splats have conic coefficients near 2^20.
 - A flush after an error beat in mid-job, which must drain every unit to
   idle, then a normal job. A reset in mid-job, then a job that starts in the
   first clock after reset.
@@ -260,7 +272,15 @@ burst length, alignment and range. A cycle watchdog ends a hung run.
 The testbench also builds and passes in Verilator 5 with ``--binary --assert
 --timing -Wall`` and ``dv/unit/front/tb.vlt``, whose waivers cover testbench
 code only, each with its reason. A sweep of seeds 10 to 40, and of seeds 41
-to 50 with ``ShDegreeMax = 0``, passed in the simulator of record. Synthesis
+to 50 with ``ShDegreeMax = 0``, passed in the simulator of record.
+
+The job registers and the extra clock of the discriminant floor must not
+change a result. With seeds 1, 2 (``ShDegreeMax = 0``) and 3 we wrote every
+projection output record of the testbench to a file, for this RTL and for the
+RTL before those two changes, and compared the files. All records are equal
+bit for bit. The only differences lie in the two jobs that the testbench cuts
+short by a flush and by a reset, where the number of records that leave the
+unit before the cut differs by one, because the latency differs by a clock. Synthesis
 lint of ``dgs_fetch``, ``dgs_project`` and ``dgs_sh`` found no latch, loop,
 undriven or multiply driven net.
 
@@ -289,6 +309,9 @@ them is a switch in the design.
    * - ``dgs_project_cov.sv``
      - minor as a sum instead of a difference
      - conic mismatch
+   * - ``dgs_project_cov.sv``
+     - floor takes the discriminant one clock early
+     - ``DiscFloored`` assertion and radius mismatch
    * - ``dgs_project_world.sv``
      - no quaternion prescale
      - conic mismatch on a tiny quaternion
@@ -314,13 +337,49 @@ them is a switch in the design.
      - head FIFO read ahead by two more entries
      - ``HeadOverflow`` assertion
 
+Timing
+------
+
+``make synth-project`` synthesizes ``dgs_project`` alone at the slow corner
+against ``syn/dgs_top.sdc``, with the output buffer's RAM as a black box.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells, registers
+     - 323,728, of which 40,450 registers
+   * - area
+     - 44,016 um^2
+   * - setup slack, synthesis estimate
+     - -20 ps
+   * - setup slack, netlist at the slow corner (``sta-project``)
+     - +165 ps
+   * - hold slack, netlist at the fast corner
+     - +4.5 ps
+
+None of the 50 worst path ends of the run is reached from a port. The
+estimate's latest path runs from a product register of the world part
+(``u_world.g_product[3].u_product.y_q``) into the first stage of a rotation
+sum (``u_world.g_rot_row[0].g_rot_col[1].u_sum``), with no logic in front of
+the adder. The first stages of the other adders, multipliers and root seeds
+lie within a few tens of picoseconds of it, because synthesis trades the time
+left over for area. The netlist's worst setup path runs from the view bit of
+the item into the offset column of the view matrix
+(``u_view.g_row[1].u_offset``).
+
 Known weaknesses
 ----------------
 
-- Neither timing nor area was measured. The projection holds about 107
-  multipliers, 75 adders, 3 reciprocals, a reciprocal square root and two
-  square roots, and its delay lines hold several thousand flops. The radius
-  ceiling is a 24-bit shift and increment in one clock.
+- The synthesis estimate of ``make synth-project`` misses the 2,080 ps clock
+  by 20 ps, in the first stage of the binary32 adder fed straight from a
+  register. Nothing in the unit lies in front of that stage, so a further
+  gain has to come from the adder itself.
+- The projection holds about 107 multipliers, 75 adders, 3 reciprocals, a
+  reciprocal square root and two square roots, and its delay lines hold
+  several thousand flops. The radius ceiling is a 24-bit shift and increment
+  in one clock.
 - Records with binary32 subnormal fields are read as zero, as the operators
   do, so a rotation of subnormal components is culled as non-finite where a
   float64 model would project it.

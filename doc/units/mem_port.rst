@@ -12,7 +12,7 @@ and write sides that share nothing but the error capture and the idle flag.
    * - Module
      - Function
    * - ``dgs_mem_port``
-     - AXI attributes, first error of the job, idle
+     - AXI attributes, failed-transfer report, idle
    * - ``dgs_mem_rd``
      - read arbitration, ID pool and ID table, AR queue, R pipeline
    * - ``dgs_mem_rob``
@@ -140,11 +140,12 @@ Errors and idle
 
 A beat with RRESP SLVERR or DECERR is stored with ``err`` set and reaches its
 client in order like any other beat. A write response with BRESP SLVERR or
-DECERR pulses ``wr_resp_err_o`` with the response. The first error after
-``job_start_i`` sets ``mem_err_o`` and holds the client, the write flag and
-the request address of the failing burst until the next ``job_start_i``. A
-read error and a write error in the same clock record the read. The port
-keeps serving every request, so a flushed job drains normally.
+DECERR pulses ``wr_resp_err_o`` with the response. Every failed beat or
+response also pulses ``mem_err_o`` one clock later, with the client, the
+write flag and the request address of the failing burst. A read error and a
+write error in the same clock report the read. The control unit decides which
+of the pulses it captures. The port keeps serving every request, so a flushed
+job drains normally.
 
 RREADY, BREADY and the client request readies are low in reset and in the
 first clock after it, so nothing is accepted while the port is in reset.
@@ -169,8 +170,8 @@ The RTL checks, on every clock with reset released:
 - BID names a client with a write outstanding, and never more than 32 writes
   are outstanding;
 - a reservation fits its share and no slot is filled twice;
-- the error capture holds until the next job start, and no job starts while
-  the port is busy.
+- ``mem_err_o`` follows every failed transfer by one clock, the read first,
+  and no job starts while the port is busy.
 
 Testbench
 ---------
@@ -264,8 +265,6 @@ Known weaknesses
 ----------------
 
 - Arbitration weighs requests, not beats.
-- Only the first error of a job is visible at the port, so MEMERR capture
-  after software clears it within the same job sees no later error.
 - The share depths of 192 and 160 words and the 160-word write address RAM
   are not powers of two, so the RAM wrapper's read draws an out-of-range
   warning in synthesis lint. The addresses never exceed the depth, which the
@@ -276,9 +275,9 @@ Review findings
 
 - R9 (error data reaching clients), port side: the error phases of
   ``make test-mem`` check the ``err`` flag of every beat and response and
-  the capture of the first error.
+  the report of every failed transfer.
 - R6 (state leaking into the next job), port side: the port keeps no job
-  state but the error capture, and ``make test-mem`` checks that a job start
-  clears it and that the port is idle between phases.
+  state, and ``make test-mem`` checks that no error is reported after a job
+  start and that the port is idle between phases.
 - R10 (4 KB crossings): assertions in the port and checks in the memory model
   of ``make test-mem`` on every AR and AW.

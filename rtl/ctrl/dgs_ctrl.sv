@@ -39,7 +39,7 @@ module dgs_ctrl #(
     input logic err_keybuf_i,
     input logic err_internal_i,
     input logic err_spill_i,
-    input logic mem_err_i,
+    input logic mem_err_i,  // one clock per failed transfer
     input dgs_pkg::client_e mem_err_client_i,
     input logic mem_err_write_i,
     input dgs_pkg::addr_t mem_err_addr_i,
@@ -145,7 +145,7 @@ module dgs_ctrl #(
       .stat_word_i         (stat_word),
       .status_post_i       (post),
       .perf_i              (perf),
-      .job_start_i         (job_start_o),
+      .job_active_i        (counting),
       .mem_err_i           (mem_err_i),
       .mem_err_client_i    (mem_err_client_i),
       .mem_err_write_i     (mem_err_write_i),

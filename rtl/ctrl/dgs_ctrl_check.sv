@@ -16,6 +16,7 @@ module dgs_ctrl_check
   localparam int unsigned TileBytes = 64;
   localparam int unsigned TileBytesFp16Color = 128;
   localparam int unsigned StrideW = 32;
+  localparam logic [30:0] DilationMin = 31'h3580_0000;  // 2^-20
 
   // Bytes of one row of tiles in a plane of 4-byte pixels
   logic [StrideW-1:0] row_bytes;
@@ -48,6 +49,7 @@ module dgs_ctrl_check
   logic count_ok_d, count_ok_q;
   logic buffers_ok_d, buffers_ok_q;
   logic strip_ok_d, strip_ok_q;
+  logic dilation_ok_d, dilation_ok_q;
   logic [1:0] view_ok_d, view_ok_q;
 
   always_comb begin
@@ -61,6 +63,10 @@ module dgs_ctrl_check
         (job_i.spill_base[5:0] == '0) && (job_i.spill_size != '0) &&
         (job_i.spill_size[5:0] == '0);
     strip_ok_d = (job_i.strip_height != '0);
+    // Positive binary32 values order as integers, and the exponent test excludes both
+    // infinity and NaN.
+    dilation_ok_d = !job_i.dilation[31] && (job_i.dilation[30:0] >= DilationMin) &&
+        (job_i.dilation[30:23] != 8'hFF);
     for (int unsigned v = 0; v < 2; v++) begin
       logic color_ok, depth_ok, trans_ok;
       if (job_i.out_fmt == OutFp16) begin
@@ -92,6 +98,7 @@ module dgs_ctrl_check
       count_ok_q <= 1'b0;
       buffers_ok_q <= 1'b0;
       strip_ok_q <= 1'b0;
+      dilation_ok_q <= 1'b0;
       view_ok_q <= '0;
     end else begin
       views_ok_q <= views_ok_d;
@@ -100,6 +107,7 @@ module dgs_ctrl_check
       count_ok_q <= count_ok_d;
       buffers_ok_q <= buffers_ok_d;
       strip_ok_q <= strip_ok_d;
+      dilation_ok_q <= dilation_ok_d;
       view_ok_q <= view_ok_d;
     end
   end
@@ -110,10 +118,11 @@ module dgs_ctrl_check
       valid_o <= 1'b0;
     end else begin
       valid_o <= views_ok_q && sh_ok_q && size_ok_q && count_ok_q && buffers_ok_q && strip_ok_q &&
-          (view_ok_q == '1);
+          dilation_ok_q && (view_ok_q == '1);
     end
   end
 
   `DGS_ASSERT_KNOWN(valid_known, valid_o, clk_i, rst_ni)
+  `DGS_ASSERT(dilation_checked, !dilation_ok_q |=> !valid_o, clk_i, rst_ni)
 
 endmodule

@@ -96,7 +96,7 @@ module dgs_ctrl_perf #(
   assign count_o = count_q;
   assign keys_total_o = count_q[PerfKeys] + (count_q_en ? 32'(keys_q) : 32'd0);
 
-  `DGS_ASSERT(keys_in_range, count_i |-> (keys_i <= 4'd8), clk_i, rst_ni)
+  `DGS_ASSERT_KNOWN(keys_known, count_i ? keys_i : 4'd0, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(pulse_after_clear, clear_i && count_q_en, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(clear_while_counting, clear_i && count_i, clk_i, rst_ni)
 

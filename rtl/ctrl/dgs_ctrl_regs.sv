@@ -35,8 +35,8 @@ module dgs_ctrl_regs
     input  logic    [      StatW-1:0]              stat_word_i,
     input  logic                                   status_post_i,
     input  logic    [  PerfCount-1:0][       31:0] perf_i,
-    // memory errors
-    input  logic                                   job_start_i,
+    // failed transfers
+    input  logic                                   job_active_i,
     input  logic                                   mem_err_i,
     input  client_e                                mem_err_client_i,
     input  logic                                   mem_err_write_i,
@@ -173,8 +173,7 @@ module dgs_ctrl_regs
   logic memerr_write_q;
   client_e memerr_client_q;
   addr_t memerr_addr_q;
-  logic mem_err_prev_q;
-  logic memerr_capture;
+  logic memerr_clear, memerr_capture;
 
   // WRITE DECODE
   logic [WordW-1:0] wr_word;
@@ -237,7 +236,10 @@ module dgs_ctrl_regs
   end
 
   // WRITE-ONE-TO-CLEAR BITS, an event in the same cycle wins over the clear
-  assign memerr_capture = mem_err_i && !mem_err_prev_q && !memerr_valid_q;
+  // A failure is taken while valid is clear or being cleared, so that a failure in the clock of
+  // the clear is kept. Failures are taken only while a job runs, like the sequencer's errors.
+  assign memerr_clear   = (wr_word == WordW'(RegMemerrInfo)) && clear_bits[31];
+  assign memerr_capture = mem_err_i && job_active_i && (!memerr_valid_q || memerr_clear);
 
   always_comb begin
     irq_status_d   = irq_status_q;
@@ -249,8 +251,8 @@ module dgs_ctrl_regs
     if (wr_word == WordW'(RegErrSticky)) begin
       err_sticky_d = err_sticky_q && !clear_bits[0];
     end
-    if (wr_word == WordW'(RegMemerrInfo)) begin
-      memerr_valid_d = memerr_valid_q && !clear_bits[31];
+    if (memerr_clear) begin
+      memerr_valid_d = 1'b0;
     end
     if (status_post_i) begin
       irq_status_d[0] = 1'b1;
@@ -272,12 +274,10 @@ module dgs_ctrl_regs
       memerr_write_q <= 1'b0;
       memerr_client_q <= ClientFetch;
       memerr_addr_q <= '0;
-      mem_err_prev_q <= 1'b0;
     end else begin
       irq_status_q   <= irq_status_d;
       err_sticky_q   <= err_sticky_d;
       memerr_valid_q <= memerr_valid_d;
-      mem_err_prev_q <= mem_err_i && !job_start_i;
       if (memerr_capture) begin
         memerr_write_q  <= mem_err_write_i;
         memerr_client_q <= mem_err_client_i;
@@ -423,9 +423,15 @@ module dgs_ctrl_regs
 
   `DGS_ASSERT_NEVER(submit_and_abort, submit_o && abort_o, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
+  `DGS_ASSERT(memerr_held, (memerr_valid_q && !memerr_clear) |=> (memerr_valid_q && $stable
+                           ({memerr_write_q, memerr_client_q, memerr_addr_q})), clk_i, rst_ni)
   `DGS_ASSERT(
-      memerr_held,
-      (memerr_valid_q && !(wr_valid_i && (wr_word == WordW'(RegMemerrInfo)))) |=> (memerr_valid_q && $stable
-      (memerr_addr_q)), clk_i, rst_ni)
+      memerr_taken,
+      memerr_capture |=> (memerr_valid_q && ({memerr_write_q, memerr_client_q, memerr_addr_q} == $past
+      ({mem_err_write_i, mem_err_client_i, mem_err_addr_i}))), clk_i, rst_ni)
+  `DGS_ASSERT(memerr_cleared, (memerr_clear && !memerr_capture) |=> !memerr_valid_q, clk_i, rst_ni)
+  `DGS_ASSERT(memerr_armed, (mem_err_i && job_active_i && !memerr_valid_q) |-> memerr_capture,
+              clk_i, rst_ni)
+  `DGS_ASSERT_KNOWN(memerr_capture_known, memerr_capture, clk_i, rst_ni)
 
 endmodule

@@ -30,7 +30,7 @@ package dgs_front_pkg;
   localparam int unsigned CovALat = CovDetLat + FpRcpLat + FpMulLat;
   localparam int unsigned CovTraceLat = CovDiagLat + FpAddLat;
   localparam int unsigned CovDiscLat = CovDiagLat + FpMulLat + FpAddLat;
-  localparam int unsigned CovRootLat = CovDiscLat + 1 + FpSqrtLat;
+  localparam int unsigned CovRootLat = CovDiscLat + 2 + FpSqrtLat;
   localparam int unsigned CovLambdaLat = max2(CovRootLat, CovTraceLat) + FpAddLat;
   localparam int unsigned CovRadiusLat = CovLambdaLat + FpSqrtLat + FpMulLat + 1;
 
@@ -43,6 +43,28 @@ package dgs_front_pkg;
   localparam int unsigned ShBasis1Lat = FpMulLat;
   localparam int unsigned ShBasis2Lat = 2 * FpMulLat + 2 * FpAddLat;
   localparam int unsigned ShBasis3Lat = max2(ShBasis2Lat, 2 * FpMulLat + FpAddLat + FpMaddLat);
+
+  // JOB FIELDS HELD BY PROJECTION
+  typedef struct packed {
+    fp32_t [11:0] view_matrix;
+    fp32_t        fx;
+    fp32_t        fy;
+    fp32_t        cx;
+    fp32_t        cy;
+  } proj_view_t;
+
+  typedef struct packed {
+    proj_view_t [1:0]            view;
+    logic [CullPlanes-1:0]       plane_en;
+    fp32_t [CullPlanes-1:0][3:0] planes;
+    logic [ViewDimW-1:0]         width;
+    logic [ViewDimW-1:0]         height;
+    fp32_t                       dilation;
+    fp32_t                       k_sigma;
+    fp32_t                       near_plane;
+    fp32_t                       alpha_min;
+    fp32_t                       guard_band;
+  } proj_job_t;
 
   // BINARY32 CONSTANTS
   localparam fp32_t FpZero = 32'h0000_0000;

@@ -25,13 +25,40 @@ module dgs_project
   // has a free entry for it and for every item already in flight.
   localparam int unsigned BufDepth = 1 << $clog2(ProjLat + 8);
   localparam int unsigned CreditW = $clog2(BufDepth + 1);
-  localparam int unsigned SetupCycles = max2(FpCvtLat + FpAddLat, FpMulLat) + 1;
+  localparam int unsigned SetupCycles = 1 + max2(FpCvtLat + FpAddLat, FpMulLat) + 1;
   localparam int unsigned SetupW = $clog2(SetupCycles + 1);
   localparam int unsigned ViewDimFixW = ViewDimW + 1;
   localparam int unsigned ReachW = ViewDimW + 2;
 
+  // JOB FIELDS
+  // The fields are taken into registers of their own at the start pulse, so that no job path
+  // runs from the control unit straight into an operator's first stage.
+  proj_job_t job_q;
+
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) begin
+      for (int v = 0; v < 2; v++) begin
+        job_q.view[v].view_matrix <= job_i.view[v].view_matrix;
+        job_q.view[v].fx <= job_i.view[v].fx;
+        job_q.view[v].fy <= job_i.view[v].fy;
+        job_q.view[v].cx <= job_i.view[v].cx;
+        job_q.view[v].cy <= job_i.view[v].cy;
+      end
+      job_q.plane_en   <= job_i.plane_en;
+      job_q.planes     <= job_i.planes;
+      job_q.width      <= job_i.width;
+      job_q.height     <= job_i.height;
+      job_q.dilation   <= job_i.dilation;
+      job_q.k_sigma    <= job_i.k_sigma;
+      job_q.near_plane <= job_i.near_plane;
+      job_q.alpha_min  <= job_i.alpha_min;
+      job_q.guard_band <= job_i.guard_band;
+    end
+  end
+
   // JOB SETUP
-  // Job constants come from operators with static inputs, which settle during this window.
+  // Job constants come from operators with static inputs, which settle during this window
+  // after the job fields are loaded.
   logic [SetupW-1:0] setup_count_q;
   logic setup_busy;
 
@@ -55,7 +82,7 @@ module dgs_project
   ) u_width_f (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .fix_i ({1'b0, job_i.width}),
+      .fix_i ({1'b0, job_q.width}),
       .f_o   (width_f)
   );
 
@@ -65,7 +92,7 @@ module dgs_project
   ) u_height_f (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .fix_i ({1'b0, job_i.height}),
+      .fix_i ({1'b0, job_q.height}),
       .f_o   (height_f)
   );
 
@@ -73,7 +100,7 @@ module dgs_project
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   (width_f),
-      .b_i   (job_i.guard_band),
+      .b_i   (job_q.guard_band),
       .y_o   (width_guard)
   );
 
@@ -81,19 +108,19 @@ module dgs_project
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   (height_f),
-      .b_i   (job_i.guard_band),
+      .b_i   (job_q.guard_band),
       .y_o   (height_guard)
   );
 
   dgs_fp32_mul u_dilation_sq (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   (job_i.dilation),
-      .b_i   (job_i.dilation),
+      .a_i   (job_q.dilation),
+      .b_i   (job_q.dilation),
       .y_o   (dilation_sq)
   );
 
-  assign guard_neg = fp_neg(job_i.guard_band);
+  assign guard_neg = fp_neg(job_q.guard_band);
 
   // CREDITS AND INPUT
   typedef struct packed {
@@ -172,8 +199,8 @@ module dgs_project
   dgs_project_world u_world (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .plane_en_i  (job_i.plane_en),
-      .planes_i    (job_i.planes),
+      .plane_en_i  (job_q.plane_en),
+      .planes_i    (job_q.planes),
       .pos_i       (world_pos_q),
       .scale_i     (world_scale_q),
       .rot_i       (world_rot_q),
@@ -184,7 +211,7 @@ module dgs_project
   dgs_project_view u_view (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .view_params_i(job_i.view),
+      .view_params_i(job_q.view),
       .view_i(in_q.view),
       .pos_i (in_pos_q),
       .z_o   (depth),
@@ -220,9 +247,9 @@ module dgs_project
       .rst_ni       (rst_ni),
       .jw_i         (jw_merge),
       .rs_i         (rs_merge),
-      .dilation_i   (job_i.dilation),
+      .dilation_i   (job_q.dilation),
       .dilation_sq_i(dilation_sq),
-      .k_sigma_i    (job_i.k_sigma),
+      .k_sigma_i    (job_q.k_sigma),
       .det_o        (det),
       .conic_a_o    (conic_a),
       .conic_r_o    (conic_r),
@@ -241,7 +268,7 @@ module dgs_project
 
   dgs_fp32_cmp u_near (
       .a_i        (depth),
-      .b_i        (job_i.near_plane),
+      .b_i        (job_q.near_plane),
       .lt_o       (near_lt),
       .eq_o       (near_eq),
       .unordered_o(near_unordered)
@@ -263,7 +290,7 @@ module dgs_project
 
   dgs_fp32_cmp u_alpha (
       .a_i        (in_q.opacity),
-      .b_i        (job_i.alpha_min),
+      .b_i        (job_q.alpha_min),
       .lt_o       (alpha_lt),
       .eq_o       (alpha_eq),
       .unordered_o(alpha_unordered)
@@ -291,8 +318,8 @@ module dgs_project
 
   always_ff @(posedge clk_i) begin
     radius_q  <= ReachW'(radius);
-    reach_x_q <= ReachW'(job_i.width) + ReachW'(radius);
-    reach_y_q <= ReachW'(job_i.height) + ReachW'(radius);
+    reach_x_q <= ReachW'(job_q.width) + ReachW'(radius);
+    reach_y_q <= ReachW'(job_q.height) + ReachW'(radius);
   end
 
   dgs_fix_to_fp32 #(
@@ -551,6 +578,8 @@ module dgs_project
       (geo_valid_i && !geo_ready_o && !job_flush_i) |=> (job_flush_i || (geo_valid_i && $stable
       (geo_i))), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(AcceptDuringSetup, accept && setup_busy, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(StartWhileBusy, job_start_i && (credit_q != '0), clk_i, rst_ni)
+  `DGS_ASSERT(JobHeld, !job_start_i |=> ($isunknown(job_q) || $stable(job_q)), clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(ProjKnown,
                     proj_valid_o ? {proj_o.idx, proj_o.view, proj_o.last, proj_o.cull} : '0, clk_i,
                     rst_ni)

@@ -312,7 +312,8 @@ module dgs_project_cov
   // the diagonal, which equals m^2 - D without its cancellation.
   fp32_t trace, half_diff, sxy_at_diff, half_diff_sq, sxy_sq, disc, root, mean_at_root;
   fp32_t lambda, root_lambda, radius_real;
-  fp32_t disc_floor_q;
+  fp32_t disc_q, disc_floor_q;
+  logic disc_low_q;
   logic disc_lt, disc_unordered, disc_eq;
   logic unused_disc_flags;
 
@@ -369,8 +370,12 @@ module dgs_project_cov
 
   assign unused_disc_flags = disc_eq ^ disc_unordered;
 
+  // Compare, floor and root each start from a register, because the root's seed table and
+  // first product take most of a clock.
   always_ff @(posedge clk_i) begin
-    disc_floor_q <= disc_lt ? FpTenth : disc;
+    disc_q       <= disc;
+    disc_low_q   <= disc_lt;
+    disc_floor_q <= disc_low_q ? FpTenth : disc_q;
   end
 
   dgs_fp32_sqrt u_root (
@@ -459,5 +464,13 @@ module dgs_project_cov
   end
 
   assign radius_o = radius_q;
+
+  // ASSERTIONS
+  // Values of one sign order as integers, and the floor passes only NaN and values of at least
+  // 0.1.
+  `DGS_ASSERT(DiscLowHeld, $isunknown(disc_q) || (disc_low_q == (!fp_is_nan(disc_q[30:0]
+              ) && (disc_q[31] || (disc_q[30:0] < FpTenth[30:0])))), clk_i, rst_ni)
+  `DGS_ASSERT(DiscFloored, $isunknown(disc_floor_q) || fp_is_nan(disc_floor_q[30:0]
+              ) || (!disc_floor_q[31] && (disc_floor_q[30:0] >= FpTenth[30:0])), clk_i, rst_ni)
 
 endmodule

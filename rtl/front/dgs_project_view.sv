@@ -5,15 +5,15 @@ module dgs_project_view
   import dgs_pkg::*;
   import dgs_front_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  view_params_t [1:0]      view_params_i,
-    input  logic                    view_i,
-    input  fp32_t        [2:0]      pos_i,
-    output fp32_t                   z_o,            // at ProjXyzLat
-    output fp32_t                   u_o,            // at ProjMeanLat
-    output fp32_t                   v_o,
-    output fp32_t        [1:0][2:0] jw_o            // J times W, at ProjJacobianLat
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  proj_view_t [1:0]      view_params_i,
+    input  logic                  view_i,
+    input  fp32_t      [2:0]      pos_i,
+    output fp32_t                 z_o,            // at ProjXyzLat
+    output fp32_t                 u_o,            // at ProjMeanLat
+    output fp32_t                 v_o,
+    output fp32_t      [1:0][2:0] jw_o            // J times W, at ProjJacobianLat
 );
 
   localparam int unsigned IzToMean = FpMulLat;

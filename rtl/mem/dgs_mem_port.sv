@@ -144,31 +144,14 @@ module dgs_mem_port (
   assign m_axi_awcache_o = 4'b0011;
   assign m_axi_awprot_o  = 3'b000;
 
-  // FIRST ERROR OF THE JOB
-  logic err_d, err_q;
-  client_e err_client_d, err_client_q;
-  logic err_write_d, err_write_q;
-  addr_t err_addr_d, err_addr_q;
-
-  always_comb begin
-    err_d = err_q;
-    err_client_d = err_client_q;
-    err_write_d = err_write_q;
-    err_addr_d = err_addr_q;
-    if (job_start_i) begin
-      err_d = 1'b0;
-    end else if (!err_q && rd_err_valid) begin
-      err_d = 1'b1;
-      err_client_d = rd_err_client;
-      err_write_d = 1'b0;
-      err_addr_d = rd_err_addr;
-    end else if (!err_q && wr_err_valid) begin
-      err_d = 1'b1;
-      err_client_d = wr_err_client;
-      err_write_d = 1'b1;
-      err_addr_d = wr_err_addr;
-    end
-  end
+  // FAILED TRANSFERS
+  // One pulse per failed read beat or write response, the read first when
+  // both fail in one clock, so that the control unit can capture again after
+  // a clear in the middle of a job.
+  logic err_q;
+  client_e err_client_q;
+  logic err_write_q;
+  addr_t err_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,10 +160,12 @@ module dgs_mem_port (
       err_write_q <= 1'b0;
       err_addr_q <= '0;
     end else begin
-      err_q <= err_d;
-      err_client_q <= err_client_d;
-      err_write_q <= err_write_d;
-      err_addr_q <= err_addr_d;
+      err_q <= rd_err_valid || wr_err_valid;
+      if (rd_err_valid || wr_err_valid) begin
+        err_client_q <= rd_err_valid ? rd_err_client : wr_err_client;
+        err_write_q <= !rd_err_valid;
+        err_addr_q <= rd_err_valid ? rd_err_addr : wr_err_addr;
+      end
     end
   end
 
@@ -191,8 +176,8 @@ module dgs_mem_port (
 
   assign idle_o = rd_idle && wr_idle;
 
-  `DGS_ASSERT(err_held, (err_q && !job_start_i) |=> (err_q && $stable
-                        ({err_client_q, err_write_q, err_addr_q})), clk_i, rst_ni)
+  `DGS_ASSERT(err_follows_transfer, $past(rd_err_valid || wr_err_valid) == err_q, clk_i, rst_ni)
+  `DGS_ASSERT(err_read_first, $past(rd_err_valid) |-> (err_q && !err_write_q), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(start_while_busy, job_start_i && !idle_o, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(idle_known, idle_o, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(arvalid_known, m_axi_arvalid_o, clk_i, rst_ni)

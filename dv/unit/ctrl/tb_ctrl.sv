@@ -332,6 +332,44 @@ module tb_ctrl;
     bready = 1'b0;
   endtask
 
+  // FAILED TRANSFERS, one clock each as the memory port reports them
+  task automatic fail_transfer(client_e client, logic write, addr_t addr);
+    @(negedge clk);
+    mem_err = 1'b1;
+    mem_err_client = client;
+    mem_err_write = write;
+    mem_err_addr = addr;
+    @(negedge clk);
+    mem_err = 1'b0;
+  endtask
+
+  // A clear of MEMERR_INFO bit 31 in the clock of a failed transfer
+  task automatic clear_in_failure(client_e client, logic write, addr_t addr);
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = AMemerrInfo;
+    wvalid  = 1'b1;
+    wdata   = 32'h8000_0000;
+    wstrb   = 4'hf;
+    do @(posedge clk); while (!(awready && wready));
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    mem_err = 1'b1;
+    mem_err_client = client;
+    mem_err_write = write;
+    mem_err_addr = addr;
+    @(posedge clk);
+    if (!(u_dut.u_regs.wr_valid_i && (u_dut.u_regs.wr_addr_i == AMemerrInfo)))
+      fail("the clear did not take effect in the clock of the failure");
+    @(negedge clk);
+    mem_err = 1'b0;
+    bready  = 1'b1;
+    do @(posedge clk); while (!bvalid);
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
   // SAME-CYCLE WRITE AND READ
   task automatic same_cycle(logic [11:0] addr, logic [31:0] old_value, logic [31:0] new_value);
     logic [31:0] data;
@@ -510,6 +548,17 @@ module tb_ctrl;
       cases.push_back('{AView0 + 12'h50, 32'd1056, 32'd1024});  // stride not 64-aligned
       cases.push_back('{AView0 + 12'h48, 32'h0200_0020, 32'h0200_0000});  // color base
       cases.push_back('{ACfg, 32'h0000_013A, 32'h0000_0132});  // FP16 out, stride 1024 < 2048
+      cases.push_back('{ADilation, 32'h357F_FFFF, 32'h3E99_999A});  // just below 2^-20
+      cases.push_back('{ADilation, 32'h0000_0000, 32'h3E99_999A});  // +0
+      cases.push_back('{ADilation, 32'h8000_0000, 32'h3E99_999A});  // -0
+      cases.push_back('{ADilation, 32'h0040_0000, 32'h3E99_999A});  // subnormal
+      cases.push_back('{ADilation, 32'hB580_0000, 32'h3E99_999A});  // -2^-20
+      cases.push_back('{ADilation, 32'hBE99_999A, 32'h3E99_999A});  // -0.3
+      cases.push_back('{ADilation, 32'h7F80_0000, 32'h3E99_999A});  // +infinity
+      cases.push_back('{ADilation, 32'hFF80_0000, 32'h3E99_999A});  // -infinity
+      cases.push_back('{ADilation, 32'h7FC0_0000, 32'h3E99_999A});  // quiet NaN
+      cases.push_back('{ADilation, 32'h7F80_0001, 32'h3E99_999A});  // signalling NaN
+      cases.push_back('{ADilation, 32'hFFC0_0000, 32'h3E99_999A});  // negative NaN
       foreach (cases[i]) begin
         int unsigned starts_before;
         starts_before = starts;
@@ -537,6 +586,19 @@ module tb_ctrl;
       wait_posts(1);
       pop_check(16'h201, StatusOk);
       wr(ACfg, 32'h0000_0132);
+      // the dilation bound itself and the largest finite value pass
+      wr(ADilation, 32'h3580_0000);
+      wr(ATag, 32'h202);
+      wr(ACmd, 32'h1);
+      wait_posts(1);
+      pop_check(16'h202, StatusOk);
+      if (last_job.dilation != 32'h3580_0000) fail("dilation at the bound did not reach the units");
+      wr(ADilation, 32'h7F7F_FFFF);
+      wr(ATag, 32'h203);
+      wr(ACmd, 32'h1);
+      wait_posts(1);
+      pop_check(16'h203, StatusOk);
+      wr(ADilation, 32'h3E99_999A);
     end
 
     // Queue of eight behind a running job, a refused submit, then ABORT of all nine
@@ -564,7 +626,7 @@ module tb_ctrl;
     rd_check(AErrSticky, 32'h1);
     rd_check(AState, {20'd0, 4'd9, 4'd0, 3'd0, 1'b0});
     for (int j = 0; j < 9; j++) pop_check(16'h300 + j, StatusAborted);
-    if (starts != 5) fail($sformatf("%0d starts, expected 5", starts));
+    if (starts != 7) fail($sformatf("%0d starts, expected 7", starts));
     wr(AErrSticky, 32'h1);
     wr(AIrqStatus, 32'h3);
     wr(ACmd, 32'h2);  // nothing to abort
@@ -624,44 +686,74 @@ module tb_ctrl;
     wr(ATag, 32'h501);
     wr(ACmd, 32'h1);
     repeat (40) @(negedge clk);
-    mem_err = 1'b1;
-    mem_err_client = ClientSorter;
-    mem_err_write = 1'b1;
-    mem_err_addr = 40'hA5_1234_5680;
+    fail_transfer(ClientSorter, 1'b1, 40'hA5_1234_5680);
     wait_posts(1);
     pop_check(16'h501, StatusMem);
     rd_check(AMemerrInfo, 32'h8000_0012);
     rd_check(AMemerrLo, 32'h1234_5680);
     rd_check(AMemerrHi, 32'h0000_00A5);
+
+    // No capture while valid is set, and the status word does not depend on it
     wr(ATag, 32'h502);
-    target = starts + 1;
     wr(ACmd, 32'h1);
-    wait (starts == target);
-    @(negedge clk);
-    mem_err = 1'b0;
     repeat (20) @(negedge clk);
-    mem_err = 1'b1;
-    mem_err_addr = 40'h00_0000_0040;
+    fail_transfer(ClientFetch, 1'b0, 40'h00_0000_0040);
     wait_posts(1);
     pop_check(16'h502, StatusMem);
-    rd_check(AMemerrLo, 32'h1234_5680);  // valid was still set
+    rd_check(AMemerrInfo, 32'h8000_0012);
+    rd_check(AMemerrLo, 32'h1234_5680);
     wr(AMemerrInfo, 32'h8000_0000);
     rd_check(AMemerrInfo, 32'h0000_0012);
+    rd_check(AMemerrLo, 32'h1234_5680);
     wr(ATag, 32'h503);
+    wr(ACmd, 32'h1);
+    wait_posts(1);
+    pop_check(16'h503, StatusOk);
+    rd_check(AMemerrInfo, 32'h0000_0012);
+
+    // Within one job: capture, clear, a second capture, none while set, then a clear in the
+    // clock of a failure, which is captured
+    wr(ATag, 32'h505);
     target = starts + 1;
     wr(ACmd, 32'h1);
     wait (starts == target);
-    @(negedge clk);
-    mem_err = 1'b0;
+    force_busy = 1'b1;
+    repeat (10) @(negedge clk);
+    fail_transfer(ClientFetch, 1'b0, 40'h12_0000_0100);
+    if (!job_flush) fail("no flush after a memory error");
+    rd_check(AMemerrInfo, 32'h8000_0000);
+    rd_check(AMemerrLo, 32'h0000_0100);
+    rd_check(AMemerrHi, 32'h0000_0012);
+    wr(AMemerrInfo, 32'h8000_0000);
+    rd_check(AMemerrInfo, 32'h0000_0000);
+    fail_transfer(ClientWriter, 1'b1, 40'h34_5678_9AC0);
+    rd_check(AMemerrInfo, 32'h8000_0014);
+    rd_check(AMemerrLo, 32'h5678_9AC0);
+    rd_check(AMemerrHi, 32'h0000_0034);
+    fail_transfer(ClientBinner, 1'b1, 40'h00_0000_1000);
+    rd_check(AMemerrInfo, 32'h8000_0014);
+    rd_check(AMemerrLo, 32'h5678_9AC0);
+    clear_in_failure(ClientSorter, 1'b0, 40'h56_0000_2000);
+    rd_check(AMemerrInfo, 32'h8000_0002);
+    rd_check(AMemerrLo, 32'h0000_2000);
+    rd_check(AMemerrHi, 32'h0000_0056);
+    wr(AMemerrInfo, 32'h8000_0000);
+    clear_in_failure(ClientSplat, 1'b0, 40'h78_0000_3020);
+    rd_check(AMemerrInfo, 32'h8000_0003);
+    rd_check(AMemerrLo, 32'h0000_3020);
+    rd_check(AMemerrHi, 32'h0000_0078);
+    force_busy = 1'b0;
     wait_posts(1);
-    pop_check(16'h503, StatusOk);
+    pop_check(16'h505, StatusMem);
+    wr(AMemerrInfo, 32'h8000_0000);
+    rd_check(AMemerrInfo, 32'h0000_0003);
 
     // ABORT of a running job with an error keeps the error
     wr(ATag, 32'h504);
     wr(ACmd, 32'h1);
     repeat (30) @(negedge clk);
-    hold_units  = 1'b1;
-    err_spill = 1'b1;
+    hold_units = 1'b1;
+    err_spill  = 1'b1;
     @(negedge clk);
     err_spill = 1'b0;
     wr(ACmd, 32'h2);

@@ -246,6 +246,7 @@ module tb_mem;
   logic latency_probe = 1'b0;
   logic latency_seen = 1'b0;
   logic mem_err_q = 1'b0;
+  logic mem_err_seen = 1'b0;  // an error reported since the last job start
 
   function automatic int unsigned weight_eff(logic [WeightW-1:0] w);
     return (w == 0) ? 1 : int'(w);
@@ -648,7 +649,7 @@ module tb_mem;
              ));
     end
     if (busy != 0 && idle) fail("idle while transfers are outstanding");
-    if (mem_err && !mem_err_q) begin
+    if (mem_err) begin
       logic found;
       found = 1'b0;
       if (mem_err_write) begin
@@ -667,6 +668,7 @@ module tb_mem;
              ));
     end
     mem_err_q = mem_err;
+    if (mem_err) mem_err_seen = 1'b1;
   endtask
 
   always @(posedge clk) begin
@@ -714,7 +716,8 @@ module tb_mem;
     @(posedge clk);
     job_start <= 1'b0;
     @(posedge clk);
-    if (mem_err) fail("error flag survives job start");
+    if (mem_err) fail("error reported at job start");
+    mem_err_seen = 1'b0;
     for (int c = 0; c < NumClients; c++) begin
       err_rd_addrs[c].delete();
       err_wr_addrs[c].delete();
@@ -819,7 +822,7 @@ module tb_mem;
         wr_quota[c] = 60;
       end
       wait_done($sformatf("errors round %0d", round));
-      if (!mem_err) fail("no error captured although error beats were sent");
+      if (!mem_err_seen) fail("no error reported although error beats were sent");
       start_job();
     end
     err_enable = 1'b0;
