@@ -18,4 +18,7 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 # $(call sim_dpi_lib,LIB): load a shared object holding DPI-C functions
 sim_dpi_lib = -sv_lib $(1)
 
+# $(call sim_also_top,MODULE): elaborate MODULE as a further top, beside the testbench
+sim_also_top = --top $(1)
+
 TOOL_COMMANDS = poppy gatesyn
