@@ -5,13 +5,20 @@ Splat fetch (``dgs_splat_fetch``) turns the two key streams of the sorter into
 the two halves of the ping-pong splat queue. Every key is looked up in a record
 cache of 2,048 records. A miss reads the 32-byte record of the Gaussian with a
 narrow read, and queued entries leave in key order, each only once its record
-is present. Half p holds the tiles whose sequence tag has parity p, and the
-raster takes the current tile from one half while the other fills with the head
+is present. Output half p carries the tiles whose sequence tag has parity p, and
+the raster takes the current tile from one half while the other offers the head
 of the next tile. This is the ping-pong buffer of the motion-estimation
 reference ("A Hardware-Efficient Multi-Resolution Block Matching Algorithm and
 Its VLSI Architecture for High Definition MPEG-Like Video Encoders", Section
 V-C, where a ping-pong local search window buffer hands data from one search
 stage to the next), with one half per tile.
+
+Behind the two halves sit three queue regions, one for each tile in flight: the
+current tile, the next one and the one after next. The regions rotate as the
+raster moves on, and each output half is fed by the region of whichever of the
+current and the next tile has its parity. The tile after next can therefore be
+looked up as soon as its stream has passed the current tile, before it becomes
+the next tile.
 
 Structure
 ---------
@@ -23,12 +30,12 @@ Structure
      - Function
    * - ``dgs_splat_fetch``
      - stream inputs, lookup slots, tag banks, misses and fills, record store,
-       queue halves, raster position, termination, sweep, idle
+       queue regions, output halves, raster position, termination, sweep, idle
    * - ``dgs_splat_lookup``
      - tag compare, pending and pin state of the four ways, victim choice and
        the updated set of one lookup
    * - ``dgs_splat_queue``
-     - one queue half, a 256-entry RAM FIFO with a prefetched head
+     - one queue region, a 256-entry RAM FIFO with a prefetched head
    * - ``dgs_splat_pkg``
      - cache geometry, tag and entry formats
 
@@ -44,8 +51,8 @@ Structure
    * - Tag store
      - eight banks of 64 sets x 4 ways x 58 bits
      - ``dgs_ram_1r1w``
-   * - Queue halves
-     - 2 x 256 entries x 62 bits
+   * - Queue regions
+     - 3 x 256 entries x 62 bits
      - ``dgs_ram_1r1w``
 
 The cache is four-way set-associative. The set of Gaussian g in view v is
@@ -61,10 +68,12 @@ Lookup
 Each stream has one lookup slot. A slot reads its set in one clock and resolves
 it in the next, and both streams issue in the same clock when their sets sit in
 different tag banks. On a bank clash the stream of the current tile normally
-goes first. While the current half is within 64 entries of the run-ahead cap
-and the next tile's half is below it, the next tile's stream goes first
-instead, so that the next tile starts with a deep run-ahead. This choice is
-registered, and being a clock old only changes which stream waits.
+goes first. The next tile's stream goes first instead while its region is below
+the run-ahead cap and the current region is within 64 entries of the cap or
+already holds its tile's TokEnd, so that the next tile starts with a deep
+run-ahead. This choice is registered, and being a clock old only changes which
+stream waits. A stream that retries a held lookup goes second, so that a
+retrying next tile cannot shut out the tile after next on the same bank.
 A slot keeps its own copy of the set while it waits, and the other slot may not
 take the same set meanwhile, so neither update is lost. A read of a set that is
 written in the same clock takes the written value.
@@ -76,7 +85,7 @@ written in the same clock takes the written value.
   The line gets the tag, the next fill number and the pending bit, and the
   narrow read goes to the miss FIFO.
 - Every lookup moves the line's last-reader position forward. A line already
-  read by the next tile keeps that later position.
+  read by a later tile keeps that later position.
 
 A way is free when its fill is not outstanding and the raster has consumed its
 last reader, that is the reader's tile is older than the raster's tile, or is
@@ -87,19 +96,34 @@ outstanding exactly when (f - returned) < (issued - returned) in 16-bit
 arithmetic. No clear is needed when a fill returns, and every write of a set
 refreshes its pending bits.
 
-The next tile may pin at most three of the four ways of a set. A lookup of the
-next tile that would pin the fourth way, or that finds no free way, leaves its
-slot for a held register and retries from there, so the current tile's stream
-is never blocked behind it. The current tile can then always allocate: at least
-one way is not held by the next tile, and it is free, pending (a fill returns)
-or held by an earlier entry of the current tile (the raster consumes it). With
-a limit of two ways the next tile stalled at its first set with three entries,
-often about 100 entries into its run-ahead, because neighbouring tiles share
-most of their lines.
-
 At most one miss is allocated per clock. If both slots miss, or both write the
 same tag bank, the slot of the stream that goes first wins and the other waits a
 clock.
+
+Pin limit
+---------
+
+A way is held by tile t when its last reader is t. The ways of a set held by the
+next tile and the tile after next together are at most three, and those held by
+the tile after next at most two. A lookup of a later tile that would break
+either bound, or that finds no free way, leaves its slot for a held register
+and retries from there, so the current tile's stream is never blocked behind
+it. A hit on a way that a later tile already holds adds no pin, except that a
+way of the next tile read by the tile after next counts against the second
+bound.
+
+- The current tile can always allocate: at least one way is not held by a later
+  tile, and it is free, pending (a fill returns) or held by an earlier entry of
+  the current tile (the raster consumes it).
+- The next tile is never shut out by the tile after next, which leaves it at
+  least one way of every set.
+- The bounds hold across a tile change. The new next tile is the old tile after
+  next, with at most two ways, and the new tile after next holds none.
+
+Assertions check both bounds on every tag write. With a limit of two ways for
+one next tile, the next tile stalled at its first set with three entries, often
+about 100 entries into its run-ahead, because neighbouring tiles share most of
+their lines.
 
 Misses and fills
 ----------------
@@ -110,37 +134,52 @@ the line recorded for it, from byte lanes [addr[5] x 32 +: 32] of the beat.
 ``perf_gather_o`` pulses once per read handed to the port. A beat with the
 error flag is counted but not written, and the job then ends with status MEM.
 
-Queue halves
-------------
+A head entry that waits for the fill arriving in this clock leaves at once and
+takes its record from a register that holds the beat's lane, instead of reading
+the record store one clock later. This saves a clock at the end of every wait
+for a fill.
+
+Queue regions and output halves
+-------------------------------
 
 An entry holds the token kind, the tile, the line and the fill number that it
-waits for. Entries are registered once and then written to the half's RAM
-FIFO. The head of each half is prefetched into four registers. An item leaves
+waits for. Entries are registered once and then written to the RAM FIFO of
+their tile's region. The current tile and the tile after next share a stream,
+so a region takes entries from one slot at a time. The head of each region is
+prefetched into four registers.
+
+Each output half reads the head of one region, chosen by a one-hot register
+that moves on when the raster leaves a tile. The half of the finished tile then
+serves the old tile after next, which has become the next tile. An item leaves
 the head only when its fill has returned, and its record read fills a
 four-entry output FIFO, which drives ``splat_valid_o`` and ``splat_tok_o``. The
 current tile's half reads first, and the other half reads in the same clock
 when its record sits in the other bank. The current half reads at one item per
 clock, so without the second bank the next tile's first item would be read
 only after the switch, and the raster would lose a clock at every tile change.
+An output half never holds two tiles, so a termination can clear it whole.
 
-A stream's token of tile s is looked up only while s is the raster's tile or
-the next one, so a half never holds two tiles. The entries of a half that are
-not yet taken by the raster may not exceed ``job.run_ahead`` for items (0 acts
-as 1, and above 254 as 254), and 256 for all tokens.
+A stream's token of tile s is looked up only while s is the raster's tile, the
+next or the one after, so a region never holds two tiles. The entries of a
+region that are not yet taken by the raster may not exceed ``job.run_ahead``
+for items (0 acts as 1, and above 254 as 254), and 256 for all tokens.
 
 The raster's position is kept here as its tile and the count of items it has
 taken. It moves to the next tile when the raster takes a TokEnd from the current
 half or terminates the tile, and the raster switches halves on the next clock.
+The half that the raster leaves offers the TokStart of the new next tile about
+three clocks later.
 
 Termination
 -----------
 
-On term(s) for the raster's tile s the half s & 1 is cleared at once: its RAM
-FIFO, prefetch, output FIFO and registered entry, and its occupancy. A held
-lookup of tile s is dropped, a slot that holds one completes without effect,
-and the stream then discards tokens of tile s until a token of another tile
-arrives. Fills already issued for tile s still return and install their lines.
-A term for any other tile is ignored.
+On term(s) for the raster's tile s, the region of s and the output half s & 1
+are cleared at once: the region's RAM FIFO, prefetch, registered entry and
+occupancy, and the half's output FIFO. The region of tile s + 2, on the same
+stream, is left as it is. A held lookup of tile s is dropped, a slot that holds
+one completes without effect, and the stream then discards tokens of tile s
+until a token of another tile arrives. Fills already issued for tile s still
+return and install their lines. A term for any other tile is ignored.
 
 Job start, flush and idle
 -------------------------
@@ -160,10 +199,11 @@ Rates
 - Up to two record reads per clock, one per half on different banks, and one
   token per half and clock to the raster.
 - Counted from the registers of the RTL (not measured), a token is written to
-  its half three clocks after its handshake (input FIFO, tag read and resolve,
-  entry register). With the half empty and the record present it is offered to
-  the raster about eight clocks after the handshake (RAM FIFO, prefetch, record
-  read, output FIFO).
+  its region three clocks after its handshake (input FIFO, tag read and
+  resolve, entry register). With the region empty and the record present it is
+  offered to the raster about eight clocks after the handshake (RAM FIFO,
+  prefetch, record read, output FIFO). An entry that waits for a fill is
+  offered two clocks after its beat arrives.
 - The tag sweep at job start holds the first lookup for 64 clocks.
 
 The testbench phases below report the raster model's idle clocks, counted while
@@ -181,79 +221,226 @@ in the first tile of the job.
      - In the first tile
    * - one set
      - 12
-     - 206
-     - 15,222
-     - 13,413
-     - 1,478
+     - 204
+     - 14,831
+     - 12,965
+     - 1,258
    * - random
      - 60
-     - 5,010
-     - 17,195
-     - 8,240
+     - 4,947
+     - 13,629
+     - 5,057
      - 0
    * - long
      - 8
-     - 6,336
-     - 15,375
-     - 6,472
-     - 1,328
+     - 6,346
+     - 14,780
+     - 5,887
+     - 1,352
    * - after flush
      - 20
      - 1,150
-     - 6,181
-     - 1,825
-     - 390
+     - 5,073
+     - 812
+     - 424
    * - rate
      - 20
      - 910
-     - 2,219
-     - 18
-     - 18
+     - 2,218
+     - 17
+     - 17
    * - overlap
      - 24
-     - 1,233
-     - 4,994
-     - 489
-     - 178
+     - 1,225
+     - 4,794
+     - 307
+     - 177
+   * - short
+     - 64
+     - 2,249
+     - 5,203
+     - 2,302
+     - 173
+   * - term three
+     - 40
+     - 2,400
+     - 7,458
+     - 6,811
+     - 388
+   * - three pins
+     - 30
+     - 299
+     - 33,779
+     - 33,351
+     - 912
 
-The idle clocks of the first four phases come from memory latencies of 20 to
-400 clocks on mostly missing keys. In the rate phase (latency 20, no
-backpressure, 150 keys per tile with 110 shared with the previous tile, every
-second tile terminated after 60 keys) all 18 idle clocks fall at the start of
-the first tile, and none is lost at the 19 tile changes. In the overlap phase
-311 clocks are lost after the first tile for 4,140 items taken. The same phase
-on the design with two tag banks, two ways for the next tile and the current
-stream always first lost 1,738.
+The idle clocks of the one-set, random, long, flush, term-three and three-pins
+phases come from memory latencies of 20 to 400 clocks on mostly missing keys,
+and in the three-pins phase from 30 tiles that share the four ways of one set.
+In the rate phase (latency 20, no backpressure, 150 keys per tile with 110
+shared with the previous tile, every second tile terminated after 60 keys) all
+17 idle clocks fall at the start of the first tile, and none is lost at the 19
+tile changes. In the overlap phase 130 clocks are lost after the first tile for
+4,140 items taken (311 with two regions and no fill forwarding, and 1,738 on the
+design with two tag banks, two ways for the next tile and the current stream
+always first).
 
-Synthesis at the slow corner (``make -f syn/syn.mk synth-splat_fetch``, RAMs as
-black boxes) meets 2,080 ps with no time to spare by the synthesis estimate of
-the layout (6,655 registers, area 4,516), and the timing of the whole netlist
-that follows gives a setup slack of 51 ps and a hold slack of 10 ps. The eight
-tag banks widen the multiplexer from the tag RAMs into the lookup, which took
-20 ps of margin and 10% of area compared with two banks. Entries are registered
-before the queue RAM, because the path from the tag RAM through the lookup into the queue RAM
-missed by 51 ps without that register. The lookup alone
-(``synth-splat_lookup``, ports unregistered) misses by 26 ps port to port, and
-inside the unit it sits between registers.
+Synthesis at the slow corner (``make synth-splat_fetch``, RAMs as black boxes)
+meets 2,080 ps with 5 ps to spare by the synthesis estimate of the layout (7,309
+registers, area 5,227), and the timing of the whole netlist that follows gives a
+setup slack of 276 ps and a hold slack of 13 ps. The worst path runs from the
+tag RAM through the lookup and the slot hand-off into the region occupancy
+counters. The earlier run of the two-region design gave 6,655 registers and area
+4,516. With the same-set forward flag of a slot taken from the tag bank ports,
+the estimate missed by 2 ps, so the flag is matched against the slots' own sets
+instead. The eight tag banks widen the multiplexer from the tag RAMs into the
+lookup, which took 20 ps of margin and 10% of area compared with two banks.
+Entries are registered before the queue RAM, because the path from the tag RAM
+through the lookup into the queue RAM missed by 51 ps without that register. The
+lookup alone (``synth-splat_lookup``, ports unregistered) was not run again
+after the pin limit changed. It missed by 26 ps port to port before, and inside
+the unit it sits between registers.
 
 Measured scene
 --------------
 
-On the measured scene (``make test-top-throughput``, seed 1) the blend array
-takes 121,604 splats in 135,654 work clocks, an accept rate of 0.896 against
-the target of at least 0.90, and the job takes 201,515 clocks against
-1.2 x (pairs + projected) = 193,924. With two tag banks, two ways for the next
-tile and the current stream always first, the same run gave 0.751 and 229,414
-clocks. The next tile's stream then stopped at its first set with a third
-entry and lost about half of its lookups to bank clashes with the current
-stream, so a tile started with about 110 entries looked up instead of 192, and
-its later entries waited for their fills.
+The targets on the measured scene are an accept rate of at least 0.90 and a job
+of at most 1.2 x (pairs + projected) clocks, with gather bytes at most 16 x
+pairs. The table gives seed 1 of ``make test-top-throughput`` with the earlier
+blend array, in which a tile needed a free output bank to finish, for the
+design of each step.
 
-Most of the clocks still lost find the head entry of the current tile waiting
-for its fill. Under the load of the back end a fill takes about 172 clocks from
-request to data, close to the run-ahead cap of 192 entries, and the current
-stream falls below the cap when it waits for a free way, a tag bank or the one
-miss per clock.
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Accept rate
+     - Splats, work clocks
+     - Job clocks, budget
+     - Gather bytes, 16 x pairs
+   * - two regions
+     - 0.8964
+     - 121,604, 135,654
+     - 201,515, 193,924
+     - 1,739,744, 1,945,664
+   * - three regions
+     - 0.8970
+     - 121,612, 135,578
+     - 201,439, 193,934
+     - 1,742,208, 1,945,792
+   * - three regions, retries second, fill forwarding
+     - 0.8974
+     - 121,729, 135,652
+     - 201,513, 194,074
+     - 1,751,968, 1,947,664
+
+Here the accept rate misses its target by about 0.003, or 400 work clocks, and
+the job clocks miss theirs by about 7,400. The job spent about 65,700 clocks
+before the first tile (pass one, the scatter of view 0 and the first sort), and
+the rest was almost all work clocks, so that front end needed an accept rate
+near 0.95 for the job target. With the newer units the job misses its budget by
+about 460 clocks (see below).
+
+Where the clocks are lost
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make perf-splat-idle`` runs the same scene with a probe that sorts every work
+clock without an accepted splat by what the current output half shows. For the
+two-region design it was adapted to the old signal names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lost work clocks
+     - Two regions
+     - Final design
+   * - head entry waits for its fill
+     - 12,069
+     - 13,199
+   * - nothing ready in the half
+     - 1,981
+     - 724
+   * - a splat offered and not taken
+     - 0
+     - 0
+
+Of the 12,069 fill waits of the two-region design, 1,086 fall on the first 16
+items of a tile (225 of them in the first tile of the job), 1,732 on items 0 to
+63, 3,705 on items 64 to 127, 3,286 on items 128 to 191 and 3,346 later. In
+10,773 of them the current region held 96 or more entries, and in 11,123 the
+awaited fill was among the next 16 to return. The lost clocks are therefore
+spread over the middle of the tiles, where the raster catches up with fills
+while its region still holds a deep run-ahead, and not on the first entries of
+a tile after a short one. A fill takes about 172 clocks from request to data
+under the load of the back end, which leaves little of the 192-entry cap.
+
+Choice of the third region
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We chose a third queue region over a prefetch of the first keys of the tile
+after next, because the prefetch needs a third key stream or a reordered stream
+from the sorter, and the sorter interface cannot change now. The region works
+as intended but gains 0.0006 on this scene, for two reasons.
+
+- Stream p carries tile s + 2 only behind the rest of tile s. The median list
+  has 370 keys, the median tile is cut after 236 items (500 of 512 tiles
+  terminate), and a region holds at most 192 untaken items, so the stream
+  reaches tile s + 2 about 60 clocks before tile s ends. Only 97 of 510 tiles
+  had their first lookup while two tiles ahead (98 with the new blend array),
+  on average 95 clocks earlier than before.
+- The waits that an earlier start can remove, those at the first items of a
+  tile, are under a tenth of the lost clocks.
+
+The figures do not show that a prefetch through the sorter would do better,
+since the bulk of the waits lies in the middle of tiles. They point at the
+lookup rate of the current stream. With the new blend array, ``make
+perf-splat-idle`` counts 100,293 lookups of the current stream in about 137,600
+work clocks. The stream loses 14,683 clocks to the next tile's stream (a lost
+miss or tag-write arbitration, or a tag-bank read clash), 8,165 to a set
+without a free way, 954 to a full miss queue and only 2,259 to the cap. Two
+miss allocations per clock or a second tag read port would attack this, but
+both lie on the tag path, which has 5 ps of margin.
+
+Two smaller changes came with the third region. A retry of a held lookup goes
+second, so that a bouncing next tile does not shut out the tile after next, and
+a head entry takes its record from the arriving beat, which saves a clock in
+each wait for a fill (1,015 waits with the new blend array). The priority margin of 64 entries was checked again
+with three regions: margins of 16, 32, 96 and 128 entries gave accept rates of
+0.8932, 0.8958, 0.8947 and 0.8918. A rule that let the tile after next look up
+only in clocks that the next tile left unused gave 0.8948 (with the retry rule,
+before fill forwarding) and was dropped.
+
+With the new blend array hand-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blend array now lets tiles of any length follow back to back. With it, and
+with the other units as they stood at the same time, seed 1 of ``make
+test-top-throughput`` gives the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Accept rate
+     - Splats, work clocks
+     - Job clocks, budget
+     - Gather bytes, 16 x pairs
+   * - two regions
+     - 0.8825
+     - 121,504, 137,680
+     - 194,546, 193,804
+     - 1,743,264, 1,944,064
+   * - final design
+     - 0.8842
+     - 121,692, 137,622
+     - 194,488, 194,030
+     - 1,751,808, 1,947,072
+
+``make perf-splat-idle`` on the final design sorts the 15,930 lost work clocks
+into 15,162 fill waits (613 in the first tile, 1,333 at items 0 to 15 of a
+tile, in 1,015 waits), 768 with nothing ready and none with a splat offered.
+Every lost clock is thus one in which splat fetch has nothing to offer, and the
+faster blend array meets more of the fills before they arrive.
 
 Testing
 -------
@@ -285,7 +472,7 @@ gather pulses must equal the reads.
      - 60 tiles of 0 to 300 keys over a pool of 3,000 Gaussians in both views,
        one tile in three terminated at a random point, latency 20 to 300
    * - long
-     - 8 tiles of about 1,000 keys, more than a half holds, some terminated
+     - 8 tiles of about 1,000 keys, more than a region holds, some terminated
    * - flush
      - a flush in the middle of a job, then a job over the same indices with
        new record contents, which catches any record kept across jobs
@@ -298,6 +485,19 @@ gather pulses must equal the reads.
        neighbours sharing 260 keys, every tile terminated after 180 items. The
        phase fails if the raster idles after the first tile for more than a
        tenth of the items it takes (design-review R12).
+   * - short
+     - latency 150, 64 tiles in which every fifth has 250 keys, every third of
+       the rest none and the others up to 6, so that a stream reaches the tile
+       after next while the current tile renders. The phase fails unless entries of
+       three tiles are queued at once in some clock.
+   * - term three
+     - 40 tiles of 60 keys that all miss, latency 100 to 400, every tile cut
+       after 3 to 20 items. The phase fails unless some termination meets reads
+       in flight with the tile after next already queued.
+   * - three pins
+     - 30 tiles of 12 keys, all in one cache set and drawn from 40 Gaussians,
+       latency 100 to 400, every fourth tile cut after 4 items. The phase fails
+       unless a lookup of the tile after next is held back at the pin limit.
 
 .. list-table::
    :header-rows: 1
@@ -307,12 +507,15 @@ gather pulses must equal the reads.
      - Reads in flight at most
      - Errors
    * - all phases
-     - 25,154
+     - 28,697
      - 128
      - 0
 
-The testbench also builds and passes in Verilator 5 with ``--binary --assert
---timing``.
+The coverage conditions of the last three phases read the region occupancy,
+the fill counters and the held lookups from the design. Expected records and
+tile order come from the testbench's own model. The pin bounds, the one-hot
+region choice of each output half, one push per region and clock, and the tile
+of every entry pushed and offered are checked by assertions in the design.
 
 Known weaknesses
 ----------------
@@ -320,11 +523,19 @@ Known weaknesses
 - A line whose fill number lies 65,536 fills back can look pending until the
   fill of the same number returns. This delays its readers but never returns a
   wrong record.
-- A bounced lookup of the next tile retries every clock. While a retry holds a
-  set, a lookup of the same set by the current stream waits a clock.
-- With three ways of a set held by the next tile, the current tile has one way
+- A bounced lookup of a later tile retries every clock. While a retry holds a
+  set, a lookup of the same set by the other stream waits a clock.
+- With three ways of a set held by later tiles, the current tile has one way
   left there, and its stream waits while that way holds an entry that the
   raster has not yet taken.
 - When both streams ask the same tag bank, or both slots miss, one of them
-  waits a clock.
-- The accept rate on the measured scene is below its target (see below).
+  waits a clock. On the measured scene this costs the current stream 14,683
+  clocks (``make perf-splat-idle``).
+- The tile after next is looked up only once its stream has passed the current
+  tile, which on the measured scene happens for 98 of 510 tiles
+  (``make perf-splat-idle``).
+- After a tile change the half that the raster leaves offers the next tile's
+  TokStart about three clocks later (counted from the registers, not
+  measured), which a run of empty tiles may pay at each tile.
+- The accept rate and the job clocks on the measured scene are below their
+  targets (see above).

@@ -50,6 +50,14 @@ module dgs_raster_scale
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_k <= 1'b0;
+    end else begin
+      valid_k <= valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (k_d < 10'(KMin)) begin
       k_q <= 10'(KMin);
@@ -61,7 +69,6 @@ module dgs_raster_scale
     conic_big_q <= k_conic > 10'(KMax);
     finite_q    <= finite;
     term_k      <= term_d;
-    valid_k     <= valid_i;
     opa_k       <= opacity_i;
     color_k     <= color_i;
   end
@@ -169,7 +176,6 @@ module dgs_raster_scale
 
   // ASSERTIONS
   `DGS_ASSERT(ShiftInRange, usable_q |-> (shift_q <= ShiftW'(22 - KMin)), clk_i, rst_ni)
-  // The setup pipeline has no reset, so the first clocks after reset are not known.
-  `DGS_ASSERT_NEVER(ConicBeyondScale, (valid_k && finite_q && conic_big_q) === 1'b1, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(ConicBeyondScale, valid_k && finite_q && conic_big_q, clk_i, rst_ni)
 
 endmodule

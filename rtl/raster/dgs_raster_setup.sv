@@ -86,7 +86,14 @@ module dgs_raster_setup
     green_q   <= ufloat19_to_fp32(rec_i.green);
     blue_q    <= ufloat19_to_fp32(rec_i.blue);
     depth_q   <= rec_i.depth;
-    valid_q   <= rec_i.valid && ctl_i.item;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= rec_i.valid && ctl_i.item;
+    end
   end
 
   // SUPPORT LEVEL
@@ -442,14 +449,18 @@ module dgs_raster_setup
       .d_i  ({red_q, green_q, blue_q, depth_q}),
       .q_o  ({red_end, green_end, blue_end, depth_end})
   );
-  dgs_delay #(
-      .Width(1),
-      .Depth(TEnd - T1)
-  ) u_d_valid (
-      .clk_i(clk_i),
-      .d_i  (valid_q),
-      .q_o  (valid_end)
-  );
+  // Valid is control state, so its delay line is reset
+  logic [TEnd-T1-1:0] valid_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_pipe_q <= '0;
+    end else begin
+      valid_pipe_q <= {valid_pipe_q[TEnd-T1-2:0], valid_q};
+    end
+  end
+
+  assign valid_end = valid_pipe_q[TEnd-T1-1];
 
   // SCALE AND FIXED POINT
   dgs_raster_scale u_scale (

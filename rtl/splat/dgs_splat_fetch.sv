@@ -1,4 +1,4 @@
-// Splat fetch: record cache, miss tracking and the ping-pong splat queue.
+// Splat fetch: record cache, miss tracking and the splat queue with three tiles in flight.
 `include "dgs_assert.svh"
 
 module dgs_splat_fetch (
@@ -30,8 +30,10 @@ module dgs_splat_fetch (
   import dgs_pkg::*;
   import dgs_splat_pkg::*;
 
-  localparam int unsigned HalfEntries = 256;
-  localparam int unsigned HalfCountW = $clog2(HalfEntries + 1);
+  localparam int unsigned Regions = 3;
+  localparam int unsigned RegionW = $clog2(Regions);
+  localparam int unsigned RegionEntries = 256;
+  localparam int unsigned RegionCountW = $clog2(RegionEntries + 1);
   localparam int unsigned MissDepth = 8;
   localparam int unsigned FillDepth = 128;
   localparam int unsigned OutDepth = 4;
@@ -54,12 +56,23 @@ module dgs_splat_fetch (
   logic clear;
   assign clear = job_start_i || job_flush_i;
 
+  function automatic logic [RegionW-1:0] region_step(logic [RegionW-1:0] region, logic [1:0] steps);
+    logic [2:0] sum;
+    sum = 3'(region) + 3'(steps);
+    return (sum >= 3'(Regions)) ? RegionW'(sum - 3'(Regions)) : RegionW'(sum);
+  endfunction
+
   // RASTER POSITION
-  tile_seq_t cur_seq_q;
+  // The current tile, the next one and the one after own the three queue regions in rotation.
+  // Output half p serves whichever of the current and the next tile has parity p.
+  tile_seq_t cur_seq_q, next_seq_q, after_seq_q;
   logic [ItemW-1:0] consumed_q;
+  logic [RegionW-1:0] cur_region_q;
+  logic [1:0][Regions-1:0] serve_q;  // region that feeds each output half, one-hot
   logic [1:0] take, take_item, take_end;
   logic advance, drop_now;
   logic [1:0] drop_half;
+  logic [Regions-1:0] drop_region;
 
   for (genvar h = 0; h < 2; h++) begin : g_take
     assign take[h] = splat_valid_o[h] && splat_ready_i[h];
@@ -73,16 +86,33 @@ module dgs_splat_fetch (
   assign drop_now = term_valid_i && (term_seq_i == cur_seq_q) && !clear;
   assign advance  = drop_now || (take_end != '0);
 
+  for (genvar r = 0; r < Regions; r++) begin : g_drop_region
+    assign drop_region[r] = drop_now && (cur_region_q == RegionW'(r));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_seq_q  <= '0;
+      cur_seq_q <= '0;
+      next_seq_q <= 16'd1;
+      after_seq_q <= 16'd2;
       consumed_q <= '0;
+      cur_region_q <= '0;
+      serve_q <= {3'b010, 3'b001};
     end else if (clear) begin
-      cur_seq_q  <= '0;
+      cur_seq_q <= '0;
+      next_seq_q <= 16'd1;
+      after_seq_q <= 16'd2;
       consumed_q <= '0;
+      cur_region_q <= '0;
+      serve_q <= {3'b010, 3'b001};
     end else if (advance) begin
-      cur_seq_q  <= cur_seq_q + 1'b1;
+      cur_seq_q <= next_seq_q;
+      next_seq_q <= after_seq_q;
+      after_seq_q <= after_seq_q + 1'b1;
       consumed_q <= '0;
+      cur_region_q <= region_step(cur_region_q, 2'd1);
+      // the half of the finished tile now serves the tile after next
+      serve_q[cur_seq_q[0]] <= {serve_q[cur_seq_q[0]][0], serve_q[cur_seq_q[0]][Regions-1:1]};
     end else if (take_item != '0) begin
       consumed_q <= consumed_q + 1'b1;
     end
@@ -135,22 +165,26 @@ module dgs_splat_fetch (
     end
   end
 
-  // HALF OCCUPANCY AND RUN-AHEAD
-  logic [1:0][HalfCountW-1:0] used_q;
-  logic [1:0] issue_half;
+  // REGION OCCUPANCY AND RUN-AHEAD
+  logic [Regions-1:0][RegionCountW-1:0] used_q;
+  logic [Regions-1:0] issue_region, take_region, ended_q;
+  logic [1:0][Regions-1:0] issue_to;
   logic [9:0] cap;
 
   assign cap = (job_i.run_ahead == '0) ? 10'd1 :
-      (job_i.run_ahead > 9'(HalfEntries - 2)) ? 10'(HalfEntries - 2) : 10'(job_i.run_ahead);
+      (job_i.run_ahead > 9'(RegionEntries - 2)) ? 10'(RegionEntries - 2) : 10'(job_i.run_ahead);
 
-  for (genvar h = 0; h < 2; h++) begin : g_used
+  for (genvar r = 0; r < Regions; r++) begin : g_used
+    assign issue_region[r] = issue_to[0][r] || issue_to[1][r];
+    assign take_region[r]  = (take[0] && serve_q[0][r]) || (take[1] && serve_q[1][r]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        used_q[h] <= '0;
-      end else if (clear || drop_half[h]) begin
-        used_q[h] <= '0;
+        used_q[r] <= '0;
+      end else if (clear || drop_region[r]) begin
+        used_q[r] <= '0;
       end else begin
-        used_q[h] <= used_q[h] + HalfCountW'(issue_half[h]) - HalfCountW'(take[h]);
+        used_q[r] <= used_q[r] + RegionCountW'(issue_region[r]) - RegionCountW'(take_region[r]);
       end
     end
   end
@@ -196,35 +230,48 @@ module dgs_splat_fetch (
   logic [TagBanks-1:0][BankSetW-1:0] tag_waddr, tag_raddr;
   set_t [TagBanks-1:0] tag_wdata, tag_rdata;
 
-  // The next tile's stream goes first while the current half is within LeadMargin of its cap,
-  // so that the next tile starts with a deep run-ahead. The choice is a clock old, which is
-  // harmless because it only orders the two streams.
+  // The next tile's stream goes first while the current region is within LeadMargin of its cap
+  // or holds its whole tile, so that the next tile starts with a deep run-ahead and the tile
+  // after next never delays it. The choice is a clock old, which is harmless because it only
+  // orders the two streams.
   logic next_first_q;
+  logic [RegionW-1:0] next_region;
+
+  assign next_region = region_step(cur_region_q, 2'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_first_q <= 1'b0;
     end else begin
-      next_first_q <= (10'(used_q[!cur_seq_q[0]]) < cap) &&
-          ((10'(used_q[cur_seq_q[0]]) + 10'(LeadMargin)) >= cap);
+      next_first_q <= (10'(used_q[next_region]) < cap) &&
+          (((10'(used_q[cur_region_q]) + 10'(LeadMargin)) >= cap) || ended_q[cur_region_q]);
     end
   end
 
-  assign first = cur_seq_q[0] ^ next_first_q;
+  // A held retry of the next tile goes second, so that it cannot shut out the tile after next
+  assign first = (cur_seq_q[0] ^ next_first_q) ^
+      (held_valid_q[cur_seq_q[0] ^ next_first_q] && !held_valid_q[!(cur_seq_q[0] ^ next_first_q)]);
 
   for (genvar p = 0; p < 2; p++) begin : g_source
     tile_seq_t seq;
     logic in_window, room;
+    logic [1:0] offset;
+    logic [RegionW-1:0] region;
 
     assign source[p].tok = held_valid_q[p] ? held_q[p].tok : in_tok[p];
     assign source[p].idx = held_valid_q[p] ? held_q[p].idx :
         ((in_tok[p].kind == TokItem) ? item_count_q[p] : '0);
     assign source_set[p] = set_of(source[p].tok.tile.view, source[p].tok.key[SetW-1:0]);
     assign seq = source[p].tok.tile.seq;
-    assign in_window = (seq == cur_seq_q) || (seq == cur_seq_q + 1'b1);
-    // A held token already has its place in the half
-    assign room = held_valid_q[p] || ((source[p].tok.kind == TokItem) ? (10'(used_q[p]) < cap) :
-        (used_q[p] < HalfCountW'(HalfEntries)));
+    assign in_window = (seq == cur_seq_q) || (seq == next_seq_q) || (seq == after_seq_q);
+    assign offset = (seq == cur_seq_q) ? 2'd0 : (seq == next_seq_q) ? 2'd1 : 2'd2;
+    assign region = region_step(cur_region_q, offset);
+    // A held token already has its place in the region
+    assign room = held_valid_q[p] || ((source[p].tok.kind == TokItem) ?
+        (10'(used_q[region]) < cap) : (used_q[region] < RegionCountW'(RegionEntries)));
+    for (genvar r = 0; r < Regions; r++) begin : g_to
+      assign issue_to[p][r] = issue[p] && !held_valid_q[p] && (region == RegionW'(r));
+    end
     assign want[p] = (held_valid_q[p] || (in_valid[p] && !in_discard[p])) && in_window && room &&
         !drop_half[p] && !sweep_q && !clear;
     // A bounced lookup goes back through the held register before the next token of its stream
@@ -242,7 +289,20 @@ module dgs_splat_fetch (
 
   for (genvar p = 0; p < 2; p++) begin : g_pop
     assign in_pop[p] = in_discard[p] || (issue[p] && !held_valid_q[p]);
-    assign issue_half[p] = issue[p] && !held_valid_q[p];
+  end
+
+  // The region's tile has handed its last token to the lookup
+  for (genvar r = 0; r < Regions; r++) begin : g_ended
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ended_q[r] <= 1'b0;
+      end else if (clear || (advance && (cur_region_q == RegionW'(r)))) begin
+        ended_q[r] <= 1'b0;
+      end else if ((issue_to[0][r] && (in_tok[0].kind == TokEnd)) ||
+                   (issue_to[1][r] && (in_tok[1].kind == TokEnd))) begin
+        ended_q[r] <= 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -337,9 +397,10 @@ module dgs_splat_fetch (
         slot_fresh_q[p] <= issue[p];
         if (issue[p]) begin
           slot_valid_q[p] <= 1'b1;
-          // A write to the same set in this clock is not seen by the read
-          slot_fwd_q[p] <= tag_we[source_set[p][TagBankW-1:0]] &&
-              (tag_waddr[source_set[p][TagBankW-1:0]] == source_set[p][SetW-1:TagBankW]);
+          // A write to the same set in this clock is not seen by the read. The match is taken
+          // from the slots rather than the bank ports to keep it off the tag write path.
+          slot_fwd_q[p] <= (slot_write[0] && (slot_set_q[0] == source_set[p])) ||
+              (slot_write[1] && (slot_set_q[1] == source_set[p]));
         end else if (slot_go[p] || slot_bounce[p]) begin
           slot_valid_q[p] <= 1'b0;
         end
@@ -351,7 +412,8 @@ module dgs_splat_fetch (
       if (issue[p]) begin
         slot_q[p] <= source[p];
         slot_set_q[p] <= source_set[p];
-        slot_fwd_data_q[p] <= tag_wdata[source_set[p][TagBankW-1:0]];
+        slot_fwd_data_q[p] <= (slot_write[1] && (slot_set_q[1] == source_set[p])) ? slot_next[1] :
+            slot_next[0];
       end
     end
 
@@ -364,6 +426,8 @@ module dgs_splat_fetch (
         .set_i         (slot_set_q[p]),
         .rotate_i      (rot_q),
         .cur_seq_i     (cur_seq_q),
+        .next_seq_i    (next_seq_q),
+        .after_seq_i   (after_seq_q),
         .consumed_i    (consumed_q),
         .issued_i      (issued_q),
         .returned_i    (returned_q),
@@ -491,6 +555,16 @@ module dgs_splat_fetch (
     end
   end
 
+  // A head entry that waits for the arriving beat leaves in the same clock and takes its record
+  // from this copy of the beat, which saves a clock on every wait for a fill
+  rec2d_t beat_rec_q;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire) begin
+      beat_rec_q <= mem_rd_beat_i.data[Rec2dW*fill_head.lane+:Rec2dW];
+    end
+  end
+
   // RECORD STORE, two banks by the low set bit so that both halves can read in one clock
   logic [1:0] data_re;
   logic [1:0][LineW-2:0] data_raddr;
@@ -518,56 +592,97 @@ module dgs_splat_fetch (
     );
   end
 
-  // SPLAT QUEUE HALVES
   logic [1:0] head_valid, head_pop, head_ready, read_want, read_grant, o1_valid_q, o1_item_q;
-  logic [1:0] o1_bank_q;
-  logic [1:0] queue_space;
+  logic [1:0] o1_bank_q, forward, o1_forward_q;
   entry_t [1:0] head;
   entry_t [1:0] o1_q;
   logic [1:0][$clog2(OutDepth+1)-1:0] out_count;
   logic [1:0] out_space_unused;
 
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    logic flush, push_q;
-    entry_t push_entry_q;
-    splat_tok_t out_tok;
+  // QUEUE REGIONS
+  // A slot's entry goes to the region of its tile, and a region takes entries from one stream
+  // only, because the current tile and the tile after next share a parity.
+  logic [Regions-1:0] region_push_q, region_space, region_valid, region_pop, region_flush;
+  entry_t [Regions-1:0] region_entry_q, region_head;
+  logic [1:0][RegionW-1:0] slot_region;
+  logic [1:0][Regions-1:0] slot_to;
 
-    assign flush = clear || drop_half[h];
+  for (genvar p = 0; p < 2; p++) begin : g_slot_region
+    logic [1:0] offset;
+
+    assign offset = (slot_q[p].tok.tile.seq == cur_seq_q) ? 2'd0 :
+        (slot_q[p].tok.tile.seq == next_seq_q) ? 2'd1 : 2'd2;
+    assign slot_region[p] = region_step(cur_region_q, offset);
+    for (genvar r = 0; r < Regions; r++) begin : g_to
+      assign slot_to[p][r] = queue_push[p] && (slot_region[p] == RegionW'(r));
+    end
+  end
+
+  for (genvar r = 0; r < Regions; r++) begin : g_region
+    assign region_flush[r] = clear || drop_region[r];
 
     // Entries are registered before the queue write to keep the lookup out of the RAM path
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        push_q <= 1'b0;
+        region_push_q[r] <= 1'b0;
       end else begin
-        push_q <= queue_push[h] && !flush;
+        region_push_q[r] <= (slot_to[0][r] || slot_to[1][r]) && !region_flush[r];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      push_entry_q <= slot_entry[h];
+      region_entry_q[r] <= slot_to[1][r] ? slot_entry[1] : slot_entry[0];
     end
 
     dgs_splat_queue #(
         .Width($bits(entry_t)),
-        .Depth(HalfEntries)
+        .Depth(RegionEntries)
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush),
-        .in_valid_i (push_q && !flush),
-        .in_ready_o (queue_space[h]),
-        .in_data_i  (push_entry_q),
-        .out_valid_o(head_valid[h]),
-        .out_ready_i(head_pop[h]),
-        .out_data_o (head[h])
+        .flush_i    (region_flush[r]),
+        .in_valid_i (region_push_q[r] && !region_flush[r]),
+        .in_ready_o (region_space[r]),
+        .in_data_i  (region_entry_q[r]),
+        .out_valid_o(region_valid[r]),
+        .out_ready_i(region_pop[r]),
+        .out_data_o (region_head[r])
     );
 
-    // Entries leave only once their record is present
+    assign region_pop[r] = (head_pop[0] && serve_q[0][r]) || (head_pop[1] && serve_q[1][r]);
+
+    `DGS_ASSERT_NEVER(region_overflow, region_push_q[r] && !region_space[r], clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(region_two_pushes, slot_to[0][r] && slot_to[1][r], clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(region_two_halves, serve_q[0][r] && serve_q[1][r], clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(region_pop_empty, region_pop[r] && !region_valid[r], clk_i, rst_ni)
+    `DGS_ASSERT(region_in_range, used_q[r] <= RegionCountW'(RegionEntries), clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(region_used_underflow, take_region[r] && (used_q[r] == '0) && !clear, clk_i,
+                      rst_ni)
+  end
+
+  // OUTPUT HALVES
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    logic flush;
+    splat_tok_t out_tok;
+
+    assign flush = clear || drop_half[h];
+
+    always_comb begin
+      head_valid[h] = 1'b0;
+      head[h] = '0;
+      for (int r = 0; r < Regions; r++) begin
+        head_valid[h] = head_valid[h] | (serve_q[h][r] & region_valid[r]);
+        head[h] = head[h] | (region_head[r] & {$bits(entry_t) {serve_q[h][r]}});
+      end
+    end
+
+    // Entries leave only once their record is present or arrives in this clock
+    assign forward[h] = beat_fire && head[h].wait_fill && (head[h].fill == returned_q);
     assign head_ready[h] = head_valid[h] && !flush &&
         ((32'(out_count[h]) + 32'(o1_valid_q[h])) < OutDepth) &&
-        !(head[h].wait_fill && fill_busy(
+        (forward[h] || !(head[h].wait_fill && fill_busy(
         head[h].fill, issued_q, returned_q
-    ));
+    )));
     assign read_want[h] = head_ready[h] && (head[h].kind == TokItem);
     assign head_pop[h] = head_ready[h] && ((head[h].kind != TokItem) || read_grant[h]);
 
@@ -584,13 +699,14 @@ module dgs_splat_fetch (
         o1_q[h] <= head[h];
         o1_item_q[h] <= (head[h].kind == TokItem);
         o1_bank_q[h] <= head[h].line[WayW];
+        o1_forward_q[h] <= forward[h];
       end
     end
 
     always_comb begin
       out_tok.kind = o1_q[h].kind;
       out_tok.tile = o1_q[h].tile;
-      out_tok.rec  = o1_item_q[h] ? data_rdata[o1_bank_q[h]] : '0;
+      out_tok.rec  = !o1_item_q[h] ? '0 : o1_forward_q[h] ? beat_rec_q : data_rdata[o1_bank_q[h]];
     end
 
     dgs_fifo #(
@@ -609,7 +725,6 @@ module dgs_splat_fetch (
         .count_o    (out_count[h])
     );
 
-    `DGS_ASSERT_NEVER(queue_overflow, push_q && !queue_space[h], clk_i, rst_ni)
     `DGS_ASSERT_NEVER(out_overflow, o1_valid_q[h] && !flush && (32'(out_count[h]) == OutDepth),
                       clk_i, rst_ni)
     `DGS_ASSERT(half_hold,
@@ -619,6 +734,14 @@ module dgs_splat_fetch (
                     splat_tok_o[h]
                 ))),
                 clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(forward_line, forward[h] && head_valid[h] && (fill_head.line != head[h].line),
+                      clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(serve_not_one_hot, !$onehot(serve_q[h]), clk_i, rst_ni)
+    // A half shows only its own tile, the current one or the next
+    `DGS_ASSERT_NEVER(half_tile,
+                      splat_valid_o[h] && (splat_tok_o[h].tile.seq != cur_seq_q) &&
+                      (splat_tok_o[h].tile.seq != next_seq_q),
+                      clk_i, rst_ni)
   end
 
   // Record reads, the current half first and the other half on the other bank
@@ -636,8 +759,8 @@ module dgs_splat_fetch (
   for (genvar b = 0; b < 2; b++) begin : g_read
     logic [1:0] user;
 
-    assign user[0] = read_grant[0] && (head[0].line[WayW] == 1'(b));
-    assign user[1] = read_grant[1] && (head[1].line[WayW] == 1'(b));
+    assign user[0] = read_grant[0] && !forward[0] && (head[0].line[WayW] == 1'(b));
+    assign user[1] = read_grant[1] && !forward[1] && (head[1].line[WayW] == 1'(b));
     assign data_re[b] = (user != '0);
     assign data_raddr[b] = user[1] ? bank_line(head[1].line) : bank_line(head[0].line);
 
@@ -663,11 +786,34 @@ module dgs_splat_fetch (
   `DGS_ASSERT_NEVER(issue_during_sweep, (issue != '0) && sweep_q, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(same_set_in_slots, (slot_valid_q == 2'b11) && (slot_set_q[0] == slot_set_q[1]),
                     clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(used_underflow,
-                    ((take[0] && used_q[0] == '0) || (take[1] && used_q[1] == '0)) && !clear,
-                    clk_i, rst_ni)
-  `DGS_ASSERT(used_in_range,
-              (used_q[0] <= HalfCountW'(HalfEntries)) && (used_q[1] <= HalfCountW'(HalfEntries)),
-              clk_i, rst_ni)
+
+  // Later tiles hold at most Ways - 1 ways of a written set, the tile after next Ways - 2
+  function automatic logic [2:0] held_from(set_t set, tile_seq_t first_seq, tile_seq_t last_seq);
+    logic [2:0] count;
+    count = '0;
+    for (int w = 0; w < Ways; w++) begin
+      count = count + 3'(set[w].valid && ((set[w].user_seq == first_seq) ||
+                                          (set[w].user_seq == last_seq)));
+    end
+    return count;
+  endfunction
+
+  for (genvar p = 0; p < 2; p++) begin : g_pin_check
+    `DGS_ASSERT_NEVER(later_pins, slot_write[p] && (held_from(slot_next[p], next_seq_q, after_seq_q
+                      ) > 3'(Ways - 1)), clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(after_pins, slot_write[p] && (held_from(slot_next[p], after_seq_q, after_seq_q
+                      ) > 3'(Ways - 2)), clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(push_out_of_window,
+                      queue_push[p] && (slot_q[p].tok.tile.seq != cur_seq_q) &&
+                      (slot_q[p].tok.tile.seq != next_seq_q) &&
+                      (slot_q[p].tok.tile.seq != after_seq_q),
+                      clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(push_wrong_stream, queue_push[p] && (slot_q[p].tok.tile.seq[0] != 1'(p)),
+                      clk_i, rst_ni)
+  end
+  `DGS_ASSERT(window_steps,
+              (next_seq_q == cur_seq_q + 1'b1) && (after_seq_q == cur_seq_q + TileSeqW'(2)), clk_i,
+              rst_ni)
+  `DGS_ASSERT(serve_current, serve_q[cur_seq_q[0]] == Regions'(1 << cur_region_q), clk_i, rst_ni)
 
 endmodule

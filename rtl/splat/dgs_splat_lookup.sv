@@ -13,10 +13,12 @@ module dgs_splat_lookup
     input  logic      [ SetW-1:0] set_i,
     input  logic      [ WayW-1:0] rotate_i,
     input  tile_seq_t             cur_seq_i,
+    input  tile_seq_t             next_seq_i,      // cur_seq_i + 1
+    input  tile_seq_t             after_seq_i,     // cur_seq_i + 2
     input  logic      [ItemW-1:0] consumed_i,
     input  logic      [FillW-1:0] issued_i,
     input  logic      [FillW-1:0] returned_i,
-    output logic                  head_o,          // lookup of the next tile, not the current one
+    output logic                  head_o,          // lookup of a later tile, not the current one
     output logic                  hit_o,
     output logic                  pin_ok_o,
     output logic                  victim_valid_o,
@@ -27,18 +29,26 @@ module dgs_splat_lookup
   key_tok_t tok;
   logic [TagW-1:0] tag;
   logic [WayW-1:0] hit_way, victim;
-  logic [Ways-1:0] busy, free_way, head_pin;
-  logic [2:0] head_pins;
+  logic [Ways-1:0] busy, free_way, held_next, held_after;
+  logic [2:0] next_pins, after_pins;
+  logic look_after, hit_held, hit_after;
 
   assign tok = look_i.tok;
   assign tag = {tok.tile.view, tok.key[GaussIdxW-1:SetW]};
   assign head_o = (tok.tile.seq != cur_seq_i);
+  assign look_after = (tok.tile.seq == after_seq_i);
+
+  logic [Ways-1:0] tag_match;
+  for (genvar w = 0; w < Ways; w++) begin : g_match
+    assign tag_match[w] = tags_i[w].valid && (tags_i[w].tag == tag);
+  end
 
   // WAY STATE
   always_comb begin
     hit_o = 1'b0;
     hit_way = '0;
-    head_pins = '0;
+    next_pins = '0;
+    after_pins = '0;
     for (int w = 0; w < Ways; w++) begin
       logic consumed;
       busy[w] = tags_i[w].valid && tags_i[w].pend &&
@@ -46,8 +56,10 @@ module dgs_splat_lookup
       consumed = (tags_i[w].user_seq < cur_seq_i) ||
           ((tags_i[w].user_seq == cur_seq_i) && (tags_i[w].user_idx < consumed_i));
       free_way[w] = !tags_i[w].valid || (!busy[w] && consumed);
-      head_pin[w] = tags_i[w].valid && (tags_i[w].user_seq == tok.tile.seq);
-      head_pins = head_pins + 3'(head_pin[w]);
+      held_after[w] = tags_i[w].valid && (tags_i[w].user_seq == after_seq_i);
+      held_next[w] = held_after[w] || (tags_i[w].valid && (tags_i[w].user_seq == next_seq_i));
+      next_pins = next_pins + 3'(held_next[w]);
+      after_pins = after_pins + 3'(held_after[w]);
       if (tags_i[w].valid && (tags_i[w].tag == tag)) begin
         hit_o   = 1'b1;
         hit_way = WayW'(w);
@@ -75,8 +87,14 @@ module dgs_splat_lookup
     end
   end
 
-  // The next tile may pin all ways of a set but one, so the current tile can always allocate
-  assign pin_ok_o = !head_o || (hit_o && head_pin[hit_way]) || (head_pins < 3'(Ways - 1));
+  // PIN LIMIT
+  // The two later tiles together may hold all ways of a set but one, and the tile after next
+  // all but two, so that the current tile can always allocate and the next one is not shut
+  // out by the tile behind it. A hit on a way that a later tile already holds adds no pin.
+  assign hit_held = |(tag_match & held_next);
+  assign hit_after = |(tag_match & held_after);
+  assign pin_ok_o = !head_o || ((hit_held || (next_pins < 3'(Ways - 1))) &&
+      (!look_after || hit_after || (after_pins < 3'(Ways - 2))));
 
   // SET UPDATE
   always_comb begin
@@ -114,10 +132,6 @@ module dgs_splat_lookup
   `DGS_ASSERT_NEVER(victim_busy,
                     valid_i && (tok.kind == TokItem) && !hit_o && victim_valid_o && busy[victim],
                     clk_i, rst_ni)
-  logic [Ways-1:0] tag_match;
-  for (genvar w = 0; w < Ways; w++) begin : g_match
-    assign tag_match[w] = tags_i[w].valid && (tags_i[w].tag == tag);
-  end
   `DGS_ASSERT_NEVER(two_hits, valid_i && ($countones(tag_match) > 1), clk_i, rst_ni)
 
 endmodule

@@ -267,6 +267,27 @@ module tb_splat;
         $display("%0d req %0d", cycle, (rd_req.addr - Rec2dBase0) / 32);
     end
 
+  // COVERAGE OF THREE TILES IN FLIGHT, read from the design
+  longint three_cycles = 0;
+  int terms_three = 0, bounce_next = 0, bounce_after = 0;
+
+  always @(posedge clk) begin
+    if ((u_dut.used_q[0] != 0) && (u_dut.used_q[1] != 0) && (u_dut.used_q[2] != 0)) begin
+      three_cycles++;
+    end
+    if (term_valid && (u_dut.issued_q != u_dut.returned_q) &&
+        (u_dut.used_q[(u_dut.cur_region_q + 2) % 3] != 0)) begin
+      terms_three++;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (u_dut.slot_bounce[p] && (u_dut.slot_q[p].tok.tile.seq == u_dut.after_seq_q)) begin
+        bounce_after++;
+      end else if (u_dut.slot_bounce[p]) begin
+        bounce_next++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     logic term_now;
     term_now = 0;
@@ -363,10 +384,10 @@ module tb_splat;
         $error("%s: watchdog after %0d cycles, raster at tile %0d of %0d", name, Watchdog, cur,
                n_tiles);
         $display(
-            "state: mem %0d used %0d %0d in %b held %b slots %b miss %b fill %0d cur %0d send %0d/%0d %0d/%0d",
-            q_addr.size(), u_dut.used_q[0], u_dut.used_q[1], u_dut.in_valid, u_dut.held_valid_q,
-            u_dut.slot_valid_q, u_dut.miss_valid, u_dut.fill_count, u_dut.cur_seq_q, send_tile[0],
-            send_pos[0], send_tile[1], send_pos[1]);
+            "state: mem %0d used %0d %0d %0d in %b held %b slots %b miss %b fill %0d cur %0d send %0d/%0d %0d/%0d",
+            q_addr.size(), u_dut.used_q[0], u_dut.used_q[1], u_dut.used_q[2], u_dut.in_valid,
+            u_dut.held_valid_q, u_dut.slot_valid_q, u_dut.miss_valid, u_dut.fill_count,
+            u_dut.cur_seq_q, send_tile[0], send_pos[0], send_tile[1], send_pos[1]);
         errors++;
         break;
       end
@@ -537,6 +558,78 @@ module tb_splat;
         errors++;
       end
     end
+
+    // Runs of short and empty tiles between long ones, so that the stream of a parity reaches
+    // the tile after next while the current tile still renders
+    lat_min = 150;
+    lat_max = 150;
+    idle_cycles = 0;
+    three_cycles = 0;
+    start_job();
+    for (int t = 0; t < 64; t++) begin
+      int indices[$];
+      int n;
+      indices.delete();
+      n = (t % 5 == 0) ? 250 : (t % 3 == 0) ? 0 : $urandom_range(6);
+      for (int k = 0; k < n; k++) begin
+        int g;
+        g = $urandom_range(2000);
+        if (!(g inside {indices})) indices.push_back(g);
+      end
+      add_tile(t % 2, t % 8, t / 8, indices, (n > 2 && t % 7 == 1) ? 1 : -1);
+    end
+    wait_job("short");
+    if (three_cycles == 0) begin
+      $error("short: never three tiles in flight");
+      errors++;
+    end
+    $display("short: %0d cycles with entries of three tiles queued", three_cycles);
+
+    // Every key a miss at a long latency, every tile cut after a few items, so that terminations
+    // meet fills outstanding for the current tile, the next and the one after
+    lat_min = 100;
+    lat_max = 400;
+    beat_gap_pct = 20;
+    req_ready_pct = 80;
+    idle_cycles = 0;
+    terms_three = 0;
+    start_job();
+    for (int t = 0; t < 40; t++) begin
+      int indices[$];
+      indices.delete();
+      for (int k = 0; k < 60; k++) indices.push_back(t * 60 + k);
+      add_tile(0, t % 8, t / 8, indices, $urandom_range(20, 3));
+    end
+    wait_job("term three");
+    if (terms_three == 0) begin
+      $error("term three: no termination with reads in flight and the tile after next queued");
+      errors++;
+    end
+    $display("term three: %0d terminations with reads in flight and three tiles queued",
+             terms_three);
+
+    // Short lists of many tiles in one set, so the next tile and the one after meet the pin limit
+    idle_cycles  = 0;
+    bounce_next  = 0;
+    bounce_after = 0;
+    start_job();
+    for (int t = 0; t < 30; t++) begin
+      int indices[$];
+      indices.delete();
+      for (int k = 0; k < 12; k++) begin
+        int g;
+        g = 37 + 512 * ((t * 5 + k * 7) % 40);
+        if (!(g inside {indices})) indices.push_back(g);
+      end
+      add_tile(0, t % 8, t / 8, indices, (t % 4 == 2) ? 4 : -1);
+    end
+    wait_job("three pins");
+    if (bounce_after == 0) begin
+      $error("three pins: the tile after next never met the pin limit");
+      errors++;
+    end
+    $display("three pins: %0d lookups of the next tile and %0d of the tile after next held back",
+             bounce_next, bounce_after);
 
     $display("tb_splat: %0d records checked, at most %0d reads in flight, %0d errors", checked,
              max_outstanding, errors);
