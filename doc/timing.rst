@@ -1,12 +1,13 @@
 Timing
 ======
 
-We synthesize each unit alone at the slow corner of ASAP7 and time it against
-the 2,080 ps clock of ``syn/dgs_top.sdc``. The RAM wrappers stay black boxes
-everywhere, and the array and the whole block are also built around black-box
-lanes, which are timed in a run of their own. Most figures below are
-estimates before layout. Sign-off belongs to layout, which takes the same
-constraints (``make pnr-<run>`` for one run).
+We synthesize the block and each of its units at the slow corner of ASAP7 and
+time them against the 2,080 ps clock of ``syn/dgs_top.sdc``. The RAM wrappers
+build every array of more than 4,096 bits from the platform's RAM macros and
+keep smaller ones in flops. The whole block is built around black-box lanes,
+which are timed in a run of their own. Most figures below are estimates before
+layout. Sign-off belongs to layout, which takes the same constraints
+(``make pnr-<run>`` for one run).
 
 Flow
 ----
@@ -18,13 +19,16 @@ tool that runs them are in ``tools/`` (``tools/synth.mk`` and
 - ``make synth-<run>`` collects the sources of the unit's folders (with the
   package, the common wrappers and the operators), synthesizes the top module
   of the run and then times the netlist at both corners (``make sta-<run>``).
-- ``make synth`` builds the whole default block (``synth-top``).
+- ``make synth`` builds the whole default block at full size
+  (``synth-top``). It has not been run, see "Whole block".
 - Results go to ``build/syn/<run>/``: the netlist, the synthesis log, the
   result summary, path reports, cell usage and the timing reports of both
   corners.
 
 Registers keep the polarity of the RTL, so that the netlists can be proved
-against it. The runs use up to ``SYN_THREADS`` threads (4 by default).
+against it. The runs use up to ``SYN_THREADS`` threads (4 by default). On
+the shared machine the runs of the whole block were made with
+``SYN_THREADS=3``.
 
 Corners and libraries
 ---------------------
@@ -41,6 +45,9 @@ Corners and libraries
    * - Fast (FF, 0.77 V, 25 C)
      - AO, INVBUF, OA, SEQ and SIMPLE, ``*_RVT_FF_*``
      - hold
+   * - One corner
+     - RAM macros, ``fakeregfile_*`` and ``fakeram7_*`` of ``SYN_MACROS``
+     - both
 
 The platform's barred cells are barred in synthesis too (``*x1p*``, ``*xp*``,
 ``SDF*``, ``ICG*``). The technology and cell LEFs are read so that wire loads
@@ -61,10 +68,12 @@ straight from the job register of the control unit. Paths from such ports are
 marked in the tables, because they are pessimistic in a unit run and are
 judged in the run of the whole block.
 
-RAM wrappers (``dgs_ram_1rw``, ``dgs_ram_1r1w``) are black boxes in every
-run. Synthesis then takes their outputs as valid at 40% of the period
-(832 ps) and their inputs as needed by 60% (1,248 ps). This is pessimistic
-against the platform's macros, whose clock-to-output delay is about 220 ps.
+The RAM macros are timed by their own Liberty files, which give 218 ps from
+the clock to the read data, and 50 ps of setup and of hold on every input.
+The files hold one corner, so the same figures serve both corners. Runs made
+before the wrappers held macros took the wrappers as black boxes, with
+outputs valid at 40% of the period (832 ps) and inputs needed by 60%
+(1,248 ps). The unit tables below say which runs those are.
 
 Setup slack is the synthesis estimate of the layout, with wires, clock tree
 and port buffers. Under a clock that it meets, synthesis trades spare time for
@@ -85,8 +94,15 @@ buffers, and the hold figures below are all positive.
 Results
 -------
 
-Area is the cell area in square micrometres without the black boxes.
-Negative setup slack is a failure. Paths from ports are marked (port).
+Area is in square micrometres. In runs with macros it holds the macros, and
+in runs with black boxes it leaves them out. Negative setup slack is a
+failure. Paths from ports are marked (port).
+
+The unit tables were measured with the RAM wrappers as black boxes, before
+the wrappers held macros, except where a row says otherwise. With macros, the
+memory port (``make synth-mem_port``) has 42,427 cells, 10,315 registers and
+66 macros, an area of 24,272 (18,162 of it in macros), and meets the
+estimate with 17 ps to spare.
 
 For most passing runs synthesis also guesses, without loads, how much a build
 for speed would leave: 500 to 1,100 ps for the operators, 481 ps for the lane
@@ -305,12 +321,14 @@ critical.
      - ``mem_rd_req_ready_i`` (port) to ``req_addr_q``
    * - ``synth-project``
      - ``dgs_project``
-     - 325,000
-     - 38,411
-     - 43,399
-     - -211
+     - 323,728
+     - 40,450
+     - 44,016
+     - -20
      - +5
-     - ``job_i`` (port, view matrix) to ``u_view.g_row[2].u_offset.sign_q``
+     - ``u_world.g_product[3].u_product.y_q`` to
+       ``u_world.g_rot_row[0].g_rot_col[1].u_sum.sign_q``, adder stage 1
+       (netlist timing of the same run: +165)
    * - ``synth-sh``
      - ``dgs_sh``
      - 202,350
@@ -383,24 +401,96 @@ critical.
      - Hold slack (ps)
      - Critical path
    * - ``synth-top_shell``
-     - ``dgs_top``, default build, lanes as black boxes
-     - 2,220,909
-     - 484,562
-     - 325,626
-     - -1,338
-     - +2
-     - ``u_binner.u_scatter.u_groups.rd_ptr_q`` to
-       ``u_binner.u_scatter.g_bank[0].u_queue.mem_q``
+     - ``dgs_top``, default build, lanes as black boxes, 858 macros
+     - 2,008,232
+     - 369,821
+     - 511,845
+     - +0
+     - -22
+     - ``u_binner.half_base`` to the write data of the address RAM in
+       ``u_mem_port.u_wr.u_addr_ram`` (macro pin)
+   * - ``synth-raster_lane``
+     - ``dgs_raster_lane``, 256 lanes
+     - 25,758
+     - 2,860
+     - 3,504
+     - +15
+     - +8
+     - (lane alone)
 
-``synth-top_shell`` took 13 minutes on 4 threads and 8.0 GB of memory. It ran
-before the binner's scatter was restructured and has not been repeated. The
-binner path misses by so much that synthesis relaxes the whole clock to what
-it can reach, so the other paths of this run are not final until that path is
-fixed. The only other failing path in its estimate runs from
-``u_mem_port.u_wr.u_w_fifo.rd_ptr_q`` to ``m_axi_wdata_o`` (-64 ps). An
-earlier pass over older RTL had ``u_binner.band_idx_q`` into the scatter
-banks as its worst path (-1,085 ps). Since ``band_cur`` became a register,
-that path is not among the 50 worst ends of either run.
+Whole block
+-----------
+
+``make synth`` (``synth-top``) synthesizes the default build at full size. It
+was not run. The 256 lanes hold 256 x 25,758 cells, so the block comes to
+about 8.6 million cells. ``synth-top_shell`` took 7.0 GB for 2.0 million
+cells, and the full block would need about four times that, more than the
+machine's 23 GB, which seven other people share. The run was split instead
+into the block around black-box lanes (``synth-top_shell``) and one lane of
+the same build (``synth-raster_lane``), both from ``syn/syn.mk`` with
+``syn/dgs_top.sdc``. In the shell the lanes' pins are timed with the budgets
+that synthesis gives a black box, and in the lane run with the port budget of
+the constraints, so no path across a lane's boundary is timed end to end.
+
+.. list-table:: Default build at full size, from the split runs
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - Worst setup slack, estimate of layout
+     - +0 ps (shell +0.4, lane +15)
+     - ``synth-top_shell``, ``synth-raster_lane``
+   * - Total negative setup slack, estimate of layout
+     - 0 ps, no path fails
+     - ``synth-top_shell``, ``synth-raster_lane``
+   * - Cell area, macros included
+     - 1,408,920 um2 (shell 511,845 and 256 x 3,504)
+     - ``synth-top_shell``, ``synth-raster_lane``
+   * - Area of macros
+     - 226,487 um2
+     - ``synth-top_shell``
+   * - Registers
+     - 1,101,981 (shell 369,821 and 256 x 2,860)
+     - ``synth-top_shell``, ``synth-raster_lane``
+   * - Macros
+     - 858 (663 ``fakeregfile_128x64``, 45 ``fakeregfile_64x64``, 142
+       ``fakeregfile_32x46``, 8 ``fakeram7_256x256``)
+     - ``synth-top_shell``
+   * - Worst hold slack on the netlist, fast corner, ideal clocks
+     - -22 ps (shell), +8 ps (lane)
+     - ``synth-top_shell``, ``synth-raster_lane``
+
+``synth-top_shell`` took 1,954 s of synthesis and 113 s of netlist timing on
+3 threads, with a peak of 7.0 GB, while the machine carried a load of about
+24. The estimate gives the four latest paths of each kind only, so the total
+negative slack above is what the estimate reports as failing (none), not a
+sum over all endpoints. The synthesis report of slacks before repair, with
+ideal clocks and wires by fan-out alone, gives -2,925 ps worst and
+-5,839,846 ps in all. Its worst ends are the read addresses of the 34 macros
+of ``u_sh.g_basis.u_coef_ram``, driven by one register each without
+buffers, which layout builds. Netlist timing gives -23,000 ps for setup for
+the same reason (``u_binner.u_count.sweeping_q`` drives the enables of 144
+macros unbuffered).
+
+Hold fails on the netlist by up to 22 ps, with -137,280 ps in all, where a
+register drives a data, address or enable pin of a macro with no logic
+between. The macros ask 50 ps of hold, and the netlist is timed with ideal
+clocks and no wires. Layout must repair these with hold buffers, which has
+not been run.
+
+A first run of the shell, over the RTL of an hour earlier with 840 macros,
+missed the estimate by 17 ps: from the job register ``u_ctrl.u_seq.job_q``
+into the first stage of an adder of SH (``u_sh.g_channel[1]...u_add.sign_q``,
+-17 and -16 ps), and from a lane's colour sum into the output join adders of
+the array (``u_raster.u_out.g_col[9].g_ch[2].u_join.sign_q``, -5 and -4 ps).
+Both ended at the sign of ``dgs_fp32_add``, which waited for the zero test of
+the whole sum. The adder now takes an exact zero from the operands (equal
+magnitudes of opposite sign, or two zeros), and the second run meets.
+
+The write channel of the memory port, which missed by 64 ps in the last run
+with black-box RAMs, now passes with 212 ps
+(``u_mem_port.u_wr.u_w_fifo.rd_ptr_q`` to ``m_axi_wlast_o``).
 
 Failing paths
 -------------
@@ -427,119 +517,279 @@ These are to be fixed in the RTL. The clock stays at 2,080 ps.
        timing passes with +110 ps. The multiplier alone has 4 ps to spare, so
        little more can come off in the writer.
    * - ``synth-project``
-     - ``job_i`` to ``u_view.g_row[2].u_offset``, ``u_view`` cross terms and
-       ``u_dilation_sq``
-     - As above, the view matrix and the dilation enter stage 1 of adders and
-       multiplies straight from the port. A register on the job fields at the
-       unit's input, or the whole block's run, settles it.
+     - a multiplier's output register into the first stage of an adder
+       (``u_world`` rotation sums)
+     - The job fields are registered in the unit at the start pulse, and the
+       floor of the eigenvalue discriminant has a clock of its own, so none
+       of the 50 worst ends is reached from a port. The estimate misses by
+       20 ps and netlist timing passes with +165 ps. No logic of the unit
+       stands in front of the failing adder stage.
    * - ``synth-top_shell``
-     - ``u_mem_port.u_wr.u_w_fifo.rd_ptr_q`` to ``m_axi_wdata_o`` and
-       ``m_axi_wstrb_o`` (port)
-     - The read pointer of a two-entry FIFO selects all 577 bits of the AXI
-       write channel, with a fan-out of 577, and drives the ports through the
-       mux. The W channel outputs should come straight from registers.
+     - none fails. The latest path, with 0.4 ps to spare, runs from
+       ``u_binner.half_base`` (binner) to the write data of the macro in
+       ``u_mem_port.u_wr.u_addr_ram`` (memory port).
+     - The address is formed in the binner and written into the macro in the
+       same clock, and the macro asks 50 ps of setup. A register on the
+       request address at the memory port's input would give the path a
+       clock of its own, at one clock more of request latency, so it is
+       left to the binner and memory port together. The sign paths of the
+       first run are fixed (see "Whole block").
    * - ``synth-splat_lookup``
      - ``issued_i`` to ``tags_next_o``
      - Combinational module run alone. Inside ``synth-splat_fetch`` it meets
        timing.
 
 Paths from ``job_i`` fail only under the port budget of a unit run. In the
-whole block they start at the job register of the control unit, and the run of
-the whole block decides whether they need a register of their own. That run
-cannot tell yet, because the binner path relaxes its clock.
+whole block they start at the job register of the control unit, and none of
+them fails in the second run of ``synth-top_shell``.
 
 Macros
 ------
 
-The wrappers still build every array from registers. We list the arrays that
-go through them and how they would map to the platform's RAMs. The platform
-has one-port RAMs (``fakeram7_*``, one read or one write a clock, no write
-mask) and small two-port register files (``fakeregfile_*``, one read and one
-write a clock).
+Arrays of more than 4,096 bits are built from the platform's macros inside
+the wrappers (``dgs_ram_macro_1r1w`` and ``dgs_ram_macro_1rw`` in
+``rtl/common``). Smaller arrays stay in flops. The one-read one-write wrapper
+takes register files, which have a read and a write port and a bit mask. The
+single-port wrapper takes the single-port RAMs, which have no mask.
 
 .. list-table::
    :header-rows: 1
 
-   * - Wrapper instance
-     - Kind
+   * - Macro
      - Words x bits
-     - Mapping
-   * - ``dgs_splat_fetch`` record data
-     - 1R1W
-     - 2,048 x 256
-     - 64 of ``fakeregfile_128x64``
-   * - ``dgs_splat_fetch`` tags (two)
-     - 1R1W
-     - 256 x 232
-     - 8 of ``fakeregfile_128x64`` each
-   * - ``dgs_sorter`` scratch banks
-     - 1RW
-     - 1,024 x 256
-     - 4 of ``fakeram7_256x256`` per bank
-   * - ``dgs_binner_wcb`` keys
-     - 1R1W
-     - 2,048 x 64
-     - 16 of ``fakeregfile_128x64``
-   * - ``dgs_binner_wcb`` tile state
-     - 1R1W
-     - 1,080 x 69
-     - 18 of ``fakeregfile_128x64``
-   * - ``dgs_binner_count`` counts (two)
-     - 1R1W
-     - 2,160 x 20
-     - 17 of ``fakeregfile_128x64`` each
-   * - ``dgs_binner_readback``
-     - 1R1W
-     - 128 x 512
-     - 8 of ``fakeregfile_128x64``
-   * - ``dgs_binner_recwr`` (two)
-     - 1R1W
+     - Outline (um)
+     - Used by
+   * - ``fakeregfile_128x64``
+     - 128 x 64
+     - 8.36 x 33.6
+     - ``dgs_ram_1r1w``
+   * - ``fakeregfile_64x64``
+     - 64 x 64
+     - 8.36 x 28.0
+     - ``dgs_ram_1r1w``
+   * - ``fakeregfile_32x46``
+     - 32 x 46
+     - 6.08 x 16.8
+     - ``dgs_ram_1r1w``
+   * - ``fakeram7_256x256``
+     - 256 x 256
+     - 33.25 x 84.0
+     - ``dgs_ram_1rw``
+   * - ``fakeram7_64x256``
      - 64 x 256
-     - 4 of ``fakeregfile_64x64`` each
-   * - ``dgs_mem_rob`` reorder buffers
-     - 1R1W
-     - 128, 160 and 192 x 514
-     - 9 of ``fakeregfile_128x64`` per 128 words
-   * - ``dgs_sh`` coefficients
-     - 1R1W
-     - 32 x 1,536
-     - 34 of ``fakeregfile_32x46`` side by side
-   * - ``dgs_front_outbuf``
-     - 1R1W
-     - 128 x 259 and 64 x 117
-     - ``fakeregfile_128x64`` and ``fakeregfile_64x64`` tiles
-   * - ``dgs_tile_writer`` row buffer
-     - 1R1W
-     - 32 x 577
+     - 33.25 x 46.8
+     - ``dgs_ram_1rw``
+   * - ``fakeram7_128x64``
+     - 128 x 64
+     - 16.72 x 21.6
+     - ``dgs_ram_1rw``
+   * - ``fakeram7_2048x39``
+     - 2,048 x 39
+     - 20.33 x 166.6
+     - ``dgs_ram_1rw``
+
+For each shape the wrapper takes the macro with the smallest total
+footprint, counted as the outline with the 2 um placement halo on every side
+(``dgs_ram_pkg``). Macros are placed side by side for width and in banks for
+depth. The depth is rounded up to whole banks, and the bank and word of a
+read are registered to select the read data. Where a word is at most half
+the width of a register file, two or more words share a macro row. The low
+address bits then pick the word, and the write mask writes that word alone.
+Read latency and read-during-write behaviour are those of the flop arrays:
+read data comes one clock after the read and holds until the next read, and
+a read of the address being written returns the old word.
+
+We wrote the macros' simulation models in ``rtl/macros`` from the pin names
+of their LEF and Liberty files. The files give no read-during-write
+behaviour, and none for the read data of a single-port RAM after a write. The
+models assume that a register file returns the old word and that the read
+data holds through a write. Synthesis reads the platform's Liberty files
+instead of the models. ``make test-ram`` runs every wrapper shape of the six
+builds against a plain array under random traffic, with shapes that reach
+the other macros and word packing.
+
+The table lists the wrapper instances of the default build with their
+macros. Wasted bits are those of the macros that hold no data, per instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Instance
+     - Bits x words
+     - Macros per instance
+     - Wasted bits per instance
+   * - ``rtl/ctrl/dgs_ctrl_queue.sv``
+     - ``u_ctrl.u_queue.u_ram``
+     - 2,681 x 8
+     - 59 of ``fakeregfile_32x46``
+     - 65,400
+   * - ``rtl/mem/dgs_mem_rd.sv``
+     - ``u_mem_port.u_rd.u_addr_ram``
+     - 40 x 128
+     - 1 of ``fakeregfile_128x64``
+     - 3,072
+   * - ``rtl/mem/dgs_mem_rob.sv``
+     - ``u_mem_port.u_rd.g_share[*].g_rob.u_rob.u_ram``
+     - 514 x 192
+     - 18 of ``fakeregfile_128x64``
+     - 48,768
+   * - ``rtl/mem/dgs_mem_rob.sv``
+     - ``u_mem_port.u_rd.g_share[*].g_rob.u_rob.u_ram``, 2 of them
+     - 514 x 160
+     - 18 of ``fakeregfile_128x64``
+     - 65,216
+   * - ``rtl/mem/dgs_mem_rob.sv``
+     - ``u_mem_port.u_rd.g_share[*].g_rob.u_rob.u_ram``
+     - 514 x 128
+     - 9 of ``fakeregfile_128x64``
+     - 7,936
+   * - ``rtl/mem/dgs_mem_wr.sv``
+     - ``u_mem_port.u_wr.u_addr_ram``
+     - 40 x 160
+     - 2 of ``fakeregfile_128x64``
+     - 9,984
+   * - ``rtl/front/dgs_front_outbuf.sv``
+     - ``u_project.u_outbuf.u_ram``
+     - 259 x 128
+     - 5 of ``fakeregfile_128x64``
+     - 7,808
+   * - ``rtl/front/dgs_sh.sv``
+     - ``u_sh.g_basis.u_coef_ram``
+     - 1,536 x 32
+     - 34 of ``fakeregfile_32x46``
+     - 896
+   * - ``rtl/front/dgs_front_outbuf.sv``
+     - ``u_sh.u_outbuf.u_ram``
+     - 117 x 64
+     - 2 of ``fakeregfile_64x64``
+     - 704
+   * - ``rtl/binner/dgs_binner_recwr.sv``
+     - ``u_binner.u_recwr.u_even``
+     - 256 x 64
+     - 4 of ``fakeregfile_64x64``
+     - 0
+   * - ``rtl/binner/dgs_binner_recwr.sv``
+     - ``u_binner.u_recwr.u_odd``
+     - 256 x 64
+     - 4 of ``fakeregfile_64x64``
+     - 0
+   * - ``rtl/binner/dgs_binner_delay.sv``
+     - ``u_binner.u_cover.g_setup[*].u_recip_delay.g_ram.u_line``, 2 of them
+     - 226 x 32
+     - 5 of ``fakeregfile_32x46``
+     - 128
+   * - ``rtl/binner/dgs_binner_delay.sv``
+     - ``u_binner.u_cover.g_setup[*].u_sqrt_delay.g_ram.u_line``, 2 of them
+     - 298 x 32
+     - 7 of ``fakeregfile_32x46``
+     - 768
+   * - ``rtl/binner/dgs_binner_delay.sv``
+     - ``u_binner.u_cover.u_group_delay.g_ram.u_line``
+     - 161 x 64
+     - 3 of ``fakeregfile_64x64``
+     - 1,984
+   * - ``rtl/binner/dgs_binner_count.sv``
+     - ``u_binner.u_count.g_bank[*].u_start``, 8 of them
+     - 20 x 2,160
+     - 9 of ``fakeregfile_128x64``
+     - 30,528
+   * - ``rtl/binner/dgs_binner_count.sv``
+     - ``u_binner.u_count.g_bank[*].u_end``, 8 of them
+     - 20 x 2,160
+     - 9 of ``fakeregfile_128x64``
+     - 30,528
+   * - ``rtl/binner/dgs_binner_readback.sv``
+     - ``u_binner.u_readback.u_buf``
+     - 531 x 256
+     - 18 of ``fakeregfile_128x64``
+     - 11,520
+   * - ``rtl/binner/dgs_binner_wcb.sv``
+     - ``u_binner.u_scatter.g_bank[*].u_wcb.u_state``, 16 of them
+     - 69 x 540
+     - 10 of ``fakeregfile_128x64``
+     - 44,660
+   * - ``rtl/binner/dgs_binner_wcb.sv``
+     - ``u_binner.u_scatter.g_bank[*].u_wcb.g_keys[*].u_keys``, 32 of them
+     - 64 x 512
+     - 4 of ``fakeregfile_128x64``
+     - 0
+   * - ``rtl/sorter/dgs_sorter_spill.sv``
+     - ``u_sorter.u_spill.g_ring[*].u_ram``, 2 of them
+     - 256 x 512
+     - 16 of ``fakeregfile_128x64``
+     - 0
+   * - ``rtl/sorter/dgs_sorter_run_writer.sv``
+     - ``u_sorter.u_spill.u_writer.u_ring``
+     - 513 x 32
+     - 12 of ``fakeregfile_32x46``
+     - 1,248
+   * - ``rtl/sorter/dgs_sorter.sv``
+     - ``u_sorter.g_bank[*].u_ram``, 2 of them
+     - 256 x 1,024
+     - 4 of ``fakeram7_256x256``
+     - 0
+   * - ``rtl/splat/dgs_splat_fetch.sv``
+     - ``u_splat_fetch.g_tags[*].u_tags``, 8 of them
+     - 232 x 64
+     - 4 of ``fakeregfile_64x64``
+     - 1,536
+   * - ``rtl/splat/dgs_splat_fetch.sv``
+     - ``u_splat_fetch.g_data[*].u_data``, 2 of them
+     - 256 x 1,024
+     - 32 of ``fakeregfile_128x64``
+     - 0
+   * - ``rtl/splat/dgs_splat_queue.sv``
+     - ``u_splat_fetch.g_region[*].u_queue.u_ram``, 3 of them
+     - 62 x 256
+     - 2 of ``fakeregfile_128x64``
+     - 512
+   * - ``rtl/raster/dgs_raster_out.sv``
+     - ``u_raster.u_out.u_trans_ram``
+     - 512 x 96
+     - 8 of ``fakeregfile_128x64``
+     - 16,384
+   * - ``rtl/raster/dgs_raster_out.sv``
+     - ``u_raster.u_out.u_sum_ram``
+     - 2,048 x 96
+     - 32 of ``fakeregfile_128x64``
+     - 65,536
+   * - ``rtl/writer/dgs_tile_writer.sv``
+     - ``u_tile_writer.u_beats``
+     - 577 x 32
      - 13 of ``fakeregfile_32x46``
-   * - ``dgs_splat_queue`` halves
-     - 1R1W
-     - 256 x 62
-     - 2 of ``fakeregfile_128x64`` each
-   * - ``dgs_mem_rd`` and ``dgs_mem_wr`` addresses
-     - 1R1W
-     - 128 x 40 and 160 x 40
-     - 1 and 2 of ``fakeregfile_128x64``
-   * - ``dgs_ctrl_queue``
-     - 1R1W
-     - 8 x 2,681
-     - stays in registers, as 8 words are too few for a macro
+     - 672
 
-Nearly every wrapper instance is 1R1W, so most arrays map to tiles of the
-register files, of which the largest is 128 x 64 (the record cache takes 64).
-Only the sorter's scratch can use the larger one-port RAMs. A macro per size
-would be chosen in the wrappers by a ``define`` (for example
-``DGS_RAM_MACROS``), with a generate block that tiles the macro over depth and
-width, decodes the upper address bits and registers the tile select for the
-read mux. The RTL model stays the default for simulation. The macros' LEF and
-Liberty files then go into ``RAM_MACROS`` of ``syn/config.mk``. Each macro
-also needs a simulation model of its own. The register file has a read and a
-write clock, both tied to ``clk_i``, and a write mask, tied high.
+The default build takes 858 macros (663 of ``fakeregfile_128x64``, 45 of ``fakeregfile_64x64``, 142 of ``fakeregfile_32x46`` and 8 of ``fakeram7_256x256``), which waste
+1,590,968 bits in all. A few shapes map badly. We propose the following
+changes in the units, none of which is made yet.
 
-The output banks of the array (``u_out.acc_bank_q`` and ``u_out.trans_bank_q``
-in ``dgs_raster_out``, 147,456 bits) are register arrays outside the wrappers,
-written by every lane in the same clock. They are 86% of the registers of
-``synth-raster64_shell``.
+- ``dgs_ctrl_queue`` (2,681 x 8): each column of 46 bits takes a 32-word
+  register file of which 8 words are used, 59 in all. An entry is read once
+  per job, so it can be read as 64-bit beats over 42 clocks at the start of
+  a job, from 336 words in 3 of ``fakeregfile_128x64``.
+- ``dgs_binner_count`` (20 x 2,160, 16 instances): two counters share each
+  64-bit row, and 2,160 words take 9 banks. A write mask on the wrapper
+  would let three counters share a row at 720 rows, in 6 macros, which saves
+  48 in all.
+- ``dgs_binner_wcb`` state (69 x 540, 16 instances): 5 bits past the 64 of
+  the register file double the columns, and 540 words need a fifth bank. A
+  state of 64 bits at 512 words would take 4 macros in place of 10, 96 fewer
+  in all.
+- ``dgs_mem_rob`` (514 x 192, 160 and 128): the two bits of beat status
+  beside the 512 data bits add a ninth column, and 160 or 192 words need a
+  second bank. Status bits in flops and a depth of 128 or 256 words leave 8
+  or 16 macros per buffer.
+- ``dgs_mem_wr`` addresses (40 x 160): 128 words would take one macro in
+  place of two.
+- ``dgs_front_outbuf`` in projection (259 x 128): three bits past 256 take a
+  fifth macro.
+- ``dgs_raster_out`` (2,048 and 512 x 96): 96 words leave a quarter of each
+  128-word macro empty. A depth of 128 takes no more macros.
+- ``dgs_binner_readback`` (531 x 256): 19 bits past 512 take a ninth
+  column of two macros.
+
+No wrapper takes a partial write, so no shape needs a read-modify-write.
 
 Layout
 ------
@@ -547,6 +797,7 @@ Layout
 ``syn/config.mk`` is the configuration for the stock OpenROAD flow. It takes
 the netlist of a run as synthesized (``SYN_UNIT`` names the run and
 ``DESIGN_NAME`` its top module), the same constraints, and both corners.
+``RAM_MACROS`` lists the macros whose LEF and Liberty files the flow adds.
 ``make pnr-<run>`` lays out a run whose netlist has no black boxes, in
 ``build/syn/<run>/pnr/``.
 
@@ -585,10 +836,15 @@ routed with no DRC violation and closed setup and hold at both corners.
 Not run
 -------
 
-- ``synth-top`` and ``synth-raster64``. A lane is 22,000 cells, so the default
-  build holds about 5.7 million cells in its lanes alone, and the 64-lane array
-  about 2.5 million (1.8 million of them in lanes). Neither fits the time and
-  memory of a shared machine. The array is covered by ``synth-raster_lane``,
-  ``synth-raster_lane64``, ``synth-raster64_shell`` and ``synth-top_shell``.
+- ``synth-top`` (``make synth``) and ``synth-raster64``. A lane is now
+  25,758 cells, so the default build holds about 6.6 million cells in its
+  lanes alone, and the 64-lane array about 2.5 million. Neither fits the
+  memory of a shared machine. The whole block is covered by
+  ``synth-top_shell`` and ``synth-raster_lane`` (see "Whole block").
+- The unit runs with macros, but for ``synth-mem_port``, ``synth-top_shell``
+  and ``synth-raster_lane``. The other rows of the unit tables still come
+  from runs with black-box RAMs.
+- Layout of the block with its macros, so the hold repair at the macro pins
+  and the placement of 858 macros are untried.
 - Equivalence of the netlists with the RTL, and layout of the runs not listed
   under Layout.

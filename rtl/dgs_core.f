@@ -4,6 +4,7 @@ pkg/dgs_pkg.sv
 binner/dgs_binner_pkg.sv
 front/dgs_front_pkg.sv
 common/dgs_fifo.sv
+-F common/dgs_ram.f
 common/dgs_ram_1rw.sv
 common/dgs_ram_1r1w.sv
 common/dgs_rst_sync.sv

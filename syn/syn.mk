@@ -22,10 +22,18 @@ SYN_LEFS := \
   $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYN_SDC := syn/dgs_top.sdc
 
-# Arrays that become macros are left as black boxes in unit runs
-SYN_RAMS := dgs_ram_1rw dgs_ram_1r1w
+# RAM MACROS
+# The wrappers build every array of more than 4,096 bits from these. Their
+# Liberty files hold one corner only and count time in nanoseconds, so they
+# follow the cell libraries, whose picoseconds are the unit of the run.
+SYN_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39
+SYN_MACRO_LIBS := $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
+SYN_SLOW_LIBS += $(SYN_MACRO_LIBS)
+SYN_FAST_LIBS += $(SYN_MACRO_LIBS)
+SYN_LEFS += $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+SYN_SDC := syn/dgs_top.sdc
 
 # SOURCES
 # $(call syn_sources,FOLDERS): the package, the common wrappers, the operators and FOLDERS under rtl/
@@ -91,39 +99,40 @@ $(eval $(call syn_unit,fix_to_fp32,dgs_fix_to_fp32,,,))
 # Recurrences of the lane: transmittance product and colour sums
 SYN_LANE_LOOPS := trans=u_trans.y_q*:u_trans.* accumulate=g_acc*.u_acc.y_q*:g_acc*.u_acc.*
 $(eval $(call syn_unit,raster_lane,dgs_raster_lane,raster,,,$(SYN_LANE_LOOPS)))
-$(eval $(call syn_unit,raster_lane64,dgs_raster_lane,raster,Lanes=64 LaneIdx=63,,$(SYN_LANE_LOOPS)))
+$(eval $(call syn_unit,raster_lane64,dgs_raster_lane,raster,Lanes=64,,$(SYN_LANE_LOOPS)))
 $(eval $(call syn_unit,raster_setup,dgs_raster_setup,raster,,))
-$(eval $(call syn_unit,raster64,dgs_raster,raster,Lanes=64,$(SYN_RAMS)))
+$(eval $(call syn_unit,raster64,dgs_raster,raster,Lanes=64,))
 
-# The output banks of the array are register arrays of 147,456 bits
+# The raised array limit dates from the flop output banks, which now sit in
+# RAM wrappers. It has not been lowered again.
 synth-raster64 synth-raster64_shell synth-raster_shell synth-top synth-top_shell: SYN_MEMORY_MAX_BITS := 262144
 
 # The array around black-box lanes, for the broadcast of coefficients and controls
-$(eval $(call syn_unit,raster64_shell,dgs_raster,raster,Lanes=64,$(SYN_RAMS) dgs_raster_lane))
-$(eval $(call syn_unit,raster_shell,dgs_raster,raster,,$(SYN_RAMS) dgs_raster_lane))
+$(eval $(call syn_unit,raster64_shell,dgs_raster,raster,Lanes=64,dgs_raster_lane))
+$(eval $(call syn_unit,raster_shell,dgs_raster,raster,,dgs_raster_lane))
 
 # Other units
 $(eval $(call syn_unit,sorter_node,dgs_sorter_merge_node,sorter,,))
-$(eval $(call syn_unit,sorter_merger,dgs_sorter_merger,sorter,,$(SYN_RAMS)))
-$(eval $(call syn_unit,sorter,dgs_sorter,sorter,,$(SYN_RAMS)))
-$(eval $(call syn_unit,mem_port,dgs_mem_port,mem,,$(SYN_RAMS)))
-$(eval $(call syn_unit,binner_cover,dgs_binner_cover,binner,,$(SYN_RAMS)))
-$(eval $(call syn_unit,binner,dgs_binner,binner,,$(SYN_RAMS)))
-$(eval $(call syn_unit,project,dgs_project,front,,$(SYN_RAMS)))
-$(eval $(call syn_unit,fetch,dgs_fetch,front,,$(SYN_RAMS)))
-$(eval $(call syn_unit,sh,dgs_sh,front,,$(SYN_RAMS)))
+$(eval $(call syn_unit,sorter_merger,dgs_sorter_merger,sorter,,))
+$(eval $(call syn_unit,sorter,dgs_sorter,sorter,,))
+$(eval $(call syn_unit,mem_port,dgs_mem_port,mem,,))
+$(eval $(call syn_unit,binner_cover,dgs_binner_cover,binner,,))
+$(eval $(call syn_unit,binner,dgs_binner,binner,,))
+$(eval $(call syn_unit,project,dgs_project,front,,))
+$(eval $(call syn_unit,fetch,dgs_fetch,front,,))
+$(eval $(call syn_unit,sh,dgs_sh,front,,))
 $(eval $(call syn_unit,splat_lookup,dgs_splat_lookup,splat,,))
-$(eval $(call syn_unit,splat_fetch,dgs_splat_fetch,splat,,$(SYN_RAMS)))
-$(eval $(call syn_unit,ctrl,dgs_ctrl,ctrl,,$(SYN_RAMS)))
+$(eval $(call syn_unit,splat_fetch,dgs_splat_fetch,splat,,))
+$(eval $(call syn_unit,ctrl,dgs_ctrl,ctrl,,))
 # The writer reuses the delay line of the array
-$(eval $(call syn_unit,tile_writer,dgs_tile_writer,writer raster,,$(SYN_RAMS)))
+$(eval $(call syn_unit,tile_writer,dgs_tile_writer,writer raster,,))
 
 # Whole block, default build
 SYN_ALL_FOLDERS := ctrl mem front binner sorter splat raster writer top
-$(eval $(call syn_unit,top,dgs_top,$(SYN_ALL_FOLDERS),,$(SYN_RAMS)))
+$(eval $(call syn_unit,top,dgs_top,$(SYN_ALL_FOLDERS),,))
 
 # Whole block with black-box lanes, which are timed alone (synth-raster_lane)
-$(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,$(SYN_RAMS) dgs_raster_lane))
+$(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,dgs_raster_lane))
 
 # Every unit run, without the whole block and the full 64-lane array
 .PHONY: synth-units synth

@@ -16,24 +16,39 @@ module dgs_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  // BEHAVIOURAL ARRAY, replaced by a register-file macro in the physical build
-  logic [Width-1:0] mem_q[Depth];
-  logic [Width-1:0] rdata_q;
+  if (Width * Depth > dgs_ram_pkg::RamFlopBits) begin : g_macro
+    dgs_ram_macro_1r1w #(
+        .Width(Width),
+        .Depth(Depth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .wdata_i(wdata_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_o(rdata_o)
+    );
+  end else begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
     end
-  end
 
-  // A read of the address being written returns the old word
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
+    // A read of the address being written returns the old word
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = rdata_q;
+  end
 
   `DGS_ASSERT(waddr_in_range, we_i |-> (int'(waddr_i) < Depth), clk_i, rst_ni)
   `DGS_ASSERT(raddr_in_range, re_i |-> (int'(raddr_i) < Depth), clk_i, rst_ni)

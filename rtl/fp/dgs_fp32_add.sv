@@ -69,6 +69,14 @@ module dgs_fp32_add (
   assign near_ab = {1'b0, a_sig} - {1'b0, b_sig};
   assign near_ba = b_sig - a_sig;
 
+  // EXACT ZERO
+  // Only equal operands of opposite sign, or two zeros, sum to zero. Testing
+  // the operands keeps the sign off the end of the adder, which was the
+  // latest path of the whole block.
+  logic exact_zero;
+
+  assign exact_zero = (a_exp == b_exp) && (a_sig == b_sig) && (subtract || (a_sig == '0));
+
   // STAGE 1
   logic [SumW-1:0] sum_d, sum_q;
   logic sign_d, sign_q;
@@ -89,7 +97,7 @@ module dgs_fp32_add (
       end
     end
     // exact zero sum: +0 unless both operands are -0
-    if (sum_d == '0) begin
+    if (exact_zero) begin
       sign_d = a_sign & b_sign;
     end
     if (a_inf || b_inf) begin

@@ -3,6 +3,7 @@
 ../../../rtl/front/dgs_front_pkg.sv
 tb_front_pkg.sv
 ../../../rtl/common/dgs_fifo.sv
+-F ../../../rtl/common/dgs_ram.f
 ../../../rtl/common/dgs_ram_1r1w.sv
 ../../../rtl/fp/dgs_fp_round.sv
 ../../../rtl/fp/dgs_fp_rcp_table.sv

@@ -1,6 +1,7 @@
 +incdir+../../../rtl/common
 ../../../rtl/pkg/dgs_pkg.sv
 ../../../rtl/common/dgs_fifo.sv
+-F ../../../rtl/common/dgs_ram.f
 ../../../rtl/common/dgs_ram_1rw.sv
 ../../../rtl/common/dgs_ram_1r1w.sv
 ../../../rtl/sorter/dgs_sorter_pkg.sv

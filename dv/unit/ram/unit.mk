@@ -1,0 +1,3 @@
+UNIT_TESTS += test-ram
+test-ram:
+	$(call sim_run,dv/unit/ram/tb.f,tb_ram,$(SEED),)

@@ -1,0 +1,25 @@
+// Simulation model of the platform's 2048-word by 39-bit single-port RAM macro.
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  logic [38:0] mem_q[2048];
+
+  // The read data changes only on a read. The macro's Liberty file does not
+  // say what it shows after a write, so this holding behaviour is assumed.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule
