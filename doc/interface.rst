@@ -359,10 +359,11 @@ job posts PARAM at once and accesses no memory. A job is invalid when:
   of 64 (128 for the color plane with FP16 output), or the stride is below
   ceil(width/16) x 64 bytes (x 128 for the color plane with FP16 output);
 - the strip height is 0;
-- DILATION is not a finite binary32 value of at least 2^-20 (0x3580_0000).
+- DILATION is not a finite binary32 value of at least 2^-10 (0x3A80_0000).
   Every eigenvalue of a projected covariance is at least the dilation, so the
-  bound keeps the largest conic coefficient below 2^20 and every splat inside
-  the fixed-point range of the blend lanes.
+  bound keeps the largest conic coefficient below 2^10. The blend lanes
+  evaluate the quadratic in fixed point scaled to that coefficient, and the
+  bound keeps their rounding within the accuracy targets.
 
 Each job posts one status word when it ends. STAT_HEAD and STAT_KEYS show the
 oldest unread word and have no read side effect. STAT_HEAD reads 0 when the

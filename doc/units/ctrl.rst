@@ -54,7 +54,7 @@ The staging registers (40 job words and 2 x 27 view words) are flops, and
 evaluates the PARAM rules on that packed job in two register stages, and the
 result is written into the queue entry beside the job. The checks read
 GAUSS_COUNT in full 32 bits, because ``job_t`` keeps only 20 of them. The
-DILATION check compares bits 30:0 with 0x3580_0000 as an integer, which
+DILATION check compares bits 30:0 with 0x3A80_0000 as an integer, which
 orders positive binary32 values, and refuses a set sign bit and an all-ones
 exponent, so zero, negative values, subnormals, infinity and NaN all fail. An
 AXI4-Lite write takes three clocks at least, so the result always covers the
@@ -207,9 +207,9 @@ register header and the register rules.
      - a status post in the clock of an IRQ_STATUS clear leaves bit 0 set
    * - PARAM
      - 32 invalid jobs each post PARAM without a start, 11 of them for
-       DILATION (0x357F_FFFF, +0, -0, a subnormal, -2^-20, -0.3, both
+       DILATION (0x3A7F_FFFF, +0, -0, a subnormal, -2^-10, -0.3, both
        infinities and three NaNs), a one-view job with a bad view 1, an FP16
-       job with wide strides and jobs with DILATION 0x3580_0000 and
+       job with wide strides and jobs with DILATION 0x3A80_0000 and
        0x7F7F_FFFF run
    * - queue full
      - one running and eight queued, the ninth submit refused with
@@ -257,7 +257,7 @@ run with seed 1:
    * - DILATION check left out of the result
      - ``dilation_checked`` assertion
    * - DILATION bound compared with ``>``
-     - status of the job at 0x3580_0000
+     - status of the job at 0x3A80_0000
    * - sign bit of DILATION not checked
      - status of the job at -0
    * - all-ones exponent of DILATION not checked

@@ -252,8 +252,8 @@ simulator and checks these jobs in turn.
   random output backpressure. Fetch with FP32 records and one view.
 - One job for each SH degree up to ``ShDegreeMax``.
 - A job without dilation, which must show determinant culls, and a job with
-  DILATION at 0x3580_0000 (2^-20), the least a job may have, where flat
-  splats have conic coefficients near 2^20.
+  DILATION at 0x3A80_0000 (2^-10), the least a job may have, where flat
+  splats have conic coefficients near 2^10.
 - A flush after an error beat in mid-job, which must drain every unit to
   idle, then a normal job. A reset in mid-job, then a job that starts in the
   first clock after reset.

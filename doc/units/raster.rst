@@ -95,24 +95,32 @@ record. ``K`` below -26 is raised to -26. The setup latency is 17 clocks.
 Range of the splat scale
 ------------------------
 
-Job validation refuses a DILATION below 2^-20. We show that the conic then
-never needs ``K`` above 21, so the setup has no skip for a large ``K``. The
+Job validation refuses a DILATION below 2^-10. We show that the conic then
+never needs ``K`` above 11, so the setup has no skip for a large ``K``, and
+that the lane words are then fine enough for the accuracy targets. The
 assertion ``ConicBeyondScale`` of ``dgs_raster_scale`` still flags a valid,
 finite record whose conic asks for more than 22.
 
 - Every eigenvalue of the projected covariance ``S`` is at least the
-  dilation, so every eigenvalue of the conic ``S^-1`` is at most 2^20.
+  dilation, so every eigenvalue of the conic ``S^-1`` is at most 2^10.
 - The record's ``a = Syy/D`` and ``a*r^2 + e = Sxx/D`` are the diagonal
-  entries of ``S^-1``, so both are at most 2^20. The projection forms ``D``
+  entries of ``S^-1``, so both are at most 2^10. The projection forms ``D``
   as a sum of squares and dilation terms, so its binary32 result is within a
   few ulps.
 - ``a``, ``r`` and ``e`` are float24 with 15 fraction bits, so each is
   rounded by at most 2^-16 relative. All terms of ``a*r^2 + e`` are
-  non-negative, so the stored values give at most ``2^20 (1 + 2^-16)^3``.
+  non-negative, so the stored values give at most ``2^10 (1 + 2^-16)^3``.
 - The setup scales by ``L = 0.7213`` and rounds about four times in
-  binary32. ``c20`` and ``c02`` stay below ``0.7214 * 2^20``, which is below
-  2^20, so their binary32 exponent is at most 19.
-- ``K`` is that exponent plus 2, at most 21, against the limit of 22.
+  binary32. ``c20`` and ``c02`` stay below ``0.7214 * 2^10``, which is below
+  2^10, so their binary32 exponent is at most 9.
+- ``K`` is that exponent plus 2, at most 11, against the limit of 22.
+- The coefficient words hold ``QFrac = 28`` fraction bits below 2^K, so each
+  is rounded by at most 2^(K-29). With pixel offsets of at most 15 the
+  weights of the six words of a pixel sum to less than 2^10, so ``y`` is off
+  by less than 2^(K-19), at most 2^-8 for ``K = 11``. That moves alpha by
+  less than 0.3% relative, below one RGBA8 step. At the earlier bound of
+  2^-20 (``K = 21``) the same sum allows an error of 4 in ``y``, and
+  ``tb_raster`` saw colour errors of up to 164 LSB there.
 
 The support level can still ask for a larger ``K``, but only for ``K_SIGMA``
 above about 54,000, since ``L*k^2`` must reach 2^31. ``K`` is then held at 22
@@ -421,11 +429,6 @@ it only as the ``trans_next_i`` and ``sum_next_i`` arrays.
 Known limits
 ------------
 
-- At the dilation bound a splat needs ``K = 21``, where the lane words keep
-  only 7 fraction bits of ``y`` and the coefficients of a tile origin 16
-  pixels away are near 2^27 in binary32. ``tb_raster`` scores such splats
-  apart (see Verification): a few pixels that the reference blends are not
-  blended, and colour errors reach 164 LSB.
 - The setup rounds in binary32. A long, thin splat evaluated far from its
   centre has ``w`` as the small difference of large terms, with an error of
   up to 2^-24 times ``|X0|``.
@@ -505,11 +508,12 @@ one slot (``256/Lanes`` clocks), and at 256 lanes no clock inside the run may
 pass without a row. The array with two output banks, run on a copy, took 30.5
 clocks per tile at 256 lanes in run 2 and fails both checks.
 
-The dilation-bound tiles hold round splats of variance 2^-20 within 0.002
-pixel of a pixel centre and thin splats of variance 9 by 2^-20. They are
-scored apart from the targets and do not fail the run: the testbench reports
-the pixels that only the reference blends, those that only the design blends,
-and the RGB channels beyond 1 LSB.
+The dilation-bound tiles hold round splats of variance 2^-10 within 0.06
+pixel of a pixel centre and thin splats of variance 9 by 2^-10. They are
+scored apart: the testbench reports the pixels that only the reference
+blends, those that only the design blends and the RGB channels beyond 1 LSB,
+and a channel beyond 4 LSB fails the run. ``make test-raster`` (seed 1) gives
+512 pixels, none blended by one side only, and a worst channel of 1 LSB.
 
 .. list-table::
    :header-rows: 1

@@ -16,7 +16,7 @@ module dgs_ctrl_check
   localparam int unsigned TileBytes = 64;
   localparam int unsigned TileBytesFp16Color = 128;
   localparam int unsigned StrideW = 32;
-  localparam logic [30:0] DilationMin = 31'h3580_0000;  // 2^-20
+  localparam logic [30:0] DilationMin = 31'h3A80_0000;  // 2^-10
 
   // Bytes of one row of tiles in a plane of 4-byte pixels
   logic [StrideW-1:0] row_bytes;

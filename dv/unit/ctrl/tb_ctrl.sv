@@ -548,11 +548,11 @@ module tb_ctrl;
       cases.push_back('{AView0 + 12'h50, 32'd1056, 32'd1024});  // stride not 64-aligned
       cases.push_back('{AView0 + 12'h48, 32'h0200_0020, 32'h0200_0000});  // color base
       cases.push_back('{ACfg, 32'h0000_013A, 32'h0000_0132});  // FP16 out, stride 1024 < 2048
-      cases.push_back('{ADilation, 32'h357F_FFFF, 32'h3E99_999A});  // just below 2^-20
+      cases.push_back('{ADilation, 32'h3A7F_FFFF, 32'h3E99_999A});  // just below 2^-10
       cases.push_back('{ADilation, 32'h0000_0000, 32'h3E99_999A});  // +0
       cases.push_back('{ADilation, 32'h8000_0000, 32'h3E99_999A});  // -0
       cases.push_back('{ADilation, 32'h0040_0000, 32'h3E99_999A});  // subnormal
-      cases.push_back('{ADilation, 32'hB580_0000, 32'h3E99_999A});  // -2^-20
+      cases.push_back('{ADilation, 32'hBA80_0000, 32'h3E99_999A});  // -2^-10
       cases.push_back('{ADilation, 32'hBE99_999A, 32'h3E99_999A});  // -0.3
       cases.push_back('{ADilation, 32'h7F80_0000, 32'h3E99_999A});  // +infinity
       cases.push_back('{ADilation, 32'hFF80_0000, 32'h3E99_999A});  // -infinity
@@ -587,12 +587,12 @@ module tb_ctrl;
       pop_check(16'h201, StatusOk);
       wr(ACfg, 32'h0000_0132);
       // the dilation bound itself and the largest finite value pass
-      wr(ADilation, 32'h3580_0000);
+      wr(ADilation, 32'h3A80_0000);
       wr(ATag, 32'h202);
       wr(ACmd, 32'h1);
       wait_posts(1);
       pop_check(16'h202, StatusOk);
-      if (last_job.dilation != 32'h3580_0000) fail("dilation at the bound did not reach the units");
+      if (last_job.dilation != 32'h3A80_0000) fail("dilation at the bound did not reach the units");
       wr(ADilation, 32'h7F7F_FFFF);
       wr(ATag, 32'h203);
       wr(ACmd, 32'h1);

@@ -959,11 +959,11 @@ module tb_front;
       run_job("fetch FP16, no dilation", 1'b0);
       if (cull_count[CullDet] == 0) fail("no determinant cull seen");
 
-      // the least dilation a job may have, where flat splats have conics near 2^20
+      // the least dilation a job may have, where flat splats have conics near 2^10
       setup_job(2, RecFp16, ShDegreeMax, 256, 256, 40'h5_8000);
-      job.dilation = 32'h3580_0000;
+      job.dilation = 32'h3A80_0000;
       build_scene(200, 60);
-      run_job("fetch FP16, dilation 2^-20", 1'b0);
+      run_job("fetch FP16, dilation 2^-10", 1'b0);
 
       // flush with an error beat, then a normal job
       setup_job(2, RecFp16, ShDegreeMax, 256, 256, 40'h3_0000);

@@ -139,9 +139,9 @@ module tb_raster;
     num_recs++;
   endtask
 
-  // Splats at the smallest dilation that a job may have, 2^-20 pixels squared:
+  // Splats at the smallest dilation that a job may have, 2^-10 pixels squared:
   // round ones near pixel centres and thin ones along a row
-  localparam real DilationMin = 1.0 / 1048576.0;
+  localparam real DilationMin = 1.0 / 1024.0;
   bit bound_tile[MaxTiles];
 
   task automatic add_bound_tile();
@@ -156,13 +156,13 @@ module tb_raster;
     tiles[s].seq = tile_seq_t'(s);
     tile_first[s] = num_recs;
     for (int unsigned k = 0; k < 8; k++) begin
-      u = 16.0 * tx + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.004;
-      v = 16.0 * ty + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.004;
+      u = 16.0 * tx + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.12;
+      v = 16.0 * ty + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.12;
       add_splat_cov(u, v, DilationMin, DilationMin, 0.0, 2.0 + k, 0.5 + 0.5 * urand());
     end
     for (int unsigned k = 0; k < 4; k++) begin
       u = 16.0 * tx + 8.0 + (urand() - 0.5) * 8.0;
-      v = 16.0 * ty + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.002;
+      v = 16.0 * ty + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.06;
       add_splat_cov(u, v, 9.0 + DilationMin, DilationMin, 0.0, 10.0 + k, 0.9);
     end
     tile_count[s] = 12;
@@ -441,9 +441,8 @@ module tb_raster;
   bit verbose;
   int unsigned shown;
 
-  // Splats at the dilation bound are scored on their own and reported without
-  // failing the run. At a splat scale of 2^21 the lane words keep only 7
-  // fraction bits of y, which the known issues list.
+  // Splats at the dilation bound are scored on their own. A channel beyond
+  // 4 LSB fails the run, the other counts are reported.
   int unsigned bound_pixels, bound_missing, bound_extra, bound_over1, bound_worst_lsb;
 
   task automatic score_bound(input int unsigned s, input int unsigned p, input real t_d,
@@ -707,6 +706,7 @@ module tb_raster;
     $display(
         "dilation bound: %0d pixels, %0d blended by the reference only, %0d by the design only, %0d RGB channels beyond 1 LSB, worst %0d LSB",
         bound_pixels, bound_missing, bound_extra, bound_over1, bound_worst_lsb);
+    if (bound_worst_lsb > 4) $error("dilation bound: a channel is %0d LSB off", bound_worst_lsb);
     $display("transmittance worst abs error %g, depth sum worst rel error %g", worst_trans,
              worst_depth);
     for (int d = 0; d < Builds; d++)
