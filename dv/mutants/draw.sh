@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draws mutant lines from the unit RTL and appends them to table.tsv.
 # Usage: draw.sh COUNT SEED  (half of COUNT from control lines, half from datapath lines)
-# DRAW_UNITS limits the draw to some unit folders, for lines added to one unit.
+# DRAW_UNITS limits the draw to some unit folders, and DRAW_FILES to some
+# files of them, for lines added to one unit.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
@@ -14,9 +15,14 @@ trap 'rm -rf "$work"' EXIT
 # A candidate holds an operator of the fault list and is not a comment,
 # declaration, assertion or preprocessor line.
 for dir in ${DRAW_UNITS:-ctrl mem fp front binner sorter splat raster writer}; do
-  for file in rtl/$dir/*.sv; do
+  for file in ${DRAW_FILES:-rtl/$dir/*.sv}; do
+    [[ "$file" == rtl/$dir/* ]] || continue
     [ -e "$file" ] || continue
-    grep -n -E "( == | != | && | \|\| | < | > | \+ | - |1'b1|1'b0|!|~)" "$file" \
+    # Lines inside a multi-line assertion or cover macro are numbered out
+    awk '/`DGS_(ASSERT|COVER)/ { depth = 0; inside = 1 }
+         { if (inside) { print ""; n = gsub(/\(/, "("); m = gsub(/\)/, ")"); depth += n - m;
+                         if (depth <= 0) inside = 0 } else print }' "$file" \
+      | grep -n -E "( == | != | && | \|\| | < | > | \+ | - |1'b1|1'b0|!|~)" \
       | grep -v -E "^[0-9]+:[[:space:]]*(//|\`|localparam|parameter|logic|typedef|input|output|import|module|endmodule)" \
       | grep -v -E "DGS_ASSERT|DGS_COVER|assert|cover|clk_i, rst_ni\)|\\\$(past|error|fatal|display)" \
       | sed "s|^|$dir\t$file\t|" || true
@@ -52,7 +58,8 @@ apply() {
   printf '%s' "$text"
 }
 
-next=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
+last=$({ grep -v '^#' "$table" || true; } | awk -F'\t' '{ n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 0 }')
+next=$((last + 1))
 if [ ! -s "$table" ]; then
   printf '# Deliberate test bugs. run.sh applies each row to a copy of the tree, never to the product.\n' > "$table"
   printf '# id\tunit\tfile\tline\told\tnew\ttest\n' >> "$table"
