@@ -4,10 +4,10 @@ Binner
 The binner turns the projected splats of a job into 2D records and per-tile key
 lists. Pass one packs and writes every record and counts the tiles that each
 splat covers. Band planning cuts the views into bands that fit a key-buffer
-half. Pass two reads the records of a band's view back, recomputes the same
-coverage and scatters the keys into the half through a write-combining buffer.
-One coverage block serves both passes, so the counts of pass one and the keys
-of pass two agree by construction.
+half. Pass two reads the records of a band's view back, two per clock,
+recomputes the same coverage and scatters the keys into the half through a
+write-combining buffer. One coverage datapath serves both passes, so the
+counts of pass one and the keys of pass two agree by construction.
 
 Structure
 ---------
@@ -26,7 +26,7 @@ Structure
    * - ``dgs_binner_recwr``
      - 1 KB staging per view and buffer, aligned record bursts
    * - ``dgs_binner_cover``, ``dgs_binner_cover_row``
-     - coverage: per-splat set-up and eight row lanes
+     - coverage: two per-splat set-ups and eight row lanes
    * - ``dgs_binner_pkg``, ``dgs_binner_recip``, ``dgs_binner_sqrt``
      - number format and pipelined steps of the coverage datapath
    * - ``dgs_binner_delay``
@@ -39,9 +39,10 @@ Structure
    * - ``dgs_binner_table``
      - tile table of a band and the fill state of its tiles
    * - ``dgs_binner_readback``
-     - record read-back with a 128-beat buffer, one record per clock
+     - record read-back with a 256-beat buffer, one beat (two records) per
+       clock
    * - ``dgs_binner_scatter``, ``dgs_binner_wcb``
-     - span planning and expansion, and the eight write-combining banks
+     - span planning and expansion, and the sixteen write-combining banks
 
 The binner has one write port. Record writes, tile-table writes and key
 bursts go through a fixed-priority arbiter that holds an offered request until
@@ -99,15 +100,16 @@ stage, adds split into align and normalize stages, and reciprocal and square
 root as one-bit-per-stage recurrences (25 and 24 stages). Means and strip
 edges are signed fixed point with 12 fraction bits, so ``dy`` is exact. An
 input register and the per-splat set-up (reciprocals of a and e, ``X``,
-``r L / e``) take 60 stages and each row lane 41 stages. All stages share one
-advance enable, which drops only when the consumer stalls.
+``r L / e``) take 60 stages and each row lane 43 stages. The two adds of each
+interval end and the tile-column clamp have a stage each. All stages share
+one advance enable, which drops only when the consumer stalls.
 
 The fields that ride along the reciprocal, square root and row latencies go
 through delay lines. A line of more than 4,096 bits is a circular buffer in a
 ``dgs_ram_1r1w`` of ``Depth - 1`` words followed by one output register. Each
 advance writes one word and reads the oldest one, so the line behaves exactly
 like the shift register it replaces, and the consumer sees a register. The
-lines past the reciprocals and the square root of the set-up and the row
+lines past the reciprocals and the square root of each set-up and the row
 lanes' group line are in RAMs. The lanes' own lines are below 4,096 bits and
 stay in flops.
 
@@ -115,16 +117,30 @@ The lanes take eight tile rows per clock. A splat with more rows holds the
 input for one clock per eight rows. Counters are banked by ``ty mod 8``, so the
 eight rows of a group always hit different banks.
 
+Pass two feeds the block a pair of records with every take. The second
+record runs through a set-up of its own, which advances with the first, and
+the lanes split into two halves of four. Each record takes consecutive rows
+in its half, and the pair holds the input for one clock per four rows of the
+taller record. A group then carries both records' user fields, and lanes 4 to
+7 belong to the second one. In pass one the second set-up stays empty and
+both halves serve the one record, so the lanes see exactly the rows and
+operands of a single-record group. The set-ups are identical logic, so a
+record's spans do not depend on the half that it lands in.
+
 Counters
 --------
 
 Each bank has a start RAM and an end RAM (20 bits, 2 x 12 x 90 words, address
 ``((ty / 8) * 2 + view) * 90 + tx``). A span adds one to ``start[tx_lo]`` and
-one to ``end[tx_hi]``. Each RAM does one read-modify-write per clock with a
-one-entry forward of the previous write, which the read of the next clock
-misses. The count of a tile is the running sum ``sum start[<= tx] - sum
-end[< tx]`` along its row. Two RAMs per bank were chosen over one RAM with two
-updates per clock because the wrappers have one write port.
+one to ``end[tx_hi]``. Each RAM takes one read-modify-write per clock. The
+read data is registered and the incremented count is written two clocks after
+the read, so the reads of the next two updates miss that write, and the last
+two writes are forwarded. The count of a tile is the running sum ``sum
+start[<= tx] - sum end[< tx]`` along its row. Two RAMs per bank were chosen
+over one RAM with two updates per clock because the wrappers have one write
+port. Counts leave the block through a register, and a conversion writes its
+count back one clock after the read, so no path runs from a RAM's read data
+into a RAM.
 
 At job start a sweep zeroes the rows in use, ``ceil(TY/8) * 2`` row pairs of
 TX words, in all banks at once. ``proj_ready_o`` and ``color_ready_o`` stay low
@@ -165,48 +181,58 @@ the table writes have their responses. Pass one has already waited for every
 record write response, which fences the read-back.
 
 The read-back issues 16-beat bursts (aligned tail as for writes) while its
-128-beat buffer has room for them. Beats marked err are counted and dropped.
-It hands over one record per clock, skipping culled records and the odd tail.
-The key is the record's depth bits over the Gaussian index.
+256-beat buffer has room for them. The buffer covers 150 clocks of latency at
+one beat per clock. Beats marked err are counted and dropped. It hands over
+both records of a beat per clock, with the valid bit cleared for a culled
+record and for the odd tail, which the coverage block then treats as empty.
+A beat with no valid record is dropped at once. The key is the record's depth
+bits over the Gaussian index.
 
 Scatter
 -------
 
-Tile (tx, ty) belongs to write-combining bank ``(tx + 3 ty) mod 8``. A run of
-eight neighbouring tiles of one row therefore uses every bank once, and the
-short spans of neighbouring rows mostly use different banks. A row is cut into
-full runs of eight tiles and a tail of one to eight tiles.
+Tile (tx, ty) belongs to write-combining bank ``(tx + 3 ty) mod 16``. A row is
+cut into full runs of eight neighbouring tiles and a tail of one to eight
+tiles. A run uses eight different banks, and the short spans of neighbouring
+rows mostly use different banks. Sixteen banks were chosen over eight because
+a group of pass two carries two records, about 11.6 keys on the measured
+scene, which eight banks cannot take in one clock.
 
 On its way into the 2-entry group queue, every row of a group is planned:
-whether it lies in the band, its full runs, its tail and the banks the tail
-touches. The pairs of tails that share a bank are marked too. The expander
-works from the queue's registers and only makes choices on these precomputed
-bits:
+whether it lies in the band, its full runs, its tail, the banks of the tail
+and the bank of each run's first tile. The pairs of tails that share a bank
+are marked too. The expander works from the queue's registers and only makes
+choices on these precomputed bits:
 
 - The held group sends, in one clock, every pending tail that shares no bank
   with an earlier tail taken in that clock (row order). When its tails are
-  done it sends its full runs, one per clock, each to all eight banks.
+  done it sends its full runs, one per clock, each to eight banks.
 - The held group's last clock is known without the row-order choice. It is
   the clock where no two pending tails clash and no full run is left, or the
   clock of the last full run.
-- In that clock the next group's tails join in row order wherever their banks
-  are free. What is left of the next group becomes the held group.
+- In every clock the next group's tails join in row order on banks that no
+  pending tail and no current run of the held group touches. The queue head
+  keeps a mask of the tails already sent. What is left of the next group
+  becomes the held group after the held group's last clock.
 
-For rows of up to eight tiles this packs the tails first-fit in row order.
-The keys of one tile may go out in any order, so full runs can follow the
-tails. The expander's choice is two short chains of gates over eight rows.
-Each bank takes its keys through a 2-entry queue, so neither the coverage
-block's stall nor a bank's stall waits on the expander's decision.
+Keys of lanes 0 to 3 carry the group's first key and lanes 4 to 7 the second,
+and every bank takes the key of the row that feeds it. The keys of one tile
+may go out in any order, so list contents match pass one but the order inside
+a list depends on the timing. Each bank takes its keys through a 2-entry
+queue, so neither the coverage block's stall nor a bank's stall waits on the
+expander's decision.
 
-A bank is a three-stage pipeline:
+A bank is a four-stage pipeline:
 
 1. Read the tile's fill state.
-2. Form the key's position (list base plus keys emitted), write the state back
-   with one forward for back-to-back keys of a tile. A key past the tile's
-   count is dropped and raises ``err_internal_o``.
-3. Place the key in the slot of its set. The bank has 32 sets, indexed by
-   ``{ty[3:0], tx[3]}``, of one slot each (256 slots in all). A band holds one
-   view, so the view needs no place in the index. A slot covers one
+2. Register the read data.
+3. Form the key's position (list base plus keys emitted) and write the state
+   back. The reads of the next two keys miss that write, so the last two
+   writes are forwarded. A key past the tile's count is dropped and raises
+   ``err_internal_o``.
+4. Place the key in the slot of its set. The bank has 16 sets, indexed by
+   ``ty mod 16``, of one slot each (256 slots in all). A band holds one view,
+   so the view needs no place in the index. A slot covers one
    256-byte-aligned block of one tile's list and keeps the range of key
    positions written.
 
@@ -216,11 +242,21 @@ set evicts the slot, which costs one clock. Each set has two key buffers, so a
 flush can drain while the set refills. Even and odd key positions sit in two
 RAMs, so a flush reads two keys per clock and only the lines it touched. It
 writes the smallest aligned burst of 1, 2 or 4 beats that holds those lines,
-with strobes for its keys.
+with strobes for its keys. The burst address is registered while the lines
+are read.
+
+A round-robin arbiter moves one bank's request per clock into a request
+register, and only that register faces the binner's write port. Granted banks
+queue up for their beats.
 
 At band end every valid slot is flushed, and a sweep of the fill states
 compares keys emitted with the counts. A mismatch raises ``err_internal_o``
 with an assertion unless a memory error has been seen in the job.
+
+Up to sixteen keys are placed per clock, while ``perf_keys_o`` has four bits.
+The scatter therefore carries a backlog and reports at most fifteen keys per
+clock. A band ends only once the backlog is empty, so the counter is exact at
+every band hand-off.
 
 Hand-off, flush and idle
 ------------------------
@@ -236,51 +272,190 @@ clock late, from the drain state, because the flush input would otherwise run
 through the request multiplexer to the port. The port's request valid drops in
 the flush clock itself. ``perf_pass1_o`` is high from job start
 until the last splat is counted and the record writes have their responses.
-``perf_keys_o`` counts the keys placed in the buffer each clock.
+``perf_keys_o`` counts the keys placed in the buffer, through the backlog
+described under Scatter.
 
 Rates
 -----
 
 Figures below come from ``make perf-binner`` (measured scene of the
 specification: 256 x 256, two views, N = 20,000, radii 3 to 30 pixels, fixed
-150-cycle memory latency, no backpressure).
+150-cycle memory latency, no backpressure). The first column is the binner
+with one record per clock in pass two and eight banks, the second the
+current one.
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
-     - Result
+     - One record, eight banks
+     - Two records, sixteen banks
      - Target
    * - pass-one cycles, eight rows per clock
      - 40,258
-     - G = 40,000
-   * - pass-one cycles, four rows per clock (variant of the top with ``RowLanes = 4``)
-     - 42,704
+     - 40,258
      - G = 40,000
    * - keys emitted / float64 required keys
      - 232,571 / 226,466 (+2.7 %)
+     - 232,571 / 226,466 (+2.7 %)
      -
+   * - pass-two scatter cycles, view 0
+     - about 24,600
+     - 15,405
+     - max(N/2, K/8), about 14,550
    * - pass-two scatter cycles, both views
      - 49,215
-     - max(N/2, K/8) per view, about 14,500
+     - 30,671
+     -
    * - scatter rate
      - 4.73 keys per clock
-     - 8 keys per clock peak
-   * - coverage latency (record in to row spans out)
-     - 101 clocks (first record of the coverage testbench, read with a probe module)
+     - 7.58 keys per clock
+     - 8 keys per clock
+   * - binner job cycles (start to last band out)
+     - 91,659
+     - 73,349
      -
 
-With four rows per clock, 2,382 cycles of pass one were input stalls of
-splats with five rows (read with a probe module), so we build eight lanes.
+Two records per clock with the eight banks of before gave 45,290 scatter
+cycles (5.14 keys per clock). The groups of a pair carry about 11.6 keys, and
+most needed a second clock in the expander, so we went to sixteen banks.
 
-Pass two falls short of the plan's two records per clock. The read-back and
-the coverage block take one record per clock, and the scatter needs about 1.23
-clocks per record on this scene, mostly because some groups need a second
-clock in the expander. The scatter of view 0, about 24,600 cycles, is
-therefore exposed for about 1.7 times its budget. On wide views with records in random
-order the direct-mapped sets evict often, so the rate falls to about 0.67 keys
-per clock (the ``wild`` job of ``make test-binner``, 1440 x 1000, with random
-memory latency and backpressure).
+Each block was checked at two records per clock:
+
+- The read-back hands over one beat per clock while its buffer holds data
+  (``beat_rate`` assertion), and its 256 beats cover the 150-clock latency.
+- The coverage block takes a pair per clock for records of up to four tile
+  rows. On the measured scene the scatter stalled it for 7,318 of the 30,671
+  clocks (read with a probe module).
+- The counters are not used in pass two, so they see no change in rate.
+- The banks of the combining buffer take one key per clock each. On the
+  measured scene the expander sent keys to an average of 7.58 of the sixteen
+  banks per clock and waited on a full bank queue in 655 clocks (probe). The
+  write port then limits the rate, since a beat carries about 7.85 keys on
+  this scene.
+
+With four rows per clock, 2,382 cycles of pass one were input stalls of
+splats with five rows (read with a probe module, before the pass-two changes,
+42,704 pass-one cycles), so we build eight lanes.
+
+Full-size scatter
+-----------------
+
+``make perf-binner-full`` runs pass one and pass two on a stereo job of
+1440 x 1440 pixels per view with N = 524,288 Gaussians from the testbench's
+generator (the measured scene's radii, aspects and depths, fixed seed). View 1
+sees each splat shifted by the disparity of a 0.064 baseline at fx = 1440.
+Memory has a fixed 150-clock latency, and at most 32 writes are in flight, as
+at the memory port. The same splats run once in random storage order and once
+sorted by the Morton code of their view-0 mean. The key buffer holds each view
+in one band. The run takes about eleven minutes and 4 GB, so it is not part of
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Random order
+     - Morton order
+   * - pass-one cycles (G = 1,048,576)
+     - 1,050,930
+     - 1,050,930
+   * - keys, view 0 / view 1
+     - 3,294,492 / 3,272,478
+     - 3,294,492 / 3,272,478
+   * - scatter cycles, view 0 / view 1
+     - 15,273,388 / 15,168,335
+     - 574,595 / 575,739
+   * - scatter rate, view 0
+     - 0.22 keys per clock
+     - 5.73 keys per clock
+
+The job at this size is estimated from these rates. The back end is taken at
+0.58 clocks per key, the rate of the measured scene's job in
+``make test-top-throughput`` (201,515 cycles, less pass one, planning, the
+scatter of view 0 and the tail, over 232,571 keys). The full-size scene has
+about 406 keys per tile and view, against 454 on the measured scene. The
+scatter of view 1 hides under the back end of view 0 when it is shorter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Random order
+     - Morton order
+   * - pass one
+     - 1,050,930
+     - 1,050,930
+   * - planning (2 x 8,100 tiles) and the tile table of view 0
+     - 24,300
+     - 24,300
+   * - scatter of view 0
+     - 15,273,388
+     - 574,595
+   * - back end of view 0, or scatter of view 1 if longer
+     - 15,168,335
+     - 1,910,805
+   * - back end of view 1
+     - 1,898,037
+     - 1,898,037
+   * - job
+     - about 33.4 million
+     - about 5.46 million
+   * - frame time, 72 Hz per eye at 480 MHz
+     - 6.67 million
+     - 6.67 million
+
+In Morton order the job fits the frame time with about 18 % to spare. In
+random order it takes about five frame times. There the scatter is bound by
+the write port: 32 writes in flight over 150 clocks allow about 0.21 bursts
+per clock, and random order leaves about one key per burst, because a bank's
+16 slots serve 506 tiles of the band. To fit the frame time the random job
+needs about 1.84 keys per clock, so 8.6 keys per burst, more than one full
+line per burst. More ways in the same 256 slots would not change this,
+because the misses come from capacity rather than from the mapping. It takes
+a slot for nearly every tile of the band, kept until it has collected more
+than a line, which at this size means at least 8,100 x 128 bytes, about 1 MB,
+sixteen times the plan's buffer. We did not try set associativity for that
+reason.
+
+The ``WcbSets`` parameter sizes the buffer for this question only. Sets past
+64 per bank keep their tags in flops above the project's limit for flop
+arrays, so such a build would need the tags in a RAM.
+``make perf-binner-full-sets WCB_SETS=<n>`` runs the random-order job with n
+sets per bank, and the first row below is the random job of
+``make perf-binner-full``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sets per bank
+     - Slots
+     - Key RAM, with the second buffers
+     - Scatter rate, view 0
+     - Scatter cycles, view 0 / view 1
+     - Job estimate
+   * - 16 (built)
+     - 256
+     - 128 KB
+     - 0.22 keys per clock
+     - 15,273,388 / 15,168,335
+     - about 33.4 million
+   * - 256
+     - 4,096
+     - 2 MB
+     - 0.32 keys per clock
+     - 10,336,515 / 10,234,028
+     - about 23.5 million
+   * - 1,024, a set for every tile
+     - 16,384
+     - 8 MB
+     - 6.11 keys per clock
+     - 539,208 / 536,270
+     - about 5.42 million
+
+We therefore keep 16 sets per bank (256 slots, 64 KB of slots and 64 KB of
+second buffers), and the specification asks for spatially coherent storage
+order.
 
 Verification
 ------------
@@ -292,7 +467,8 @@ channel, in-order return, optional error beat). Expected values come from
 float64 reference code written from the specification: record packing, and
 for every splat the required tiles (a pixel centre with ``q <= k^2`` on the
 packed values) and the allowed tiles (continuous strip, level
-``k^2 (1 + 2^-7)``, 0.75 pixel widening).
+``k^2 (1 + 2^-7)``, 0.75 pixel widening). The reference evaluates only the
+splat's bounding tile range, which keeps the full-size job within minutes.
 
 Each band handed over is checked against memory: half parity, view and row
 order, last flag, cap, fit in the half, table offsets (aligned, in order, not
@@ -333,7 +509,9 @@ burst is checked for size, alignment to its size and 4 KB crossings.
 
 ``make test-binner-cover`` runs the coverage block alone on 3,000 splats,
 including the 45-degree needle of eigenvalues 90,000 and 0.5 px^2, and also
-checks the keys against the float64 model of the unpacked conic.
+checks the keys against the float64 model of the unpacked conic. It feeds
+single records and pairs at random, with four lanes, and credits the spans
+of each half of the lanes to that half's record.
 ``make test-binner-delay`` runs four delay lines, three in RAMs and one in
 flops, with a random advance enable against a queue model.
 
@@ -348,12 +526,17 @@ flops, with a random advance enable against a queue model.
      - 0 errors, about 1 % extra tiles
    * - ``make test-binner-delay`` (seeds 1 and 2)
      - 0 errors, about 40,000 words checked
+   * - ``make test-binner-fix``
+     - 0 errors, 60,002 conversions checked
    * - ``make perf-binner``
+     - 0 errors, figures above
+   * - ``make perf-binner-full``
      - 0 errors, figures above
    * - ``tb_binner`` and ``tb_binner_delay`` built with ``verilator --binary
        --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM`` and run
-       with seed 1
-     - build without warnings, 0 errors on the same jobs
+       with seed 1, before the pass-two changes
+     - build without warnings, 0 errors on the same jobs. Not repeated since.
+       A Verilator lint of ``dgs_binner`` with the same options is clean.
 
 Two deliberate test bugs were applied by hand to copies of the RTL (never to
 the files in ``rtl/binner``) to see that the count check catches them. Both
@@ -370,47 +553,57 @@ runs ended with the ``count_check`` assertion and exit status 1.
    * - tile fill state set to one key less than the count
      - ``count_check`` assertion, ``err_internal_o``
 
+Assertions on the two-record path check that the second set-up holds a
+record only beside a pair, that every lane's row lies in its own record's
+rows, that a single record fills both halves with consecutive rows, that
+pairs start at an even index and leave out the odd tail, that the read-back
+hands over a beat per clock while it holds data, that no bank takes two runs
+in one clock and that the key backlog never wraps.
+
 Design-review rows covered here: R1 (keys take their depth from the record and
-are checked against it), R5 (pass-one cycles against G above) and R10 (every
+are checked against it), R5 (pass-one cycles against G above), R10 (every
 binner burst is checked for alignment to its size, with the key-buffer base
-placed 256 to 4,096 bytes before a page end).
+placed 256 to 4,096 bytes before a page end) and R14 (the full-size run
+above).
 
 Known limits
 ------------
 
-- Pass two runs at one record per clock and about 4.7 keys per clock on the
-  measured scene, below the plan's two records and eight keys per clock. The
-  read-back alone could hand over both records of a beat, but the coverage
-  block takes one record per clock and the eight banks already limit the
-  scatter. Two records per clock would need a second coverage set-up and
-  eight more row lanes, an expander that takes two groups per clock, and
-  about twice the banks to sustain eight keys per clock at the packing seen
-  here.
-- The write-combining sets are direct mapped, so wide views thrash.
-- The two deliberate test bugs above were run by hand. No make target runs
-  them.
-- The RAM depths of the counters (2,160) and fill states (1,080) are not
+- The scatter of view 0 on the measured scene takes 15,405 cycles against
+  the plan's max(N/2, K/8), about 14,550. It is exposed after pass one.
+- Pairs advance in lockstep, so a pair holds the coverage input for as many
+  clocks as its taller record needs.
+- At full size in random storage order the scatter runs at 0.22 keys per
+  clock and the job is estimated at about five frame times. The
+  specification asks for spatially coherent order instead. The estimate of
+  the whole job rests on the back-end rate of the measured scene, not on a
+  full-size run of the back end.
+- The key order inside a list now depends on timing. The specification
+  leaves it free, and the sorter sorts it.
+- The two deliberate test bugs above were run by hand, before the pass-two
+  changes. No make target runs them.
+- The RAM depths of the counters (2,160) and fill states (540) are not
   powers of two. Synthesis lint warns that the wrapper's read can pass the end
   of the array.
-- The delay lines in RAMs round their depth up to a power of two (23, 24 and
-  40 words to 32, 32 and 64), and the words past the line's length are never
-  used.
-- The binner meets the 2,080 ps clock in synthesis with the RAMs as black
-  boxes (``make -f syn/syn.mk synth-binner``, which also runs static timing).
-  The run gives 504,818 cells and an area of 75,527 um^2. Static timing at the
-  slow corner gives a worst setup slack of 122 ps with no failing endpoint,
-  and the fast corner a hold slack of 8 ps with ideal clocks. The worst setup
-  paths run from the job port into the read-back and through the coverage row
-  lanes. The synthesis estimate of the layout still misses the clock by
-  57 ps. Its worst paths are in the coverage row lanes, from counter read data
-  into RAM writes, and from the scatter's burst arbiter to the write-request
-  port. Static timing has no
-  access times for the black-box RAMs, so the paths that start or end at a RAM
-  must be checked again with the macros' timing models.
-- ``make -f syn/syn.mk synth-binner_cover`` stops, because that target does
-  not leave the RAMs as black boxes and the coverage block now has RAMs in its
-  delay lines. With the RAMs added as black boxes to that target, the run gave
-  181,836 cells, an area of 27,811 um^2 and a worst setup slack of 121 ps.
+- The delay lines in RAMs round their depth up to a power of two (23 and 24
+  words in each set-up and 42 in the group line, to 32, 32 and 64), and the
+  words past the line's length are never used.
+- The binner meets the 2,080 ps clock by the synthesis estimate of the
+  layout, with 14 ps to spare (``make synth-binner``: 655,701 cells, area
+  227,198 um^2, with the RAMs built from the platform's macros rather than
+  left as black boxes, so the figures do not compare with earlier runs). The
+  estimate had missed by 57 ps. For it the counters register the RAM read
+  data before the increment, counts leave the counter block through a
+  register, the fill states of the banks take a register stage after the RAM
+  read, the burst address of every bank and the scatter's request are
+  registered, the half base and the record base are registered per band, and
+  every row lane has two more stages. The worst path of the estimate now runs
+  through a partial product of the row lanes.
+- Netlist timing of the same run fails setup by 18,850 ps and hold by 21 ps
+  (``make synth-binner``). Every failing setup endpoint among the worst 3,000
+  is a write-mask pin of a RAM macro, which one unbuffered net drives in the
+  RAM wrapper, and the hold failures run from registers into the data pins of
+  the delay lines' macros with ideal clocks. Both are left to layout.
 - Lint of the binner alone reports ``SYNCASYNCNET`` on ``rst_ni``. The shared
   FIFO shows the same warning, so it comes from the common assertion macros.
   The Verilator build of the testbench shows it too, together with the

@@ -1,7 +1,9 @@
 // Tile binner: record packing, coverage counts, band planning and key scatter.
 `include "dgs_assert.svh"
 
-module dgs_binner (
+module dgs_binner #(
+    parameter int unsigned WcbSets = 16  // write-combining sets per bank
+) (
     input logic clk_i,
     input logic rst_ni,
     input dgs_pkg::job_t job_i,
@@ -97,6 +99,9 @@ module dgs_binner (
   logic unused_inputs;
   assign unused_inputs = ^{job_i, mem_wr_resp_err_i};
 
+  // The second record's view travels for symmetry and matches the first record's
+  logic unused_view_b;
+
   // JOIN AND PACK
   logic join_valid, join_ready, join_proj_ready, join_color_ready;
   proj_t  join_proj;
@@ -166,23 +171,26 @@ module dgs_binner (
   // COVERAGE, shared by both passes
   logic pass2;
   logic rb_valid, rb_ready;
-  rec2d_t rb_rec;
+  rec2d_t [1:0] rb_rec;
   gauss_idx_t rb_idx;
   logic band_view_q;
   logic cover_in_valid;
-  rec2d_t cover_in_rec;
-  logic [UserW-1:0] cover_in_user;
+  rec2d_t cover_in_rec, cover_in_rec_b;
+  logic [UserW-1:0] cover_in_user, cover_in_user_b;
   logic cover_out_valid, cover_out_ready, cover_out_last;
-  logic [UserW-1:0] cover_out_user;
+  logic [UserW-1:0] cover_out_user, cover_out_user_b;
   logic [RowLanes-1:0] span_valid;
   tile_coord_t [RowLanes-1:0] span_ty, span_lo, span_hi;
 
   assign pass2 = (state_q == StBandScan);
+  // Pass two hands both records of a read beat to the coverage block at once
   always_comb begin
+    cover_in_rec_b  = rb_rec[1];
+    cover_in_user_b = {band_view_q, rb_rec[1].depth, rb_idx | gauss_idx_t'(1)};
     if (pass2) begin
       cover_in_valid = rb_valid;
-      cover_in_rec   = rb_rec;
-      cover_in_user  = {band_view_q, rb_rec.depth, rb_idx};
+      cover_in_rec   = rb_rec[0];
+      cover_in_user  = {band_view_q, rb_rec[0].depth, rb_idx};
     end else begin
       cover_in_valid = join_valid && recwr_ready && (state_q == StPass1) && !flushing;
       cover_in_rec   = packed_rec;
@@ -204,9 +212,13 @@ module dgs_binner (
       .in_ready_o      (cover_in_ready),
       .in_rec_i        (cover_in_rec),
       .in_user_i       (cover_in_user),
+      .in_pair_i       (pass2),
+      .in_rec_b_i      (cover_in_rec_b),
+      .in_user_b_i     (cover_in_user_b),
       .out_valid_o     (cover_out_valid),
       .out_ready_i     (cover_out_ready),
       .out_user_o      (cover_out_user),
+      .out_user_b_o    (cover_out_user_b),
       .out_last_o      (cover_out_last),
       .out_span_valid_o(span_valid),
       .out_ty_o        (span_ty),
@@ -331,11 +343,15 @@ module dgs_binner (
       .band_tiles_o(band_plan_tiles)
   );
 
-  // The band in work is held in registers, away from the band table's read mux
+  // The band in work is held in registers, away from the band table's read mux,
+  // and so are the addresses that it takes from the job fields
+  addr_t half_base, rb_base;
   always_ff @(posedge clk_i) begin
     if (state_q == StBandWait) begin
       band_cur   <= band_plan;
       band_tiles <= band_plan_tiles;
+      half_base  <= job_i.keybuf_base + (band_plan.half ? addr_t'(half_bytes) : '0);
+      rb_base    <= job_i.view[band_plan.view].rec2d_base;
     end
   end
 
@@ -344,10 +360,8 @@ module dgs_binner (
   logic init_valid;
   tile_coord_t init_ty, init_tx;
   logic [KeyIdxW-1:0] init_base;
-  logic [CountW-1:0] init_count;
-  addr_t half_base;
+  logic [ CountW-1:0] init_count;
 
-  assign half_base   = job_i.keybuf_base + (band_cur.half ? addr_t'(half_bytes) : '0);
   assign table_start = (state_q == StBandTable) && first_q;
 
   dgs_binner_table #(
@@ -394,7 +408,7 @@ module dgs_binner (
       .clear_i       (clear),
       .stop_i        (stopping || (state_q != StBandScan)),
       .start_i       (rb_start),
-      .base_i        (job_i.view[band_cur.view].rec2d_base),
+      .base_i        (rb_base),
       .gauss_count_i (job_i.gauss_count),
       .done_o        (rb_done),
       .idle_o        (rb_idle),
@@ -414,10 +428,14 @@ module dgs_binner (
   logic scatter_ready, flush_all, flush_done, check_start, check_done, check_bad, err_over;
   logic scatter_idle;
   logic [3:0] keys;
-  logic [KeyW-1:0] scatter_key;
+  logic [1:0][KeyW-1:0] scatter_key;
 
-  assign scatter_key = {
+  assign scatter_key[0] = {
     cover_out_user[GaussIdxW+:32], {(32 - GaussIdxW) {1'b0}}, cover_out_user[GaussIdxW-1:0]
+  };
+  assign unused_view_b = cover_out_user_b[UserW-1];
+  assign scatter_key[1] = {
+    cover_out_user_b[GaussIdxW+:32], {(32 - GaussIdxW) {1'b0}}, cover_out_user_b[GaussIdxW-1:0]
   };
   assign cover_out_ready = pass2 ? scatter_ready : 1'b1;
   assign flush_all = (state_q == StBandFlush) && first_q;
@@ -426,7 +444,8 @@ module dgs_binner (
   dgs_binner_scatter #(
       .RowLanes(RowLanes),
       .CountW  (CountW),
-      .KeyIdxW (KeyIdxW)
+      .KeyIdxW (KeyIdxW),
+      .WcbSets (WcbSets)
   ) u_scatter (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -105,14 +105,24 @@ module dgs_binner_count
   logic [RowLanes-1:0][CountW-1:0] start_rdata, end_rdata;
   logic [RowLanes-1:0] bank_busy;
 
+  // A span update reads both RAMs, registers the read data and writes the
+  // incremented count two clocks after the read. The read of each of the next
+  // two updates misses that write, so the last two writes are forwarded.
+  logic scan2_valid_q, scan2_write_q;
+  logic [BankBits-1:0] scan2_bank_q;
+  logic [SlotAddrW-1:0] scan2_addr_q;
+  logic [CountW-1:0] scan2_count_q;
+
   for (genvar b = 0; b < RowLanes; b++) begin : g_bank
-    logic s_hit, e_hit;
+    logic s_hit;
     logic [SlotAddrW-1:0] s_addr, e_addr;
-    logic s1_valid_q, e1_valid_q;
-    logic [SlotAddrW-1:0] s1_addr_q, e1_addr_q;
-    logic s_fwd_valid_q, e_fwd_valid_q;
-    logic [SlotAddrW-1:0] s_fwd_addr_q, e_fwd_addr_q;
-    logic [CountW-1:0] s_fwd_q, e_fwd_q, s_new, e_new;
+    logic s1_valid_q, s2_valid_q;
+    logic [SlotAddrW-1:0] s1_addr_q, e1_addr_q, s2_addr_q, e2_addr_q;
+    logic [CountW-1:0] s_rd_q, e_rd_q;
+    logic [1:0] s_fwd_valid_q, e_fwd_valid_q;  // last write, the one before
+    logic [1:0][SlotAddrW-1:0] s_fwd_addr_q, e_fwd_addr_q;
+    logic [1:0][CountW-1:0] s_fwd_q, e_fwd_q;
+    logic [CountW-1:0] s_old, e_old, s_new, e_new;
     logic s_we, e_we;
     logic [SlotAddrW-1:0] s_waddr, e_waddr;
     logic [CountW-1:0] s_wdata, e_wdata;
@@ -122,13 +132,11 @@ module dgs_binner_count
     // Lane whose row falls in this bank
     always_comb begin
       s_hit  = 1'b0;
-      e_hit  = 1'b0;
       s_addr = '0;
       e_addr = '0;
       for (int l = 0; l < RowLanes; l++) begin
         if (upd_valid_i && upd_span_valid_i[l] && (upd_ty_i[l][BankBits-1:0] == BankBits'(b))) begin
           s_hit  = 1'b1;
-          e_hit  = 1'b1;
           s_addr = tile_addr(upd_view_i, upd_ty_i[l], upd_tx_lo_i[l]);
           e_addr = tile_addr(upd_view_i, upd_ty_i[l], upd_tx_hi_i[l]);
         end
@@ -138,18 +146,18 @@ module dgs_binner_count
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         s1_valid_q <= 1'b0;
-        e1_valid_q <= 1'b0;
-        s_fwd_valid_q <= 1'b0;
-        e_fwd_valid_q <= 1'b0;
+        s2_valid_q <= 1'b0;
+        s_fwd_valid_q <= '0;
+        e_fwd_valid_q <= '0;
       end else begin
         s1_valid_q <= s_hit;
-        e1_valid_q <= e_hit;
+        s2_valid_q <= s1_valid_q;
         if (sweep_start_i) begin
-          s_fwd_valid_q <= 1'b0;
-          e_fwd_valid_q <= 1'b0;
-        end else begin
-          if (s1_valid_q) s_fwd_valid_q <= 1'b1;
-          if (e1_valid_q) e_fwd_valid_q <= 1'b1;
+          s_fwd_valid_q <= '0;
+          e_fwd_valid_q <= '0;
+        end else if (s2_valid_q) begin
+          s_fwd_valid_q <= {s_fwd_valid_q[0], 1'b1};
+          e_fwd_valid_q <= {e_fwd_valid_q[0], 1'b1};
         end
       end
     end
@@ -157,19 +165,28 @@ module dgs_binner_count
     always_ff @(posedge clk_i) begin
       s1_addr_q <= s_addr;
       e1_addr_q <= e_addr;
-      if (s1_valid_q) begin
-        s_fwd_addr_q <= s1_addr_q;
-        s_fwd_q <= s_new;
-      end
-      if (e1_valid_q) begin
-        e_fwd_addr_q <= e1_addr_q;
-        e_fwd_q <= e_new;
+      s2_addr_q <= s1_addr_q;
+      e2_addr_q <= e1_addr_q;
+      s_rd_q <= start_rdata[b];
+      e_rd_q <= end_rdata[b];
+      if (s2_valid_q) begin
+        s_fwd_addr_q <= {s_fwd_addr_q[0], s2_addr_q};
+        e_fwd_addr_q <= {e_fwd_addr_q[0], e2_addr_q};
+        s_fwd_q <= {s_fwd_q[0], s_new};
+        e_fwd_q <= {e_fwd_q[0], e_new};
       end
     end
 
-    // The write of the previous clock is not yet visible to this clock's read
-    assign s_new = ((s_fwd_valid_q && s_fwd_addr_q == s1_addr_q) ? s_fwd_q : start_rdata[b]) + 1'b1;
-    assign e_new = ((e_fwd_valid_q && e_fwd_addr_q == e1_addr_q) ? e_fwd_q : end_rdata[b]) + 1'b1;
+    always_comb begin
+      s_old = s_rd_q;
+      e_old = e_rd_q;
+      if (s_fwd_valid_q[1] && s_fwd_addr_q[1] == s2_addr_q) s_old = s_fwd_q[1];
+      if (s_fwd_valid_q[0] && s_fwd_addr_q[0] == s2_addr_q) s_old = s_fwd_q[0];
+      if (e_fwd_valid_q[1] && e_fwd_addr_q[1] == e2_addr_q) e_old = e_fwd_q[1];
+      if (e_fwd_valid_q[0] && e_fwd_addr_q[0] == e2_addr_q) e_old = e_fwd_q[0];
+    end
+    assign s_new = s_old + 1'b1;
+    assign e_new = e_old + 1'b1;
 
     // Port sharing: sweep, span updates and conversion never overlap
     assign re = s_hit || (scan_valid_i && scan_ty_i[BankBits-1:0] == BankBits'(b));
@@ -177,10 +194,10 @@ module dgs_binner_count
 
     always_comb begin
       s_we = 1'b0;
-      s_waddr = s1_addr_q;
+      s_waddr = s2_addr_q;
       s_wdata = s_new;
       e_we = 1'b0;
-      e_waddr = e1_addr_q;
+      e_waddr = e2_addr_q;
       e_wdata = e_new;
       if (sweeping_q) begin
         s_we = 1'b1;
@@ -189,13 +206,13 @@ module dgs_binner_count
         e_waddr = sweep_addr;
         s_wdata = '0;
         e_wdata = '0;
-      end else if (s1_valid_q) begin
+      end else if (s2_valid_q) begin
         s_we = 1'b1;
         e_we = 1'b1;
-      end else if (scan1_valid_q && scan1_convert_q && scan1_bank_q == BankBits'(b)) begin
+      end else if (scan2_write_q && scan2_bank_q == BankBits'(b)) begin
         s_we = 1'b1;
-        s_waddr = scan1_addr_q;
-        s_wdata = scan_count;
+        s_waddr = scan2_addr_q;
+        s_wdata = scan2_count_q;
       end
     end
 
@@ -227,11 +244,12 @@ module dgs_binner_count
         .rdata_o(end_rdata[b])
     );
 
-    assign bank_busy[b] = s1_valid_q;
+    assign bank_busy[b] = s1_valid_q || s2_valid_q;
 
     `DGS_ASSERT_NEVER(update_during_sweep, sweeping_q && s_hit, clk_i, rst_ni)
     `DGS_ASSERT_NEVER(update_during_scan, s_hit && scan_valid_i, clk_i, rst_ni)
-    `DGS_ASSERT_NEVER(count_wrap, s1_valid_q && (s_new == '0), clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(convert_during_update, s2_valid_q && scan2_write_q, clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(count_wrap, s2_valid_q && (s_new == '0), clk_i, rst_ni)
   end
 
   // RUNNING SUM along the row
@@ -247,8 +265,30 @@ module dgs_binner_count
     end
   end
 
-  assign scan_valid_o = scan1_valid_q;
-  assign scan_count_o = scan_count;
+  // Counts leave through a register, and a conversion writes its count back a clock later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan2_valid_q <= 1'b0;
+      scan2_write_q <= 1'b0;
+    end else begin
+      scan2_valid_q <= scan1_valid_q;
+      scan2_write_q <= scan1_valid_q && scan1_convert_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scan2_bank_q  <= scan1_bank_q;
+    scan2_addr_q  <= scan1_addr_q;
+    scan2_count_q <= scan_count;
+  end
+
+  assign scan_valid_o = scan2_valid_q;
+  assign scan_count_o = scan2_count_q;
   assign upd_busy_o   = upd_valid_i || (bank_busy != '0);
+
+  // A conversion reads each tile once, so its delayed write never meets a read of that tile
+  `DGS_ASSERT_NEVER(convert_reread, scan_valid_i && scan2_write_q && (tile_addr(
+                    scan_view_i, scan_ty_i, scan_tx_i
+                    ) == scan2_addr_q) && (scan_ty_i[BankBits-1:0] == scan2_bank_q), clk_i, rst_ni)
 
 endmodule

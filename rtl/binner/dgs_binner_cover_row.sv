@@ -299,38 +299,63 @@ module dgs_binner_cover_row
     end
   end
 
+  // ENDS, the two adds of each end in separate stages
+  fix_t xa_r_q, xb_r_q, xa_l_q, xb_l_q;
+  logic empty_a_q;
+  tile_coord_t col_lo_a_q, col_hi_a_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      xa_r_q <= side_inner_r_q ? side_c_q.u + ext_fix_q : side_c_q.u - rd_r_fix_q;
+      xb_r_q <= (side_inner_r_q || side_neg_r_q) ? fix_t'(0) : w_r_fix_q;
+      xa_l_q <= side_inner_l_q ? side_c_q.u - ext_fix_q : side_c_q.u - rd_l_fix_q;
+      xb_l_q <= (side_inner_l_q || side_neg_l_q) ? fix_t'(0) : w_l_fix_q;
+      empty_a_q <= !side_c_q.valid ||
+          (side_neg_r_q && side_neg_l_q && !side_inner_r_q && !side_inner_l_q);
+      col_lo_a_q <= side_c_q.col_lo;
+      col_hi_a_q <= side_c_q.col_hi;
+    end
+  end
+
   fix_t x_r_q, x_l_q;
   logic row_empty_q;
   tile_coord_t col_lo_q, col_hi_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      x_r_q <= side_inner_r_q ? side_c_q.u + ext_fix_q :
-          side_c_q.u - rd_r_fix_q + (side_neg_r_q ? fix_t'(0) : w_r_fix_q);
-      x_l_q <= side_inner_l_q ? side_c_q.u - ext_fix_q :
-          side_c_q.u - rd_l_fix_q - (side_neg_l_q ? fix_t'(0) : w_l_fix_q);
-      row_empty_q <= !side_c_q.valid ||
-          (side_neg_r_q && side_neg_l_q && !side_inner_r_q && !side_inner_l_q);
-      col_lo_q <= side_c_q.col_lo;
-      col_hi_q <= side_c_q.col_hi;
+      x_r_q <= xa_r_q + xb_r_q;
+      x_l_q <= xa_l_q - xb_l_q;
+      row_empty_q <= empty_a_q;
+      col_lo_q <= col_lo_a_q;
+      col_hi_q <= col_hi_a_q;
     end
   end
 
   // TILE COLUMNS whose pixel centres meet the widened interval
-  fix_t hi_arg, lo_arg, hi_tile, lo_tile;
+  fix_t hi_arg, lo_arg, hi_tile_q, lo_tile_q;
+  logic tile_empty_q;
+  tile_coord_t tile_col_lo_q, tile_col_hi_q;
   assign hi_arg = x_r_q + MarginX - Half;
-  assign lo_arg  = x_l_q - MarginX - Half - (fix_t'(15) <<< FixFrac) + ((fix_t'(16) <<< FixFrac) - 1);
-  assign hi_tile = hi_arg >>> TileShift;
-  assign lo_tile = lo_arg >>> TileShift;
+  assign lo_arg = x_l_q - MarginX - Half - (fix_t'(15) <<< FixFrac) + ((fix_t'(16) <<< FixFrac) - 1);
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      hi_tile_q <= hi_arg >>> TileShift;
+      lo_tile_q <= lo_arg >>> TileShift;
+      tile_empty_q <= row_empty_q;
+      tile_col_lo_q <= col_lo_q;
+      tile_col_hi_q <= col_hi_q;
+    end
+  end
 
   logic out_valid_q;
   tile_coord_t tx_lo_q, tx_hi_q;
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      tx_lo_q <= (lo_tile < fix_t'(col_lo_q)) ? col_lo_q : tile_coord_t'(lo_tile);
-      tx_hi_q <= (hi_tile > fix_t'(col_hi_q)) ? col_hi_q : tile_coord_t'(hi_tile);
-      out_valid_q <= !row_empty_q && (hi_tile >= fix_t'(col_lo_q)) && (lo_tile <= fix_t'(col_hi_q))
-          && (lo_tile <= hi_tile);
+      tx_lo_q <= (lo_tile_q < fix_t'(tile_col_lo_q)) ? tile_col_lo_q : tile_coord_t'(lo_tile_q);
+      tx_hi_q <= (hi_tile_q > fix_t'(tile_col_hi_q)) ? tile_col_hi_q : tile_coord_t'(hi_tile_q);
+      out_valid_q <= !tile_empty_q && (hi_tile_q >= fix_t'(tile_col_lo_q)) &&
+          (lo_tile_q <= fix_t'(tile_col_hi_q)) && (lo_tile_q <= hi_tile_q);
     end
   end
 

@@ -92,21 +92,22 @@ module dgs_binner_plan
     end
   end
 
-  // The scan answers a clock later, so the row position travels alongside
-  logic [0:0] tag_valid_q;
-  logic [0:0] tag_row_end_q, tag_view_q;
-  tile_coord_t tag_ty_q[1];
+  // The scan answers two clocks later, so the row position travels alongside
+  logic [1:0] tag_valid_q;
+  logic [1:0] tag_row_end_q, tag_view_q;
+  tile_coord_t tag_ty_q[2];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_valid_q <= '0;
     end else begin
-      tag_valid_q <= walking_q && !clear_i;
+      tag_valid_q <= {tag_valid_q[0] && !clear_i, walking_q && !clear_i};
     end
   end
   always_ff @(posedge clk_i) begin
-    tag_row_end_q <= row_end;
-    tag_view_q <= view_q;
+    tag_row_end_q <= {tag_row_end_q[0], row_end};
+    tag_view_q <= {tag_view_q[0], view_q};
     tag_ty_q[0] <= ty_q;
+    tag_ty_q[1] <= tag_ty_q[0];
   end
 
   // ROW BYTES, lists padded to 64 bytes
@@ -125,8 +126,8 @@ module dgs_binner_plan
       row_done_q  <= 1'b0;
     end else begin
       row_done_q <= 1'b0;
-      if (scan_valid_i && tag_valid_q[0]) begin
-        if (tag_row_end_q[0]) begin
+      if (scan_valid_i && tag_valid_q[1]) begin
+        if (tag_row_end_q[1]) begin
           row_bytes_q <= '0;
           row_done_q  <= 1'b1;
         end else begin
@@ -138,10 +139,10 @@ module dgs_binner_plan
 
   logic [BytesW-1:0] done_bytes_q;
   always_ff @(posedge clk_i) begin
-    if (scan_valid_i && tag_row_end_q[0]) begin
+    if (scan_valid_i && tag_row_end_q[1]) begin
       done_bytes_q <= row_bytes_next;
-      row_view_q <= tag_view_q[0];
-      row_ty_q <= tag_ty_q[0];
+      row_view_q <= tag_view_q[1];
+      row_ty_q <= tag_ty_q[1];
     end
   end
 

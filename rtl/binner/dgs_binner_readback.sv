@@ -1,10 +1,10 @@
-// Reads a view's 2D records back for the scatter and hands them over one per clock.
+// Reads a view's 2D records back for the scatter and hands them over a beat, two records, per clock.
 `include "dgs_assert.svh"
 
 module dgs_binner_readback
   import dgs_pkg::*;
 #(
-    parameter int unsigned BufBeats = 128
+    parameter int unsigned BufBeats = 256
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -23,8 +23,8 @@ module dgs_binner_readback
     input  rd_beat_t                   rd_beat_i,
     output logic                       out_valid_o,
     input  logic                       out_ready_i,
-    output rec2d_t                     out_rec_o,
-    output gauss_idx_t                 out_idx_o
+    output rec2d_t     [          1:0] out_rec_o,       // valid bit clear for a skipped record
+    output gauss_idx_t                 out_idx_o        // index of the lower record
 );
 
   localparam int unsigned PtrW = $clog2(BufBeats);
@@ -61,7 +61,7 @@ module dgs_binner_readback
   logic [CreditW-1:0] stored_q;
   logic push, ram_re, head_valid_q, head_pop;
   logic [AxiDataW-1:0] head_data;
-  logic [BeatIdxW-1:0] beat_seen_q, head_beat_q, next_read_beat_q;
+  logic [BeatIdxW-1:0] beat_seen_q, head_beat_q;
   logic [BeatIdxW-1:0] push_beat;
 
   // Beats are counted, so the last flag is not needed
@@ -71,33 +71,25 @@ module dgs_binner_readback
   assign rd_ready_o = 1'b1;
   assign push = rd_valid_i && !rd_beat_i.err && !clear_i;
 
+  // Beat numbers are stored with the beats so that dropped error beats leave a gap
   dgs_ram_1r1w #(
-      .Width(AxiDataW),
+      .Width(AxiDataW + BeatIdxW),
       .Depth(BufBeats)
   ) u_buf (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (push),
       .waddr_i(wr_ptr_q),
-      .wdata_i(rd_beat_i.data),
+      .wdata_i({push_beat, rd_beat_i.data}),
       .re_i   (ram_re),
       .raddr_i(rd_ptr_q),
-      .rdata_o(head_data)
+      .rdata_o({head_beat_q, head_data})
   );
-
-  // Beat numbers go with the stored beats so that dropped error beats leave a gap
-  logic [BeatIdxW-1:0] beat_num_q[BufBeats];
   assign push_beat = beat_seen_q;
-  always_ff @(posedge clk_i) begin
-    if (push) beat_num_q[wr_ptr_q] <= push_beat;
-    if (ram_re) next_read_beat_q <= beat_num_q[rd_ptr_q];
-  end
 
   assign ram_re = (stored_q != '0) && (!head_valid_q || head_pop);
 
-  // SPLIT, one record per clock, skipping culled records and the odd tail
-  logic [1:0] left_q;
-  logic sel;
+  // PAIR, both records of a beat; culled records and the odd tail go out invalid
   rec2d_t rec_lo, rec_hi;
   gauss_idx_t idx_lo;
   logic [1:0] live;
@@ -105,14 +97,16 @@ module dgs_binner_readback
   assign rec_lo = head_data[Rec2dW-1:0];
   assign rec_hi = head_data[2*Rec2dW-1:Rec2dW];
   assign idx_lo = gauss_idx_t'({head_beat_q, 1'b0});
-  assign live[0] = left_q[0] && rec_lo.valid;
-  assign live[1] = left_q[1] && rec_hi.valid &&
-      ({1'b0, idx_lo} + 1'b1 < (GaussIdxW + 1)'(gauss_count_i));
-  assign sel = !live[0];
+  assign live[0] = rec_lo.valid;
+  assign live[1] = rec_hi.valid && ({1'b0, idx_lo} + 1'b1 < (GaussIdxW + 1)'(gauss_count_i));
   assign out_valid_o = head_valid_q && (live != '0);
-  assign out_rec_o = sel ? rec_hi : rec_lo;
-  assign out_idx_o = idx_lo | gauss_idx_t'(sel);
-  assign head_pop = head_valid_q && ((live == '0) || (out_ready_i && (live != 2'b11 || sel)));
+  always_comb begin
+    out_rec_o = {rec_hi, rec_lo};
+    out_rec_o[0].valid = live[0];
+    out_rec_o[1].valid = live[1];
+  end
+  assign out_idx_o = idx_lo;
+  assign head_pop  = head_valid_q && ((live == '0) || out_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +119,6 @@ module dgs_binner_readback
       stored_q <= '0;
       head_valid_q <= 1'b0;
       beat_seen_q <= '0;
-      left_q <= '0;
     end else if (clear_i) begin
       issuing_q <= 1'b0;
       credits_q <= CreditW'(BufBeats);
@@ -133,7 +126,6 @@ module dgs_binner_readback
       rd_ptr_q <= '0;
       stored_q <= '0;
       head_valid_q <= 1'b0;
-      left_q <= '0;
       outstanding_q <= outstanding_q - CreditW'(rd_valid_i);
     end else begin
       if (start_i) begin
@@ -160,17 +152,12 @@ module dgs_binner_readback
       stored_q <= stored_q + CreditW'(push) - CreditW'(ram_re);
       if (ram_re) begin
         head_valid_q <= 1'b1;
-        left_q <= 2'b11;
       end else if (head_pop) begin
         head_valid_q <= 1'b0;
-        left_q <= '0;
-      end else if (out_valid_o && out_ready_i) begin
-        left_q[sel] <= 1'b0;
       end
     end
   end
 
-  assign head_beat_q = next_read_beat_q;
 
   assign done_o = !issuing_q || ((beats_left == '0) && (outstanding_q == '0) && (stored_q == '0) &&
       !head_valid_q);
@@ -180,6 +167,13 @@ module dgs_binner_readback
                         (rd_req_o)) || stop_i || $past(clear_i)), clk_i, rst_ni)
   `DGS_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> ((out_valid_o && $stable
                         ({out_rec_o, out_idx_o})) || $past(clear_i)), clk_i, rst_ni)
+  `DGS_ASSERT(pair_even, out_valid_o |-> !out_idx_o[0], clk_i, rst_ni)
+  `DGS_ASSERT(
+      pair_tail,
+      (out_valid_o && out_rec_o[1].valid) |-> ({1'b0, out_idx_o} + 1'b1 < (GaussIdxW + 1)'(gauss_count_i)),
+      clk_i, rst_ni)
+  `DGS_ASSERT(beat_rate, (head_valid_q && out_ready_i && (stored_q != '0)) |-> ram_re, clk_i,
+              rst_ni)
   `DGS_ASSERT_NEVER(buffer_overflow, push && (stored_q == CreditW'(BufBeats)), clk_i, rst_ni)
   `DGS_ASSERT(burst_aligned, rd_req_valid_o |-> ((req_beat_q & BeatIdxW'(burst_len - 1'b1)) == '0),
               clk_i, rst_ni)

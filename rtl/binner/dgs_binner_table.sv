@@ -58,19 +58,20 @@ module dgs_binner_table
   assign scan_ty_o = ty_q;
   assign scan_tx_o = tx_q;
 
-  logic tag_valid_q;
-  tile_coord_t tag_ty_q, tag_tx_q;
-  assign in_flight = 6'(tag_valid_q);
+  // The scan answers two clocks later
+  logic [1:0] tag_valid_q;
+  tile_coord_t tag_ty_q[2], tag_tx_q[2];
+  assign in_flight = 6'(tag_valid_q[0]) + 6'(tag_valid_q[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walking_q   <= 1'b0;
-      tag_valid_q <= 1'b0;
+      tag_valid_q <= '0;
     end else if (clear_i) begin
       walking_q   <= 1'b0;
-      tag_valid_q <= 1'b0;
+      tag_valid_q <= '0;
     end else begin
-      tag_valid_q <= can_issue;
+      tag_valid_q <= {tag_valid_q[0], can_issue};
       if (start_i) begin
         walking_q <= 1'b1;
         ty_q <= first_row_i;
@@ -92,8 +93,10 @@ module dgs_binner_table
   end
 
   always_ff @(posedge clk_i) begin
-    tag_ty_q <= ty_q;
-    tag_tx_q <= tx_q;
+    tag_ty_q[0] <= ty_q;
+    tag_tx_q[0] <= tx_q;
+    tag_ty_q[1] <= tag_ty_q[0];
+    tag_tx_q[1] <= tag_tx_q[0];
   end
 
   // OFFSETS, the table padded to 64 bytes and then the padded lists
@@ -107,9 +110,9 @@ module dgs_binner_table
   logic all_in;
 
   assign all_in = (received_q == tiles_i);
-  assign init_valid_o = scan_valid_i && tag_valid_q;
-  assign init_ty_o = tag_ty_q;
-  assign init_tx_o = tag_tx_q;
+  assign init_valid_o = scan_valid_i && tag_valid_q[1];
+  assign init_ty_o = tag_ty_q[1];
+  assign init_tx_o = tag_tx_q[1];
   assign init_base_o = KeyIdxW'(offset >> 3);
   assign init_count_o = scan_count_i;
 
@@ -200,13 +203,13 @@ module dgs_binner_table
     end
   end
 
-  assign done_o = !walking_q && !sending_q && all_in && !start_i && !tag_valid_q;
+  assign done_o = !walking_q && !sending_q && all_in && !start_i && (tag_valid_q == '0);
 
   `DGS_ASSERT(req_hold, (req_valid_o && !req_ready_i) |=> ((req_valid_o && $stable(req_o)
                         ) || stop_i || $past(clear_i)), clk_i, rst_ni)
   `DGS_ASSERT(beat_hold, (beat_valid_o && !beat_ready_i) |=> ((beat_valid_o && $stable(beat_o)
                          ) || $past(clear_i)), clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(count_lost, scan_valid_i && !tag_valid_q, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(count_lost, scan_valid_i && !tag_valid_q[1], clk_i, rst_ni)
   `DGS_ASSERT_NEVER(group_overrun, init_valid_o && sending_q, clk_i, rst_ni)
 
 endmodule

@@ -5,8 +5,12 @@ module dgs_binner_wcb
   import dgs_pkg::*;
 #(
     parameter int unsigned Bank = 0,
+    parameter int unsigned Banks = 16,
+    localparam int unsigned BankW = $clog2(Banks),
+    localparam int unsigned ColW = TileCoordW - BankW,
     parameter int unsigned CountW = 20,
-    parameter int unsigned KeyIdxW = 29
+    parameter int unsigned KeyIdxW = 29,
+    parameter int unsigned Sets = 16  // a power of two, at most the bank's tiles
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -16,14 +20,14 @@ module dgs_binner_wcb
     // tile state set-up
     input  logic                      init_valid_i,
     input  tile_coord_t               init_ty_i,
-    input  logic        [        3:0] init_col_i,         // tx / 8
+    input  logic        [   ColW-1:0] init_col_i,         // tx / Banks
     input  logic        [KeyIdxW-1:0] init_base_i,
     input  logic        [ CountW-1:0] init_count_i,
     // keys
     input  logic                      in_valid_i,
     output logic                      in_ready_o,
     input  tile_coord_t               in_ty_i,
-    input  logic        [        3:0] in_col_i,
+    input  logic        [   ColW-1:0] in_col_i,
     input  logic        [   KeyW-1:0] in_key_i,
     output logic                      key_taken_o,
     output logic                      err_over_o,
@@ -46,12 +50,11 @@ module dgs_binner_wcb
     output wr_beat_t                  beat_o
 );
 
-  localparam int unsigned Sets = 32;
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned SlotKeys = 32;
   localparam int unsigned PosW = $clog2(SlotKeys);
   localparam int unsigned BlockW = KeyIdxW - PosW;
-  localparam int unsigned ColsPerBank = (MaxTilesDim + 7) / 8;
+  localparam int unsigned ColsPerBank = (MaxTilesDim + Banks - 1) / Banks;
   localparam int unsigned StateDepth = MaxTilesDim * ColsPerBank;
   localparam int unsigned StateAddrW = $clog2(StateDepth);
   localparam int unsigned KeyDepth = Sets * SlotKeys;  // per RAM: two buffers, half the positions
@@ -81,14 +84,15 @@ module dgs_binner_wcb
     logic [SetW-1:0]   set;
   } flush_t;
 
-  // Tile columns of the bank are kept by tx / 8
+  // Tile columns of the bank are kept by tx / Banks
   function automatic logic [StateAddrW-1:0] state_addr(input tile_coord_t ty,
-                                                       input logic [3:0] col);
-    return (StateAddrW'(ty) << 3) + (StateAddrW'(ty) << 2) + StateAddrW'(col);
+                                                       input logic [ColW-1:0] col);
+    return StateAddrW'(ty) * StateAddrW'(ColsPerBank) + StateAddrW'(col);
   endfunction
 
-  function automatic logic [SetW-1:0] set_of(input logic [3:0] ty_low, input logic col_low);
-    return {ty_low, col_low};
+  // Tile rows take the low index bits, so a window of Sets rows and Banks columns never aliases
+  function automatic logic [SetW-1:0] set_of(input tile_coord_t ty, input logic [ColW-1:0] col);
+    return SetW'({col, ty});
   endfunction
 
   // TILE STATE
@@ -111,14 +115,16 @@ module dgs_binner_wcb
       .rdata_o(state_rdata)
   );
 
-  // S1: fill state of the key's tile
-  logic s1_valid_q;
-  logic [StateAddrW-1:0] s1_addr_q;
-  logic [SetW-1:0] s1_set_q;
-  logic [KeyW-1:0] s1_key_q;
-  logic fwd_valid_q;
-  logic [StateAddrW-1:0] fwd_addr_q;
-  state_t fwd_q, s1_state, s1_next;
+  // S1: fill state of the key's tile, read; the read data is registered on the way to S2
+  logic s1_valid_q, s1r_valid_q;
+  logic [StateAddrW-1:0] s1_addr_q, s1r_addr_q;
+  logic [SetW-1:0] s1_set_q, s1r_set_q;
+  logic [KeyW-1:0] s1_key_q, s1r_key_q;
+  state_t s1r_rd_q;
+  logic [1:0] fwd_valid_q;  // last state write, the one before
+  logic [1:0][StateAddrW-1:0] fwd_addr_q;
+  state_t [1:0] fwd_q;
+  state_t s1_state, s1_next;
   logic s1_over;
 
   logic check_active_q;
@@ -128,23 +134,30 @@ module dgs_binner_wcb
   assign state_re = (in_valid_i && in_ready_o) || check_active_q;
   assign state_raddr = check_active_q ? check_addr : state_addr(in_ty_i, in_col_i);
 
-  // A read issued with the previous write misses it, so that write is forwarded
-  assign s1_state = (fwd_valid_q && fwd_addr_q == s1_addr_q) ? fwd_q : state_rdata;
+  // The reads of the next two keys miss a state write, so the last two writes are forwarded
+  always_comb begin
+    s1_state = s1r_rd_q;
+    if (fwd_valid_q[1] && fwd_addr_q[1] == s1r_addr_q) s1_state = fwd_q[1];
+    if (fwd_valid_q[0] && fwd_addr_q[0] == s1r_addr_q) s1_state = fwd_q[0];
+  end
   assign s1_over = (s1_state.emitted >= s1_state.count);
   always_comb begin
     s1_next = s1_state;
     s1_next.emitted = s1_state.emitted + 1'b1;
   end
 
+  logic state_update;
+  assign state_update = s1r_valid_q && en && !s1_over;
+
   always_comb begin
     state_we = 1'b0;
-    state_waddr = s1_addr_q;
+    state_waddr = s1r_addr_q;
     state_wdata = s1_next;
     if (init_valid_i) begin
       state_we = 1'b1;
       state_waddr = state_addr(init_ty_i, init_col_i);
       state_wdata = '{base: init_base_i, count: init_count_i, emitted: '0};
-    end else if (s1_valid_q && en && !s1_over) begin
+    end else if (state_update) begin
       state_we = 1'b1;
     end
   end
@@ -152,35 +165,45 @@ module dgs_binner_wcb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q  <= 1'b0;
-      fwd_valid_q <= 1'b0;
+      s1r_valid_q <= 1'b0;
+      fwd_valid_q <= '0;
     end else if (clear_i) begin
       s1_valid_q  <= 1'b0;
-      fwd_valid_q <= 1'b0;
+      s1r_valid_q <= 1'b0;
+      fwd_valid_q <= '0;
     end else begin
       if (en) begin
-        s1_valid_q <= in_valid_i && in_ready_o;
+        s1_valid_q  <= in_valid_i && in_ready_o;
+        s1r_valid_q <= s1_valid_q;
       end
       if (init_valid_i) begin
-        fwd_valid_q <= 1'b0;
-      end else if (s1_valid_q && en && !s1_over) begin
-        fwd_valid_q <= 1'b1;
+        fwd_valid_q <= '0;
+      end else if (state_update) begin
+        fwd_valid_q <= {fwd_valid_q[0], 1'b1};
       end
     end
   end
 
+  // The read port is idle while the pipeline stalls, so the read data holds until taken
   always_ff @(posedge clk_i) begin
     if (en && in_valid_i && in_ready_o) begin
       s1_addr_q <= state_addr(in_ty_i, in_col_i);
-      s1_set_q  <= set_of(in_ty_i[3:0], in_col_i[0]);
+      s1_set_q  <= set_of(in_ty_i, in_col_i);
       s1_key_q  <= in_key_i;
     end
-    if (s1_valid_q && en && !s1_over && !init_valid_i) begin
-      fwd_addr_q <= s1_addr_q;
-      fwd_q <= s1_next;
+    if (en) begin
+      s1r_addr_q <= s1_addr_q;
+      s1r_set_q  <= s1_set_q;
+      s1r_key_q  <= s1_key_q;
+      s1r_rd_q   <= state_rdata;
+    end
+    if (state_update && !init_valid_i) begin
+      fwd_addr_q <= {fwd_addr_q[0], s1r_addr_q};
+      fwd_q <= {fwd_q[0], s1_next};
     end
   end
 
-  assign err_over_o = s1_valid_q && en && s1_over;
+  assign err_over_o = s1r_valid_q && en && s1_over;
 
   // S2: slot of the key's set
   logic s2_valid_q;
@@ -195,15 +218,15 @@ module dgs_binner_wcb
     end else if (clear_i) begin
       s2_valid_q <= 1'b0;
     end else if (en) begin
-      s2_valid_q <= s1_valid_q && !s1_over;
+      s2_valid_q <= s1r_valid_q && !s1_over;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (en) begin
       s2_pos_q  <= s1_state.base + KeyIdxW'(s1_state.emitted);
-      s2_set_q  <= s1_set_q;
-      s2_key_q  <= s1_key_q;
+      s2_set_q  <= s1r_set_q;
+      s2_key_q  <= s1r_key_q;
       s2_last_q <= (s1_next.emitted == s1_state.count);
     end
   end
@@ -373,6 +396,7 @@ module dgs_binner_wcb
 
   flush_state_e fstate_q;
   logic req_sent_q;
+  addr_t req_addr_q;
   logic [PosW-1:0] rd_pos_q;
   logic rd_valid_q;
   logic [PosW-2:0] rd_pos_d1_q;
@@ -432,6 +456,7 @@ module dgs_binner_wcb
           if (rd_pos_q[PosW-1:1] == last_pair) begin
             fstate_q <= FlushReq;
           end
+          req_addr_q <= half_base_i + (addr_t'(job.block) << 8) + (addr_t'(first_line) << 6);
         end
         FlushReq: begin
           if (free_valid) begin
@@ -466,7 +491,7 @@ module dgs_binner_wcb
   end
 
   assign req_valid_o = (fstate_q == FlushReq) && req_sent_q && !stop_i;
-  assign req_o.addr  = half_base_i + (addr_t'(job.block) << 8) + (addr_t'(first_line) << 6);
+  assign req_o.addr  = req_addr_q;
   assign req_o.len   = BurstLenW'(end_line - first_line);
 
   // Strobes cover the slot's key range only
@@ -482,7 +507,7 @@ module dgs_binner_wcb
   assign beat_valid_o = (fstate_q == FlushSend);
 
   assign flush_done_o = !sweep_q && !flush_all_i && !job_valid && (fstate_q == FlushIdle) &&
-      !s1_valid_q && !s2_valid_q;
+      !s1_valid_q && !s1r_valid_q && !s2_valid_q;
 
   // COUNT CHECK of the band's tiles in this bank
   tile_coord_t check_row_q, check_col_q;
@@ -491,9 +516,11 @@ module dgs_binner_wcb
   logic check_bad_q;
   tile_coord_t check_cols;
   tile_coord_t check_tx;
-  assign check_cols = (tiles_x_i + tile_coord_t'(7)) >> 3;
-  assign check_addr = state_addr(check_row_q, check_col_q[3:0]);
-  assign check_tx   = {check_col_q[3:0], 3'(3'(Bank) - 3'(check_row_q + (check_row_q << 1)))};
+  assign check_cols = (tiles_x_i + tile_coord_t'(Banks - 1)) >> BankW;
+  assign check_addr = state_addr(check_row_q, check_col_q[ColW-1:0]);
+  assign check_tx = {
+    check_col_q[ColW-1:0], BankW'(BankW'(Bank) - BankW'(check_row_q + (check_row_q << 1)))
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -533,14 +560,15 @@ module dgs_binner_wcb
   end
 
   assign check_done_o = !check_active_q && !check_rd_q && !check_start_i;
-  assign busy_o = s1_valid_q || s2_valid_q;
+  assign busy_o = s1_valid_q || s1r_valid_q || s2_valid_q;
   assign check_bad_o = check_bad_q;
 
   `DGS_ASSERT(req_hold, (req_valid_o && !req_ready_i) |=> ((req_valid_o && $stable(req_o)
                         ) || stop_i || $past(clear_i)), clk_i, rst_ni)
   `DGS_ASSERT(beat_hold, (beat_valid_o && !beat_ready_i) |=> ((beat_valid_o && $stable(beat_o)
                          ) || $past(clear_i)), clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(init_during_keys, init_valid_i && (s1_valid_q || s2_valid_q), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(init_during_keys, init_valid_i && (s1_valid_q || s1r_valid_q || s2_valid_q),
+                    clk_i, rst_ni)
   `DGS_ASSERT_NEVER(queue_overflow, queue_push && !queue_ready, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(write_into_pending, take_key && pend_q[s2_set_q][use_buffer], clk_i, rst_ni)
   `DGS_ASSERT_NEVER(queue_count_range, queue_count > ($clog2(QueueDepth + 1))'(QueueDepth), clk_i,

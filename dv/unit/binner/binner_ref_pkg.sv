@@ -94,13 +94,14 @@ package binner_ref_pkg;
   endfunction
 
   // REQUIRED TILES: every tile of the rectangle holding a pixel centre with q <= k^2
+  // Only the bounding tile range of the map is written, and callers read no further.
   function automatic void required(input real u, input real v, input real a, input real r,
                                    input real e, input int radius, input real k, input int tx_n,
                                    input int ty_n, ref tile_map_t map);
     int r0, r1, c0, c1;
-    for (int y = 0; y < MaxTiles; y++) for (int x = 0; x < MaxTiles; x++) map[y][x] = 0;
     bbox(v, radius, ty_n, r0, r1);
     bbox(u, radius, tx_n, c0, c1);
+    for (int y = r0; y <= r1; y++) for (int x = c0; x <= c1; x++) map[y][x] = 0;
     for (int ty = r0; ty <= r1; ty++) begin
       for (int j = 0; j < 16; j++) begin
         real dy, s, xc, w;
@@ -140,9 +141,9 @@ package binner_ref_pkg;
     sxx  = r * r / e + 1.0 / a;
     xext = $sqrt(k2 * sxx);
     dys  = -r * k2 / e / xext;  // right extremum; the left one is at -dys
-    for (int y = 0; y < MaxTiles; y++) for (int x = 0; x < MaxTiles; x++) map[y][x] = 0;
     bbox(v, radius, ty_n, r0, r1);
     bbox(u, radius, tx_n, c0, c1);
+    for (int y = r0; y <= r1; y++) for (int x = c0; x <= c1; x++) map[y][x] = 0;
     for (int ty = r0; ty <= r1; ty++) begin
       real y0, y1, xr, xl;
       y0 = 16.0 * ty + 0.5 - v;

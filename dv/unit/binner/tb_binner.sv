@@ -14,7 +14,7 @@ module tb_binner;
   import binner_ref_pkg::*;
   import splat_gen_pkg::*;
 
-  localparam int WatchdogCycles = 1_000_000;
+  longint watchdog_cycles = 1_000_000;
   localparam longint PageBytes = 4096;
 
   logic clk = 0;
@@ -39,7 +39,14 @@ module tb_binner;
   logic mem_err_seen, err_keybuf, err_internal, perf_pass1, perf_band;
   logic [3:0] perf_keys;
 
-  dgs_binner dut (
+  // Write-combining sets per bank, overridden only for the buffer-size runs at full size
+`ifndef TB_WCB_SETS
+  `define TB_WCB_SETS 16
+`endif
+
+  dgs_binner #(
+      .WcbSets(`TB_WCB_SETS)
+  ) dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .job_i               (job),
@@ -114,8 +121,14 @@ module tb_binner;
   longint keybuf_lo, keybuf_hi;
   int burst_hist[17];
 
+  // The memory port lets 32 writes of the whole block be in flight; wr_limit models that bound
+  int wr_limit = 0;
+  int wr_in_flight = 0;
   always @(posedge clk) begin
-    wr_req_ready <= rst_n && ($urandom_range(0, 99) >= stall_pct);
+    wr_in_flight = wr_in_flight + ((wr_req_valid && wr_req_ready) ? 1 : 0) - (wr_resp_valid ? 1 : 0);
+    wr_req_ready <= rst_n && ($urandom_range(
+        0, 99
+    ) >= stall_pct) && (wr_limit == 0 || wr_in_flight < wr_limit);
     wr_ready <= rst_n && ($urandom_range(0, 99) >= stall_pct);
   end
 
@@ -262,13 +275,47 @@ module tb_binner;
   proj_t  proj_q [$];
   color_t color_q[$];
 
-  // kind 0: measured-like, 1: wild mix, 2: needle set
+  // kind 0: measured-like, 1: wild mix, 2: needle set, 3: stereo pair in random order,
+  // 4: stereo pair in Morton order of the view-0 mean
+  typedef struct {
+    int code;
+    splat_t s;
+  } ordered_t;
+  ordered_t pair_scene[$];
+
+  function automatic int morton(input int x, input int y);
+    int m;
+    m = 0;
+    for (int b = 0; b < 12; b++) m |= (((x >> b) & 1) << (2 * b)) | (((y >> b) & 1) << (2 * b + 1));
+    return m;
+  endfunction
+
+  // View 1 sees the same splat shifted by the disparity of a 0.064 baseline at fx = width
+  function automatic splat_t right_view(input splat_t s);
+    splat_t r;
+    r   = s;
+    r.u = s.u - width * 0.064 / s.depth;
+    return r;
+  endfunction
+
   task automatic make_scene(input int kind);
     splat_t s;
     tile_map_t req, alw;
     int tx_n, ty_n;
     tx_n = (width + 15) / 16;
     ty_n = (height + 15) / 16;
+    pair_scene.delete();
+    if (kind >= 3) begin
+      // Both storage orders hold the same splats
+      process::self().srandom(14);
+      for (int g = 0; g < n_gauss; g++) begin
+        ordered_t o;
+        o.s = scene_splat(width, height, k_sigma);
+        o.code = morton(int'(o.s.u), int'(o.s.v));
+        pair_scene.push_back(o);
+      end
+      if (kind == 4) pair_scene.sort(x) with (x.code);
+    end
     proj_q.delete();
     color_q.delete();
     keys_required = 0;
@@ -285,7 +332,9 @@ module tb_binner;
         int need[$];
         bit al[int];
         bit last;
-        if (kind == 0) s = scene_splat(width, height, k_sigma);
+        int r0, r1, c0, c1;
+        if (kind >= 3) s = (v == 0) ? pair_scene[g].s : right_view(pair_scene[g].s);
+        else if (kind == 0) s = scene_splat(width, height, k_sigma);
         else if (kind == 1) s = wild_splat(width, height);
         else begin
           s = scene_splat(width, height, k_sigma);
@@ -303,8 +352,10 @@ module tb_binner;
                    f24_real(r.conic_e), r.radius, k_sigma, tx_n, ty_n, req);
           allowed(f32_real(r.mean_x), f32_real(r.mean_y), f24_real(r.conic_a), f24_real(r.conic_r),
                   f24_real(r.conic_e), r.radius, k_sigma, tx_n, ty_n, alw);
-          for (int y = 0; y < ty_n; y++) begin
-            for (int x = 0; x < tx_n; x++) begin
+          bbox(f32_real(r.mean_y), r.radius, ty_n, r0, r1);
+          bbox(f32_real(r.mean_x), r.radius, tx_n, c0, c1);
+          for (int y = r0; y <= r1; y++) begin
+            for (int x = c0; x <= c1; x++) begin
               if (req[y][x]) begin
                 need.push_back(y * 128 + x);
                 keys_required++;
@@ -427,6 +478,7 @@ module tb_binner;
           if (!allow_tiles[b.view][idx].exists(ty * 128 + x))
             fail($sformatf("splat %0d keyed into tile (%0d,%0d) past the margin", idx, x, ty));
           keys_seen++;
+          keys_view[b.view]++;
         end
       end
       row_bytes[b.view][b.first_row+r] = rb;
@@ -498,12 +550,16 @@ module tb_binner;
 
   // COUNTERS
   longint pass1_cycles, keys_perf, scan_cycles;
+  longint scan_view_cycles[2], keys_view[2];
   bit keybuf_seen, internal_seen;
   always @(posedge clk) begin
     if (rst_n) begin
       if (perf_pass1) pass1_cycles++;
       keys_perf += perf_keys;
-      if (dut.state_q == dut.StBandScan) scan_cycles++;
+      if (dut.state_q == dut.StBandScan) begin
+        scan_cycles++;
+        scan_view_cycles[dut.band_cur.view]++;
+      end
       if (err_keybuf) keybuf_seen = 1;
       if (err_internal) internal_seen = 1;
     end
@@ -565,6 +621,8 @@ module tb_binner;
     keys_perf = 0;
     pass1_cycles = 0;
     scan_cycles = 0;
+    scan_view_cycles = '{0, 0};
+    keys_view = '{0, 0};
     keybuf_seen = 0;
     internal_seen = 0;
     band_first.delete();
@@ -599,7 +657,7 @@ module tb_binner;
       begin
         int first_band;
         first_band = band_handshakes;
-        while (!(mem_err_seen && band_handshakes > first_band) && cycle - start_cycle < WatchdogCycles)
+        while (!(mem_err_seen && band_handshakes > first_band) && cycle - start_cycle < watchdog_cycles)
         @(posedge clk);
       end
       repeat ($urandom_range(1, 300)) @(posedge clk);
@@ -615,7 +673,7 @@ module tb_binner;
         drive_proj();
         drive_color();
       join
-      while (!keybuf_seen && cycle - start_cycle < WatchdogCycles) @(posedge clk);
+      while (!keybuf_seen && cycle - start_cycle < watchdog_cycles) @(posedge clk);
       repeat (5) @(posedge clk);
       job_flush <= 1;
       @(posedge clk);
@@ -629,9 +687,9 @@ module tb_binner;
         drive_proj();
         drive_color();
       join
-      while (!(bands_seen > 0 && expect_view == n_views && idle) && cycle - start_cycle < WatchdogCycles)
+      while (!(bands_seen > 0 && expect_view == n_views && idle) && cycle - start_cycle < watchdog_cycles)
       @(posedge clk);
-      if (cycle - start_cycle >= WatchdogCycles) $fatal(1, "watchdog in job %s", name);
+      if (cycle - start_cycle >= watchdog_cycles) $fatal(1, "watchdog in job %s", name);
       check_records();
       check_cuts();
       if (keys_perf != keys_seen)
@@ -645,6 +703,13 @@ module tb_binner;
         name, gauss * views, pass1_cycles, real'(pass1_cycles) / (gauss * views), bands_seen,
         keys_seen, keys_required, 100.0 * (keys_seen - keys_required) / (keys_required + 1e-9),
         scan_cycles, real'(keys_seen) / (scan_cycles + 1e-9), cycle - start_cycle);
+    if (mode == 0) begin
+      for (int v = 0; v < n_views; v++) begin
+        $display("job %-10s view %0d: scan=%0d cycles keys=%0d %.2f keys/clk", name, v,
+                 scan_view_cycles[v], keys_view[v],
+                 real'(keys_view[v]) / (scan_view_cycles[v] + 1e-9));
+      end
+    end
   endtask
 
   initial begin
@@ -666,6 +731,20 @@ module tb_binner;
       band_stall_pct = 0;
       run_job("measured", 0, ($test$plusargs("small") ? 4000 : 20000), 2, 256, 256, 64'h100_0000, 0,
               0);
+    end else if ($test$plusargs("full")) begin
+      int gauss;
+      if (!$value$plusargs("gauss=%d", gauss)) gauss = 524288;
+      fixed_latency = 1;
+      stall_pct = 0;
+      in_gap_pct = 0;
+      band_stall_pct = 0;
+      wr_limit = 32;
+      watchdog_cycles = 200_000_000;
+      $display("write-combining sets per bank: %0d", `TB_WCB_SETS);
+      if (!$test$plusargs("morton_only"))
+        run_job("random", 3, gauss, 2, 1440, 1440, 64'h800_0000, 0, 0);
+      if (!$test$plusargs("random_only"))
+        run_job("morton", 4, gauss, 2, 1440, 1440, 64'h800_0000, 0, 0);
     end else if ($test$plusargs("tail")) begin
       run_job("abort", 0, 3000, 2, 256, 256, 64'h100_0000, 0, 3);
       run_job("after", 0, 777, 2, 160, 144, 64'h8000, 0, 0);
@@ -687,7 +766,7 @@ module tb_binner;
   end
 
   initial begin
-    #(2 * WatchdogCycles * 4);
+    wait (cycle > 2 * watchdog_cycles);
     $fatal(1, "tb_binner watchdog");
   end
 

@@ -23,9 +23,11 @@ module tb_binner_cover;
   logic rst_n = 0;
   always #1 clk = !clk;
 
-  logic in_valid, in_ready, out_valid, out_ready, out_last;
-  rec2d_t in_rec;
-  logic [15:0] in_user, out_user;
+  localparam int HalfLanes = RowLanes / 2;
+
+  logic in_valid, in_ready, out_valid, out_ready, out_last, in_pair;
+  rec2d_t in_rec, in_rec_b;
+  logic [15:0] in_user, out_user, in_user_b, out_user_b;
   logic [RowLanes-1:0] span_valid;
   tile_coord_t [RowLanes-1:0] ty, tx_lo, tx_hi;
   tile_coord_t tiles_x, tiles_y;
@@ -45,9 +47,13 @@ module tb_binner_cover;
       .in_ready_o      (in_ready),
       .in_rec_i        (in_rec),
       .in_user_i       (in_user),
+      .in_pair_i       (in_pair),
+      .in_rec_b_i      (in_rec_b),
+      .in_user_b_i     (in_user_b),
       .out_valid_o     (out_valid),
       .out_ready_i     (out_ready),
       .out_user_o      (out_user),
+      .out_user_b_o    (out_user_b),
       .out_last_o      (out_last),
       .out_span_valid_o(span_valid),
       .out_ty_o        (ty),
@@ -59,6 +65,7 @@ module tb_binner_cover;
   splat_t splats[NumSplats];
   tile_map_t got[NumSplats];
   int done_count = 0;
+  int takes = -1;  // set once the stimulus is done
   int errors = 0;
   longint extra = 0, need = 0, need_model = 0;
 
@@ -95,18 +102,30 @@ module tb_binner_cover;
     end
   end
 
-  // STIMULUS
+  // STIMULUS, single records and pairs of records mixed at random
   initial begin
+    int n;
     in_valid = 0;
-    in_rec   = '0;
-    in_user  = '0;
+    in_pair = 0;
+    in_rec = '0;
+    in_rec_b = '0;
+    in_user = '0;
+    in_user_b = '0;
+    n = 0;
     repeat (5) @(posedge clk);
     rst_n = 1;
     repeat (5) @(posedge clk);
     for (int i = 0; i < NumSplats; i++) begin
+      bit pair;
+      pair = (i + 1 < NumSplats) && ($urandom_range(0, 1) == 1);
       in_valid <= 1;
-      in_rec   <= recs[i];
-      in_user  <= 16'(i);
+      in_pair <= pair;
+      in_rec <= recs[i];
+      in_user <= 16'(i);
+      in_rec_b <= pair ? recs[i+1] : '0;
+      in_user_b <= pair ? 16'(i + 1) : 16'hffff;
+      if (pair) i++;
+      n++;
       @(posedge clk);
       while (!in_ready) @(posedge clk);
       if ($urandom_range(0, 3) == 0) begin
@@ -115,6 +134,7 @@ module tb_binner_cover;
       end
     end
     in_valid <= 0;
+    takes = n;
   end
 
   always @(posedge clk) out_ready <= ($urandom_range(0, 4) != 0);
@@ -124,7 +144,14 @@ module tb_binner_cover;
     if (rst_n && out_valid && out_ready) begin
       for (int l = 0; l < RowLanes; l++) begin
         if (span_valid[l]) begin
-          for (int x = tx_lo[l]; x <= tx_hi[l]; x++) got[out_user][ty[l]][x] = 1;
+          int u;
+          u = (l < HalfLanes) ? out_user : out_user_b;
+          if (u >= NumSplats) begin
+            errors++;
+            $display("span of lane %0d without a record", l);
+          end else begin
+            for (int x = tx_lo[l]; x <= tx_hi[l]; x++) got[u][ty[l]][x] = 1;
+          end
         end
       end
       if (out_last) done_count++;
@@ -136,12 +163,12 @@ module tb_binner_cover;
     tile_map_t req, alw, model;
     int cycles;
     cycles = 0;
-    while (done_count < NumSplats && cycles < 200000) begin
+    while ((takes < 0 || done_count < takes) && cycles < 200000) begin
       @(posedge clk);
       cycles++;
     end
-    if (done_count < NumSplats)
-      $fatal(1, "watchdog: %0d of %0d records out", done_count, NumSplats);
+    if (takes < 0 || done_count < takes)
+      $fatal(1, "watchdog: %0d of %0d takes out", done_count, takes);
     for (int i = 0; i < NumSplats; i++) begin
       if (!recs[i].valid) begin
         foreach (got[i][y, x])
@@ -151,6 +178,9 @@ module tb_binner_cover;
         end
         continue;
       end
+      req   = '{default: 0};
+      alw   = '{default: 0};
+      model = '{default: 0};
       required(f32_real(recs[i].mean_x), f32_real(recs[i].mean_y), f24_real(recs[i].conic_a),
                f24_real(recs[i].conic_r), f24_real(recs[i].conic_e), recs[i].radius, 3.0,
                int'(tiles_x), int'(tiles_y), req);
