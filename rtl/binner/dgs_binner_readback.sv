@@ -50,8 +50,19 @@ module dgs_binner_readback
     else if (beats_left[1]) burst_len = 5'd2;
   end
 
-  assign rd_req_valid_o = issuing_q && !stop_i && (beats_left != '0) &&
-      (credits_q >= CreditW'(burst_len));
+  // A request once raised is held until the port takes it, also through a stop
+  logic req_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q <= 1'b0;
+    end else begin
+      req_held_q <= rd_req_valid_o && !rd_req_ready_i;
+    end
+  end
+
+  assign rd_req_valid_o = req_held_q || (issuing_q && !stop_i && (beats_left != '0) &&
+      (credits_q >= CreditW'(burst_len)));
   assign rd_req_o.addr = base_i + (addr_t'(req_beat_q) << 6);
   assign rd_req_o.len = BurstLenW'(burst_len - 1'b1);
   assign rd_req_o.narrow = 1'b0;
@@ -161,10 +172,10 @@ module dgs_binner_readback
 
   assign done_o = !issuing_q || ((beats_left == '0) && (outstanding_q == '0) && (stored_q == '0) &&
       !head_valid_q);
-  assign idle_o = (outstanding_q == '0);
+  assign idle_o = (outstanding_q == '0) && !rd_req_valid_o;
 
   `DGS_ASSERT(req_hold, (rd_req_valid_o && !rd_req_ready_i) |=> ((rd_req_valid_o && $stable
-                        (rd_req_o)) || stop_i || $past(clear_i)), clk_i, rst_ni)
+                        (rd_req_o))), clk_i, rst_ni)
   `DGS_ASSERT(out_hold, (out_valid_o && !out_ready_i) |=> ((out_valid_o && $stable
                         ({out_rec_o, out_idx_o})) || $past(clear_i)), clk_i, rst_ni)
   `DGS_ASSERT(pair_even, out_valid_o |-> !out_idx_o[0], clk_i, rst_ni)
@@ -174,6 +185,7 @@ module dgs_binner_readback
       clk_i, rst_ni)
   `DGS_ASSERT(beat_rate, (head_valid_q && out_ready_i && (stored_q != '0)) |-> ram_re, clk_i,
               rst_ni)
+  `DGS_ASSERT_NEVER(clear_with_request, clear_i && rd_req_valid_o, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(buffer_overflow, push && (stored_q == CreditW'(BufBeats)), clk_i, rst_ni)
   `DGS_ASSERT(burst_aligned, rd_req_valid_o |-> ((req_beat_q & BeatIdxW'(burst_len - 1'b1)) == '0),
               clk_i, rst_ni)
