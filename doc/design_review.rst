@@ -43,13 +43,13 @@ known-issues list of the README.
        idle for about 200 cycles each.
      - medium
      - Two tiles in flight with one half per tile.
-     - The rate phase of ``test-splat`` loses no clock at 19 tile changes. The accept rate of ``test-top-throughput`` is 0.896 against 0.90, so open.
+     - The rate phase of ``test-splat`` loses no clock at 19 tile changes, and its short phase runs short and empty tiles with three tiles queued. ``test-raster`` runs 32 empty and one-splat tiles back to back at 16 clocks per tile on 256 lanes. The accept rate of ``test-top-throughput`` is 0.884 against 0.90, so open (see R12).
    * - R5
      - A one-row coverage block took two clocks for a splat over two tile
        rows, so pass one took 60,000 to 80,000 cycles instead of 40,000.
      - medium
      - Several rows per clock and counting by row-span differences.
-     - ``make perf-binner``: pass one takes 40,258 cycles for G = 40,000. ``test-top-throughput`` reports 40,332.
+     - ``make perf-binner``: pass one takes 40,258 cycles for G = 40,000, and pass two, at two records per clock, scatters view 0 in 15,405 cycles.
    * - R6
      - A second job on the same scene hit records cached by the first job and
        started from its tile counts.
@@ -63,7 +63,7 @@ known-issues list of the README.
      - high
      - Beats issued for a tile are counted and discarded after an abort, and
        a half is released only when nothing of it is outstanding.
-     - Open. Lists past the scratch end with LISTCAP, so termination during a merge from memory runs cannot happen yet. ``test-top-term-merge`` covers termination during an on-chip merge only.
+     - ``test-sorter`` terminates tiles at random points of a merge from memory runs and of a spill pass, and flushes in both. ``test-top-spill-term`` and ``test-top-spill-term-passes`` (1,024-entry build) terminate a tile of 3S + 171 or 20S + 160 keys after 76 splats while it streams from memory runs, between long tiles and before a further band, and compare the image and a clean next job with the model.
    * - R8
      - Eight queued jobs and one running job were aborted into a status FIFO
        of eight entries.
@@ -98,7 +98,7 @@ known-issues list of the README.
      - high
      - Two tiles in flight with two merger streams, two lookup ports and a
        run-ahead cap.
-     - Open. ``test-top-throughput`` gives an accept rate of 0.896 against 0.90, after the tag store was split into eight banks and the next tile's lookups were given priority near the run-ahead cap.
+     - Open. ``test-top-throughput`` gives an accept rate of 0.884 against 0.90. A third queue region was added, and ``make perf-splat-idle`` puts most lost clocks in the middle of tiles, where the current tile's lookups lose arbitration to the next tile's.
    * - R13
      - A cache model gave 0.82 misses per evaluated pair against 0.5, and the
        back end needed 1.38 read beats per clock.
@@ -106,14 +106,14 @@ known-issues list of the README.
      - Run-ahead cap, strip height from the reuse analysis, and the gather
        target read against the keys with the ratio to evaluated pairs also
        reported.
-     - ``test-top-throughput``: gather bytes 1,739,744 against 3,610,992 for the keys and 1,945,664 for the evaluated pairs.
+     - ``test-top-throughput``: gather bytes 1,751,808 against 3,610,992 for the keys and 1,947,072 for the evaluated pairs.
    * - R14
      - At 1440 x 1440 and 512K Gaussians every band re-reads its records and
        the combining buffer makes short bursts, about 30 Hz per eye.
      - high, partly open
      - Bands are only a fallback, and the specification asks for a spatially
        coherent storage order.
-     - Open. The scatter-rate run at 1440 x 1440 in random and Morton order has not been made.
+     - ``make perf-binner-full`` (outside CI): at 1440 x 1440 with 524,288 Gaussians the scatter runs at 5.73 keys per clock in Morton order and 0.22 in random order, for an estimated stereo job of 5.5 and 33 million cycles against 6.67 million. The specification asks for a spatially coherent storage order, and the random-order miss is listed.
    * - R15
      - A 16-way tournament replays four levels of 64-bit compares per key,
        about 4.8 ns against 2.08 ns.
@@ -135,7 +135,7 @@ known-issues list of the README.
      - high
      - When a list exceeds S, no list of a later tile is read until that
        tile has issued its last run read or has terminated.
-     - Open. Lists past the scratch are not built. The rule is in the sorter note.
+     - ``test-sorter`` runs the shape scaled to S. ``test-top-read-ahead`` (1,250 then 100 keys at S = 1,024) and ``test-top-read-ahead-default`` (5,000 then 400 keys at S = 4,096) render the model's image under random latency and backpressure with no watchdog expiry.
    * - S3
      - Tiles of 414 keys that terminate after 177 cycles leave only 73 cycles
        between the first lookup of tile t+2 and its turn, against a 150-cycle

@@ -268,6 +268,38 @@ A band fits a half when the table and the padded lists fit. A single tile row
 that does not fit a half ends the job with status KEYBUF after pass one, and
 nothing is written to the output planes.
 
+Storage order
+~~~~~~~~~~~~~
+
+Keys reach the key buffer through a write-combining buffer of 256 slots, one
+256-byte block of one tile's list each. Its bursts are long only when the
+splats that follow one another in the Gaussian array cover neighbouring
+tiles. Gaussians must therefore be stored in a spatially coherent order, for
+example the Morton order of their centers, for a job at full size to keep to
+the frame time. The rate is not part of the function: any order gives the
+same lists and the same image.
+
+The scatter rates below come from ``make perf-binner-full``: 1440 x 1440 per
+view, two views, N = 524,288, 150-cycle memory latency and 32 writes in
+flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage order
+     - Scatter rate
+     - Scatter cycles of view 0
+   * - Morton order of the view-0 mean
+     - 5.73 keys per clock
+     - 574,595
+   * - random
+     - 0.22 keys per clock
+     - 15,273,388
+
+In Morton order the stereo job is estimated at about 5.5 million cycles,
+within the 6.67 million cycles of 72 Hz per eye at 480 MHz. In random order
+it is estimated at about 33 million cycles.
+
 Coverage
 --------
 
@@ -393,6 +425,58 @@ The model is float64 except for the depth key. Against it:
 
 - RGBA8: at least 99.9% of channels within 1 LSB and none beyond 4 LSB.
 - FP16: at least 99.9% of channels within 2 ulps.
+- Expected depth and transmittance: at least 99.9% of pixels within the
+  tolerances below, and no transmittance further than 1/32 from the model.
+
+Binary32 planes
+~~~~~~~~~~~~~~~
+
+We bound the relative error of one splat's alpha against the model and carry
+it through the blend. Since alpha follows exp(-q/2), an error in q moves alpha
+by half that error, relative. The bound holds for a splat with a dilation of at
+least 0.3, a 2D covariance whose eigenvalues differ by a factor of at most
+kappa = 16 and a mean within 2^9 pixels of the view origin, at k = 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Alpha, relative
+   * - lane fixed point, exponential table and alpha rounding, at K = 3 (see
+       the blend array's error budget)
+     - 7.6e-6
+   * - setup in binary32, q within 2.4e-7 q at q <= k^2
+     - 1.1e-6
+   * - conic a, r and e packed as float24 (2^-16 each), moving q by up to
+       k^2 (1 + sqrt(kappa)) 2^-16
+     - 3.4e-4
+   * - opacity packed as ufloat19 (2^-12, exact from FP16 records)
+     - 2.4e-4
+   * - mean u and v in binary32, four roundings each (2^-14 pixel), moving q
+       by up to 2 sqrt(2) k 2^-14 / sqrt(0.3)
+     - 4.7e-4
+   * - sum, delta
+     - 1.1e-3
+
+Transmittance. With T_i the transmittance in front of splat i, a relative
+error delta on every alpha moves the final T by at most
+delta x sum(alpha_i T_i) = delta (1 - T), to first order. The product chain
+rounds about twice per splat, and because every blended alpha is at least
+alpha_min, T n 2^-23 stays below 1.2e-5 for n blended splats. The tolerance is
+therefore 1.1e-3 (1 - T) + 1.2e-5, with T the model's value. One decision that
+flips at a threshold moves T by at most 0.011 at the support edge, 1/255 at
+alpha_min and 0.0099 at termination, so no pixel may differ by more than 1/32.
+
+Expected depth. Summed by parts in key order, Dsum = sum(z_i (T_i - T_(i+1)))
+moves by at most 2 delta (1 - T) z_far, where z_far is the largest view depth
+among the splats that the model blends at the pixel. The division by 1 - T
+adds delta times the depth. With D the model's expected depth, the tolerance
+is 3.3e-3 z_far + 2^-16 D, the last term for the binary32 sums and the
+reciprocal. A pixel that no splat reaches
+must read exactly 0.
+
+Pixels whose splats lie outside the conditions above, such as long needles or
+a smaller dilation, fall to the 0.1% allowance of the target.
 
 Measured scene
 --------------

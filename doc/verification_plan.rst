@@ -26,7 +26,9 @@ The files are in ``dv/top``:
 
 The same testbench builds in Verilator (``--binary --timing --assert`` with
 ``tb.vlt``, the four C++ sources of the library and the model on the command
-line) for coverage, and takes the same plusargs.
+line) for coverage, and takes the same plusargs. ``top.mk`` builds it with the
+blend lane as a hierarchical block (``tb_hier.vlt``), so that the lane is
+verilated and compiled once and the array's copies share it.
 
 Every simulation starts the design from a random two-state register state and
 applies reset at once. A test ends with one line, ``TEST name: PASS`` or a
@@ -100,11 +102,16 @@ Output checks
      - at least 99.9% of channels within 1 LSB of the model, none beyond 4
    * - color, FP16
      - at least 99.9% of channels within 2 ulps
-   * - depth, transmittance
-     - both values rounded to binary16, at least 99.9% within 2 ulps
+   * - transmittance
+     - at least 99.9% within 1.1e-3 (1 - T) + 1.2e-5 of the model's T, none
+       beyond 1/32
+   * - expected depth
+     - at least 99.9% within 3.3e-3 z_far + 2^-16 D, where z_far is the
+       farthest splat that the model blends at the pixel
 
-The interface gives no tolerance for the binary32 planes, so we apply the FP16
-rule after rounding. Every pixel byte of an enabled plane must be written
+The binary32 tolerances and their derivation are in the block specification
+(Accuracy targets). The log gives the error of these planes in whole
+tolerances, so 1 is within. Every pixel byte of an enabled plane must be written
 exactly once. The 256 bytes before and after each plane and the padding at
 the end of each row are filled with a pattern before the job and must keep
 it. No byte outside the planes, the record arrays, the key buffer and the
@@ -116,9 +123,39 @@ equal the model's and PERF_KEYS must equal STAT_KEYS.
 A cycle watchdog ends the simulation with a fatal error when jobs do not end
 within a bound computed from the model's counts. The bound is
 (20,000 + 2W) x F cycles, where W counts 4 per Gaussian-view, 4 per key,
-2 x 256/Lanes per pair, 64 per tile and 4 per Gaussian, and F is 1 for plain
-memory timing and up to 8 for random timing. On expiry it prints, per plane,
+2 x 256/Lanes per pair, 64 per tile, 4 per Gaussian and 4 per key moved
+through memory runs, and F is 1 for plain memory timing and up to 8 for
+random timing. A list of L keys past the sort entries moves L x (P + 2)
+keys, where P is its number of spill passes. On expiry it prints, per plane,
 the tiles written so far and their accuracy, so that a hang reduces to a tile.
+With ``+PROGRESS=N`` the testbench prints the same tile counts and the burst
+counts of the memory model every N cycles, for runs too long to wait for the
+watchdog.
+
+Long lists
+~~~~~~~~~~
+
+The model bounds each tile list from both sides. The lower bound counts the
+splats with a pixel center of the tile inside the viewport and within the
+support, as blending sees them. The upper bound counts the splats whose
+square of half-side radius + 1 around the mean meets the tile, which covers
+the binner's margin and a binary32 mean and radius. The spill area that a
+job needs is computed from each bound with the formula of the specification,
+and the model predicts SPILL when SPILL_SIZE is below the need of the lower
+bound. When SPILL_SIZE lies between the two needs, the status depends on the
+binner's margin, and a test of such a job fails. Otherwise the image is the
+normal image, whatever the list lengths.
+
+The scenes ``exact_lists``, ``spill_termination`` and ``read_ahead`` place
+their long-list splats within a pixel of a tile's center with a radius of at
+most 5 pixels, so both bounds give the same length and the lists have the
+lengths that the scene names. Their variant selects the sort entries S that
+the lengths are cut for. ``model-selftest`` checks those lengths, the spill
+formula and the SPILL boundary.
+
+Every job is also checked against the spill rules: a job whose lists all fit
+the build's sort entries by the upper bound may not write any byte of the
+spill area.
 
 Tests
 -----
@@ -138,8 +175,9 @@ measured scene and the failing tests of ``TOP_KNOWN_ISSUES``, which
      -
    * - ``test-top-dpi``
      - comparison self-test on model output written through the port, with
-       planted errors of 1 and 5 LSB, a repeated write, a guard byte and a
-       stray write
+       planted errors of 1 and 5 LSB, a transmittance half a tolerance and
+       1/16 off, depths two tolerances off on 1% of the pixels, a repeated
+       write, a guard byte and a stray write
      -
    * - ``test-top-regs``
      - reset value and response of every offset, read-write registers, strobes,
@@ -184,13 +222,64 @@ measured scene and the failing tests of ``TOP_KNOWN_ISSUES``, which
      - fourteen invalid jobs of the model plus an FP16 stride that is not a
        multiple of 128, each PARAM with no memory access, then a clean job
      -
+   * - ``test-top-dilation``
+     - a job at DILATION = 2^-10 with needles of zero thickness on rows and
+       columns of pixel centers and needles 1/1000 pixel thick at random
+       angles, with all three planes, then DILATION 0x3A7F_FFFF, 0, -0.5,
+       +inf and NaN, each PARAM with no memory access and followed by a
+       clean job
+     -
+   * - ``test-top-memerr-clear``
+     - fetch reads fail until one error is taken, MEMERR_INFO is read and
+       cleared while the job drains, reads fail again, and the capture must
+       name the first error after the clear (client, direction, address); a
+       second job cleared after its only error, and an error-free job, must
+       end with nothing captured
+     - R9
    * - ``test-top-equal-depths``, ``-near-straddle``, ``-needles``,
        ``-needles-det``, ``-fullscreen``
-     - corner-case scenes of the model
+     - corner-case scenes of the model; ``-needles-det`` runs at the
+       smallest legal dilation, 2^-10, where Gaussians of zero size have a
+       determinant of 2^-20 and must be drawn, not culled
      - S1, S5
    * - ``test-top-long-lists``, ``-long-lists-short``
-     - lists past and below the sort entries (LISTCAP expected past them)
+     - a list of about 4,400 keys past the default build's sort entries,
+       and one of about 2,600 below them, each rendered and compared with
+       the model
      -
+   * - ``test-top-exact-lists``, ``-exact-lists-pass``,
+       ``-exact-lists-default``
+     - lists of exactly S - 1, S, S + 1, 2S and 3S + 5 keys, or 16S + 1
+       keys with a spill pass, over three bands, on the 1,024-entry build,
+       and lists of S, S + 1 and 2S keys with S = 4,096 on the default
+       build
+     -
+   * - ``test-top-long-random-mem``, ``-long-identical``
+     - the exact lists at a fixed latency and under random timing, compared
+       byte for byte, and one long-list scene on the 4,096-, 2,048- and
+       1,024-entry builds, compared byte for byte
+     -
+   * - ``test-top-spill-term``, ``-spill-term-passes``
+     - a tile of 3S + 171 or 20S + 160 keys that the model ends after 76
+       splats, so it terminates while it streams from memory runs, between
+       long tiles and before a further band of long tiles, then the same
+       job again under random timing as the next job, compared byte for
+       byte
+     - R7
+   * - ``test-top-spill-small``
+     - SPILL_SIZE of one burst (SPILL, no spill byte written), one burst
+       short of the need (SPILL after earlier tiles spilled, nothing written
+       past SPILL_SIZE) and exactly the need (the image)
+     -
+   * - ``test-top-spill-mem-error``
+     - SLVERR on the sorter's run writes and then its run reads, status
+       MEM, the MEMERR registers, nothing outstanding, then a clean job
+     - R9
+   * - ``test-top-read-ahead``, ``-read-ahead-default``
+     - lists of 5,000 and 400 keys at S = 4,096 (1,250 and 100 at
+       S = 1,024) back to back in tile order, at a fixed latency and under
+       random timing, compared byte for byte
+     - S2
    * - ``test-top-band-split``, ``-band-cap``, ``-band-keybuf``
      - band splits by key-buffer size and band cap
      -
@@ -208,6 +297,14 @@ measured scene and the failing tests of ``TOP_KNOWN_ISSUES``, which
    * - ``test-top-throughput``
      - the measured scene, with the figures below
      - R4, R5, R11, R12, R13
+   * - ``test-top-throughput-lanes64``
+     - the measured scene on the 64-lane build, with the same figures;
+       outside ``TOP_TESTS``
+     -
+   * - ``test-top-verilator-smoke``, ``-verilator-smoke-lanes64``
+     - ``test-top-smoke`` built and run in Verilator on the default and the
+       64-lane build; outside ``TOP_TESTS``
+     -
 
 Cover points
 ~~~~~~~~~~~~
@@ -216,7 +313,11 @@ The log reports these as ``COVER`` lines:
 
 - a register read and write accepted in the same cycle (``test-top-regs``);
 - jobs queued behind a running job (``test-top-queue``);
-- a first memory error taken on each client (``test-top-mem-error``).
+- a first memory error taken on each client (``test-top-mem-error``);
+- a capture cleared while its job runs, and an error taken after that clear
+  in the same job (``test-top-memerr-clear``);
+- a memory error taken on a sorter run write and on a run read
+  (``test-top-spill-mem-error``).
 
 Measurements
 ------------
@@ -254,6 +355,12 @@ test, whose result is about correctness only.
      - PERF_PASS1_CYCLES
      - PERF_PROJECTED
 
+``test-top-throughput-lanes64`` prints the same lines for the 64-lane build.
+The targets are those of the default build. With 64 lanes a splat takes four
+clocks, so ``accept_rate`` cannot exceed 0.25 there and the lines of that
+build are measurements only. One run took 392 s on the shared 8-core machine,
+which is why the target is outside ``TOP_TESTS``.
+
 Limits
 ------
 
@@ -263,7 +370,19 @@ Limits
 - The error tests pick the failing client by address. Splat-fetch errors are
   armed by the first color write of view 0, which assumes that the binner has
   finished reading view 0's records by then.
-- The binary32 planes are compared at binary16 precision.
-- Lists longer than the sort entries end with LISTCAP, so termination during
-  a merge from memory runs (R7) and the read-ahead case S2 are not reached.
-  The scatter-rate run of R14 at 1440 x 1440 is not part of these tests.
+- The Verilator build is outside ``TOP_TESTS``. ``make test-top-verilator-smoke``
+  took 9 min 24 s on the shared 8-core machine (1,164 s of user time, of
+  which about 230 s is single-threaded verilation of the top level), and the
+  smoke run itself 5 s. That is above the 6 minutes that a test of the run
+  may take. ``make test-top-verilator-smoke-lanes64`` took 4 min 34 s
+  (575 s of user time).
+- The binary32 tolerances are derived for splats with a dilation of at least
+  0.3, a covariance condition of at most 16 and a mean within 2^9 pixels.
+  Other pixels rely on the 0.1% allowance.
+- ``test-top-one-tile-all`` renders one 1440 x 1440 view in which one tile
+  holds all 524,288 Gaussians, on the 1,024-entry build. It is not part of
+  ``TOP_TESTS`` because of its run time.
+- The bounds of the model decide SPILL only where SPILL_SIZE is clear of the
+  binner's margin, so the exact boundary is tested on scenes whose lists
+  have one length by both bounds.
+- The scatter-rate run of R14 at 1440 x 1440 is not part of these tests.

@@ -23,11 +23,12 @@ constexpr bool kZeroRotationCountsNonfinite = true;
 constexpr uint32_t kGaussCountMask = 0xFFFFFFFFu;
 // OFFSCREEN needs the square to lie strictly outside [0, W] x [0, H], so touching is a hit.
 constexpr bool kOffscreenStrict = true;
-// KEYBUF is found after pass one, before any list is sorted, so it wins over LISTCAP.
-constexpr bool kKeybufBeforeListcap = true;
-// keys_min, list lengths, KEYBUF and LISTCAP count only pixel centers inside the viewport,
-// which gives a lower bound on what the binner emits.
+// keys_min, list lengths and KEYBUF count only pixel centers inside the viewport, which gives
+// a lower bound on what the binner emits.
 constexpr bool kMinimumCoverageInViewport = true;
+// The binner's list of a tile holds at most the splats whose square of half-side radius + 1
+// around the mean meets the tile. The extra pixel covers a binary32 mean and radius.
+constexpr double kListBoundSlack = 1.0;
 }  // namespace reading
 
 namespace {
@@ -322,7 +323,20 @@ struct Coverage {
   uint32_t tiles_x, tiles_y;
   std::vector<std::vector<uint32_t>> lists;  // sorted splat positions per tile, whole tiles
   std::vector<uint32_t> in_view;             // per tile, pixel centers inside the viewport only
+  std::vector<uint32_t> bound;               // per tile, splats whose square meets the tile
 };
+
+// Bounding square of the radius, clamped to the viewport's tiles
+void bound_splat(const Splat& s, Coverage& cov) {
+  double reach = double(s.radius) + reading::kListBoundSlack;
+  double last_x = double(cov.tiles_x) - 1, last_y = double(cov.tiles_y) - 1;
+  double x0 = std::floor((s.u - reach) / kTileDim), x1 = std::floor((s.u + reach) / kTileDim);
+  double y0 = std::floor((s.v - reach) / kTileDim), y1 = std::floor((s.v + reach) / kTileDim);
+  if (x1 < 0 || y1 < 0 || x0 > last_x || y0 > last_y) return;
+  for (double ty = std::max(0.0, y0); ty <= std::min(last_y, y1); ++ty)
+    for (double tx = std::max(0.0, x0); tx <= std::min(last_x, x1); ++tx)
+      ++cov.bound[uint32_t(ty) * cov.tiles_x + uint32_t(tx)];
+}
 
 void cover_splat(const JobParams& job, const Splat& s, uint32_t position, double k2, Coverage& cov,
                  std::vector<uint32_t>& mark_all, std::vector<uint32_t>& mark_view) {
@@ -390,6 +404,7 @@ struct Pixel {
   double depth_sum;
   double trans;
   bool done;
+  double depth_far;
 };
 
 // Returns true when this splat finished the pixel.
@@ -406,6 +421,7 @@ bool blend_pixel(const JobParams& job, const Splat& s, double k2, double px, dou
   }
   for (int c = 0; c < 3; ++c) p.color[c] += s.color[c] * alpha * p.trans;
   p.depth_sum += s.z * alpha * p.trans;
+  p.depth_far = std::max(p.depth_far, s.z);
   p.trans = next;
   return false;
 }
@@ -416,6 +432,7 @@ void composite(const JobParams& job, const Pixel& p, uint32_t x, uint32_t y, Vie
   out.color[4 * at + 3] = (1.0 - p.trans) + p.trans * job.background[3];
   out.depth[at] = p.trans < 1.0 ? p.depth_sum / (1.0 - p.trans) : 0.0;
   out.trans[at] = p.trans;
+  out.depth_far[at] = p.depth_far;
 }
 
 }  // namespace
@@ -629,6 +646,7 @@ bool job_is_valid(const JobParams& job, uint32_t sh_degree_max) {
   if (job.keybuf_base % 256 || job.keybuf_size == 0 || job.keybuf_size % 512) return false;
   if (job.spill_base % 64 || job.spill_size == 0 || job.spill_size % 64) return false;
   if (job.strip_height == 0) return false;
+  if (!std::isfinite(job.dilation) || job.dilation < 0x1.0p-10) return false;
   uint32_t tiles_x = (job.width + kTileDim - 1) / kTileDim;
   for (uint32_t v = 0; v < job.views; ++v) {
     const ViewParams& view = job.view[v];
@@ -692,7 +710,6 @@ ModelResult run_model(const RegMap& regs, const ReadFn& read, const ModelOptions
   uint32_t half_bytes = job.keybuf_size / 2;
   uint32_t table_row_bytes = 8 * tiles_x;
   bool keybuf_error = false;
-  bool listcap_error = false;
   uint64_t bands = 0;
 
   for (uint32_t v = 0; v < job.views; ++v) {
@@ -717,16 +734,30 @@ ModelResult run_model(const RegMap& regs, const ReadFn& read, const ModelOptions
     cov.tiles_y = tiles_y;
     cov.lists.assign(tiles_x * tiles_y, {});
     cov.in_view.assign(tiles_x * tiles_y, 0);
+    cov.bound.assign(tiles_x * tiles_y, 0);
     std::vector<uint32_t> mark_all(tiles_x * tiles_y, 0), mark_view(tiles_x * tiles_y, 0);
-    for (uint32_t pos = 0; pos < order.size(); ++pos)
+    for (uint32_t pos = 0; pos < order.size(); ++pos) {
       cover_splat(job, splats[v][order[pos]], pos, k2, cov, mark_all, mark_view);
+      bound_splat(splats[v][order[pos]], cov);
+    }
 
     result.list_len[v] = cov.in_view;
+    result.list_bound[v] = cov.bound;
     for (uint32_t t = 0; t < tiles_x * tiles_y; ++t) {
-      result.keys_min += cov.in_view[t];
+      uint32_t low = cov.in_view[t];
+      uint32_t high = std::max<uint32_t>(cov.bound[t], uint32_t(cov.lists[t].size()));
+      result.keys_min += low;
       result.keys_tile += cov.lists[t].size();
-      result.max_list = std::max<uint64_t>(result.max_list, cov.in_view[t]);
-      if (cov.in_view[t] > options.sort_entries) listcap_error = true;
+      result.max_list = std::max<uint64_t>(result.max_list, low);
+      result.max_list_bound = std::max<uint64_t>(result.max_list_bound, high);
+      result.spill_need_min =
+          std::max(result.spill_need_min, spill_bytes(low, options.sort_entries));
+      result.spill_need_max =
+          std::max(result.spill_need_max, spill_bytes(high, options.sort_entries));
+      if (high > options.sort_entries) {
+        ++result.long_tiles;
+        result.spill_keys += uint64_t(high) * (spill_passes(high, options.sort_entries) + 2);
+      }
     }
 
     // BAND PLANNING
@@ -760,10 +791,11 @@ ModelResult run_model(const RegMap& regs, const ReadFn& read, const ModelOptions
     out.color.assign(size_t(job.width) * job.height * 4, 0.0);
     out.depth.assign(size_t(job.width) * job.height, 0.0);
     out.trans.assign(size_t(job.width) * job.height, 1.0);
+    out.depth_far.assign(size_t(job.width) * job.height, 0.0);
     std::vector<Pixel> tile(kTilePixels);
     for (uint32_t ty = 0; ty < tiles_y; ++ty) {
       for (uint32_t tx = 0; tx < tiles_x; ++tx) {
-        for (Pixel& p : tile) p = Pixel{{0, 0, 0}, 0, 1.0, false};
+        for (Pixel& p : tile) p = Pixel{{0, 0, 0}, 0, 1.0, false, 0};
         uint32_t done = 0;
         uint64_t taken = 0;
         for (uint32_t pos : cov.lists[ty * tiles_x + tx]) {
@@ -778,6 +810,7 @@ ModelResult run_model(const RegMap& regs, const ReadFn& read, const ModelOptions
         }
         if (done == kTilePixels) ++result.terminated;
         result.pairs_model += taken;
+        result.list_taken[v].push_back(uint32_t(taken));
         for (uint32_t i = 0; i < kTilePixels; ++i) {
           uint32_t x = kTileDim * tx + i % kTileDim, y = kTileDim * ty + i / kTileDim;
           if (x < job.width && y < job.height) composite(job, tile[i], x, y, out);
@@ -788,16 +821,36 @@ ModelResult run_model(const RegMap& regs, const ReadFn& read, const ModelOptions
 
   result.bands = bands;
   result.tiles = uint64_t(job.views) * tiles_x * tiles_y;
-  if (keybuf_error && (reading::kKeybufBeforeListcap || !listcap_error)) {
+  // KEYBUF is found after pass one, before the sorter reaches a long tile
+  result.spill_undecided = false;
+  if (keybuf_error) {
     result.status = DGS_STATUS_KEYBUF;
     result.tiles = 0;
-  } else if (listcap_error) {
-    result.status = DGS_STATUS_LISTCAP;
+  } else if (job.spill_size < result.spill_need_min) {
+    result.status = DGS_STATUS_SPILL;
     result.tiles = 0;
   } else {
     result.status = DGS_STATUS_OK;
+    result.spill_undecided = job.spill_size < result.spill_need_max;
   }
   return result;
+}
+
+// LONG LISTS
+uint32_t spill_runs(uint64_t keys, uint32_t sort_entries) {
+  return uint32_t((keys + sort_entries - 1) / sort_entries);
+}
+
+uint32_t spill_passes(uint64_t keys, uint32_t sort_entries) {
+  uint32_t passes = 0;
+  for (uint64_t runs = spill_runs(keys, sort_entries); runs > 16; runs = (runs + 15) / 16) ++passes;
+  return passes;
+}
+
+uint64_t spill_bytes(uint64_t keys, uint32_t sort_entries) {
+  if (keys <= sort_entries) return 0;
+  uint64_t area = 8ull * sort_entries * spill_runs(keys, sort_entries);
+  return spill_runs(keys, sort_entries) <= 16 ? area : 2 * area;
 }
 
 }  // namespace dgs

@@ -31,9 +31,10 @@ struct ViewResult {
   std::vector<double> color;  // (y*width + x)*4 + c, composited R, G, B, A
   std::vector<double> depth;  // y*width + x
   std::vector<double> trans;  // y*width + x
+  std::vector<double> depth_far;  // y*width + x, largest view depth among the blended splats
 };
 
-// Views are rendered whenever the job passes validation, also for KEYBUF and LISTCAP, and
+// Views are rendered whenever the job passes validation, also for KEYBUF and SPILL, and
 // are empty for PARAM and for an unused view.
 struct ModelResult {
   uint32_t status;
@@ -54,6 +55,17 @@ struct ModelResult {
   uint64_t bands = 0;          // bands planned from the float64 counts
   uint64_t terminated = 0;     // tiles that terminated in the model
   std::vector<uint32_t> list_len[2];  // per view, ty*TX + tx, float64 coverage
+  std::vector<uint32_t> list_bound[2];  // per view, ty*TX + tx, most keys the binner can emit
+  std::vector<uint32_t> list_taken[2];  // per view, ty*TX + tx, splats taken up to termination
+
+  // LONG LISTS, from the lower and upper bounds of each tile's list
+  uint64_t max_list_bound = 0;  // longest list the binner can emit
+  uint64_t spill_need_min = 0;  // spill bytes that the job needs at least
+  uint64_t spill_need_max = 0;  // spill bytes that the job needs at most
+  uint64_t long_tiles = 0;      // tiles whose list can exceed the sort entries
+  uint64_t spill_keys = 0;      // keys moved through memory runs, an estimate
+  // SPILL_SIZE lies between the two needs, so the status depends on the binner's margin
+  bool spill_undecided = false;
 };
 
 ModelResult run_model(const RegMap& regs, const ReadFn& read);
@@ -64,6 +76,11 @@ struct ModelOptions {
   uint32_t sh_degree_max = 3;
 };
 ModelResult run_model(const RegMap& regs, const ReadFn& read, const ModelOptions& options);
+
+// Spill area of one tile list: 8S x ceil(L/S) bytes, doubled past 16 runs; 0 when L <= S
+uint32_t spill_runs(uint64_t keys, uint32_t sort_entries);
+uint32_t spill_passes(uint64_t keys, uint32_t sort_entries);
+uint64_t spill_bytes(uint64_t keys, uint32_t sort_entries);
 
 uint8_t encode_rgba8(double v);
 uint16_t encode_fp16(double v);

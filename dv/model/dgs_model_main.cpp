@@ -13,9 +13,8 @@
 namespace {
 
 const char* status_name(uint32_t status) {
-  static const char* names[] = {"OK",    "PARAM",    "MEM",     "KEYBUF",
-                                "SPILL", "INTERNAL", "ABORTED", "LISTCAP"};
-  return status < 8 ? names[status] : "?";
+  static const char* names[] = {"OK", "PARAM", "MEM", "KEYBUF", "SPILL", "INTERNAL", "ABORTED"};
+  return status < 7 ? names[status] : "?";
 }
 
 void write_ppm(const std::string& path, const dgs::ViewResult& view, uint32_t width,
@@ -104,6 +103,10 @@ int main(int argc, char** argv) {
     std::printf("  longest list %llu  largest row %llu bytes  memory %llu bytes  model %.2f s\n",
                 (unsigned long long)r.max_list, (unsigned long long)r.max_row_bytes,
                 (unsigned long long)scene.mem_bytes, seconds);
+    std::printf("  list bound %llu  long tiles %llu  spill need %llu to %llu bytes%s\n",
+                (unsigned long long)r.max_list_bound, (unsigned long long)r.long_tiles,
+                (unsigned long long)r.spill_need_min, (unsigned long long)r.spill_need_max,
+                r.spill_undecided ? "  (status undecided)" : "");
 
     std::vector<std::tuple<uint32_t, uint32_t, uint32_t>> longest;  // length, view, tile
     for (uint32_t v = 0; v < 2; ++v)

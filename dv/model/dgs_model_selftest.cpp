@@ -664,15 +664,14 @@ void check_status() {
     return dgs::run_model(dgs::scene_registers(s), dgs::SceneMemory(s).reader(), options).status;
   };
   report(status("keybuf_overflow", 0, 4096) == DGS_STATUS_KEYBUF, "keybuf_overflow posts KEYBUF");
-  report(status("long_lists", 0, 4096) == DGS_STATUS_LISTCAP,
-         "long_lists posts LISTCAP past 4,096 entries");
-  report(status("long_lists", 1, 4096) == DGS_STATUS_OK &&
-             status("long_lists", 1, 2048) == DGS_STATUS_LISTCAP,
-         "long_lists variant 1 fits 4,096 entries and not 2,048");
+  report(status("long_lists", 0, 4096) == DGS_STATUS_OK &&
+             status("long_lists", 0, 1024) == DGS_STATUS_OK &&
+             status("long_lists", 1, 2048) == DGS_STATUS_OK,
+         "long_lists renders past the sort entries with room to spill");
   report(status("termination_merge", 0, 1024) == DGS_STATUS_OK &&
              status("termination_merge", 1, 4096) == DGS_STATUS_OK &&
-             status("termination_merge", 1, 2048) == DGS_STATUS_LISTCAP,
-         "termination_merge fits 1,024 entries, variant 1 only 4,096");
+             status("termination_merge", 1, 1024) == DGS_STATUS_OK,
+         "termination_merge renders on every build");
   for (uint32_t variant = 0; variant < 2; ++variant) {
     dgs::Scene s = dgs::make_scene("termination_merge", 1, variant);
     dgs::ModelResult r = dgs::run_model(dgs::scene_registers(s), dgs::SceneMemory(s).reader());
@@ -685,10 +684,104 @@ void check_status() {
            "longest list %u, pairs %llu, keys %llu", longest, (unsigned long long)r.pairs_model,
            (unsigned long long)r.keys_min);
   }
+  for (uint32_t entries : {1024u, 2048u, 4096u}) {
+    bool ok = true;
+    for (const char* name :
+         {"long_lists", "termination_merge", "exact_lists", "spill_termination", "read_ahead"})
+      ok = ok && status(name, 1, entries) == DGS_STATUS_OK;
+    report(ok, "long-list scenes render on every build", "%u sort entries", entries);
+  }
+  bool dilation_bound = status("dilation", 0, 4096, 3) == DGS_STATUS_OK;
+  for (uint32_t variant = 8; variant < 13; ++variant)
+    dilation_bound = dilation_bound && status("dilation", variant, 4096, 3) == DGS_STATUS_PARAM;
+  report(dilation_bound, "DILATION below 2^-10 or not finite posts PARAM, and 2^-10 renders");
   report(status("smoke", 0, 4096, 0) == DGS_STATUS_PARAM &&
              status("fp32_records", 1, 4096, 0) == DGS_STATUS_OK &&
              status("smoke", 1, 4096, 0) == DGS_STATUS_OK,
          "SH degree above the build's maximum posts PARAM");
+}
+
+// LONG LISTS
+void check_spill_area() {
+  struct Need {
+    uint64_t keys;
+    uint32_t entries;
+    uint64_t bytes;
+  };
+  const Need needs[] = {{1024, 1024, 0},         {1025, 1024, 16384},     {2048, 1024, 16384},
+                        {2049, 1024, 24576},     {16384, 1024, 131072},   {16385, 1024, 278528},
+                        {4097, 4096, 65536},     {65536, 4096, 524288},   {65537, 4096, 1114112},
+                        {524288, 1024, 8388608}, {524288, 4096, 8388608}, {0, 2048, 0}};
+  int wrong = 0;
+  for (const Need& n : needs)
+    if (dgs::spill_bytes(n.keys, n.entries) != n.bytes) {
+      std::printf("  %llu keys at S = %u: %llu bytes, expected %llu\n", (unsigned long long)n.keys,
+                  n.entries, (unsigned long long)dgs::spill_bytes(n.keys, n.entries),
+                  (unsigned long long)n.bytes);
+      ++wrong;
+    }
+  report(wrong == 0 && dgs::spill_passes(16385, 1024) == 1 && dgs::spill_passes(16384, 1024) == 0 &&
+             dgs::spill_passes(524288, 1024) == 2,
+         "spill area and passes follow the formula of the specification");
+
+  // Exact lists: both bounds give the designed length of every tile
+  for (uint32_t variant : {0u, 4u, 2u}) {
+    uint32_t s = 1024u << variant % 4;
+    dgs::Scene scene = dgs::make_scene("exact_lists", 1, variant);
+    dgs::RegMap regs = dgs::scene_registers(scene);
+    dgs::ModelOptions options;
+    options.sort_entries = s;
+    dgs::ModelResult r = dgs::run_model(regs, dgs::SceneMemory(scene).reader(), options);
+    const uint32_t designed[12] = {
+        s + 1, 2 * s, s, 40, 37, s - 1, variant & 4 ? 16 * s + 1 : 3 * s + 5, 20, 60, s + 1, 25, 0};
+    bool exact = r.list_len[0].size() == 12;
+    for (uint32_t t = 0; exact && t < 12; ++t)
+      exact = r.list_len[0][t] == designed[t] && r.list_bound[0][t] == designed[t];
+    uint64_t need = dgs::spill_bytes(designed[6], s);
+    report(
+        exact && r.spill_need_min == need && r.spill_need_max == need && r.status == DGS_STATUS_OK,
+        "exact_lists has lists of exactly S - 1 to 3S + 5 or 16S + 1 keys",
+        "variant %u, S = %u, need %llu to %llu", variant, s, (unsigned long long)r.spill_need_min,
+        (unsigned long long)r.spill_need_max);
+
+    // SPILL_SIZE at the need, one burst short and one burst
+    uint32_t sizes[3] = {uint32_t(need), uint32_t(need - 64), 64};
+    uint32_t expect[3] = {DGS_STATUS_OK, DGS_STATUS_SPILL, DGS_STATUS_SPILL};
+    bool statuses = true;
+    for (int k = 0; k < 3; ++k) {
+      regs[DGS_SPILL_SIZE] = sizes[k];
+      dgs::ModelResult sized = dgs::run_model(regs, dgs::SceneMemory(scene).reader(), options);
+      statuses = statuses && sized.status == expect[k] && !sized.spill_undecided &&
+                 (expect[k] == DGS_STATUS_OK || sized.tiles == 0);
+    }
+    report(statuses, "SPILL exactly when SPILL_SIZE is below the need", "variant %u", variant);
+  }
+
+  // A tile of each scene's shape terminates early or streams whole
+  dgs::ModelOptions small;
+  small.sort_entries = 1024;
+  for (uint32_t variant : {0u, 4u}) {
+    dgs::Scene scene = dgs::make_scene("spill_termination", 1, variant);
+    dgs::ModelResult r =
+        dgs::run_model(dgs::scene_registers(scene), dgs::SceneMemory(scene).reader(), small);
+    uint32_t hidden = r.list_len[0][5], taken = r.list_taken[0][5];
+    bool others_whole = r.terminated == 1;
+    for (uint32_t t : {1u, 4u, 6u, 8u, 10u}) others_whole = others_whole && r.list_len[0][t] > 1024;
+    report(
+        hidden > (variant ? 20480u : 3083u) && taken < 1024 && others_whole && !r.spill_undecided,
+        "spill_termination ends tile (1, 1) inside its first run and streams the other long tiles "
+        "whole",
+        "variant %u: tile (1, 1) %u keys, %u taken", variant, hidden, taken);
+  }
+  dgs::Scene ahead = dgs::make_scene("read_ahead", 1, 0);
+  dgs::ModelResult r =
+      dgs::run_model(dgs::scene_registers(ahead), dgs::SceneMemory(ahead).reader(), small);
+  const uint32_t shape[6] = {1250, 100, 1250, 100, 1250, 100};
+  bool exact = r.list_len[0].size() == 6;
+  for (uint32_t t = 0; exact && t < 6; ++t)
+    exact = r.list_len[0][t] == shape[t] && r.list_bound[0][t] == shape[t] &&
+            r.list_taken[0][t] == shape[t];
+  report(exact, "read_ahead has lists of 1,250 and 100 keys at S = 1,024, streamed whole");
 }
 
 // SCENES
@@ -701,7 +794,7 @@ void check_scenes() {
   int problems = 0, near_page_end = 0;
   for (const std::string& name : dgs::scene_names()) {
     if (name == "param_error") continue;
-    for (uint32_t variant = 0; variant < 3; ++variant) {
+    for (uint32_t variant = 0; variant < (name == "one_tile_all" ? 1u : 3u); ++variant) {
       dgs::Scene s = dgs::make_scene(name, 7, variant);
       dgs::Scene again = dgs::make_scene(name, 7, variant);
       if (s.reg_writes != again.reg_writes || s.mem_init != again.mem_init) {
@@ -809,7 +902,7 @@ int main() {
   for (const char* name : {"smoke", "needles", "near_straddle", "fp32_records"})
     check_projection(name);
   for (const std::string& name : dgs::scene_names()) {
-    if (name == "param_error") continue;
+    if (name == "param_error" || name == "one_tile_all") continue;
     check_brute_force(name, 0);
   }
   check_brute_force("long_lists", 1);
@@ -819,6 +912,7 @@ int main() {
   check_record_formats();
   check_encoders();
   check_status();
+  check_spill_area();
   check_scenes();
   std::printf("model selftest: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;

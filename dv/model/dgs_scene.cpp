@@ -51,6 +51,27 @@ uint32_t float_bits(double v) {
 
 uint64_t round_up(uint64_t value, uint64_t step) { return (value + step - 1) / step * step; }
 
+// Spill bytes for a list of up to keys keys on any build
+uint32_t spill_for_any_build(uint64_t keys) {
+  uint64_t need = 64;
+  for (uint32_t entries : {1024u, 2048u, 4096u}) need = std::max(need, spill_bytes(keys, entries));
+  return uint32_t(need);
+}
+
+// Sort entries named by bits 1:0 of a variant: 1,024, 2,048 or 4,096
+uint32_t variant_entries(uint32_t variant) { return 1024u << std::min(variant & 3u, 2u); }
+
+// Key-buffer bytes that hold the widest row of lists in one half
+uint32_t keybuf_for_rows(const std::vector<std::vector<uint32_t>>& rows) {
+  uint64_t widest = 0;
+  for (const auto& row : rows) {
+    uint64_t bytes = round_up(8 * row.size(), 64);
+    for (uint32_t keys : row) bytes += round_up(8ull * keys, 64);
+    widest = std::max(widest, bytes);
+  }
+  return uint32_t(round_up(2 * widest + 2 * 4096, 512));
+}
+
 // SCENE DESCRIPTION
 struct GenGaussian {
   double pos[3];
@@ -155,6 +176,7 @@ class Builder {
   double t_term = 1e-4, near_plane = 0.2, guard_band = 256.0;
   uint32_t band_cap = 0, strip_height = 4, run_ahead = 192;
   uint32_t keybuf_size = 256 * 1024, spill_size = 16 * 1024;
+  uint32_t spill_guard = 0;           // bytes kept free past the spill area
   uint32_t plane_pad[3] = {0, 0, 0};  // extra bytes per row, color, depth, transmittance
   double focal = 64;
   Rig rig;
@@ -192,6 +214,26 @@ class Builder {
     rot[1] = length * a * std::cos(2 * kPi * u2);
     rot[2] = length * b * std::sin(2 * kPi * u3);
     rot[3] = length * b * std::cos(2 * kPi * u3);
+  }
+
+  // Splats that every coverage rule puts in tile (tx, ty) alone: the mean lies within a
+  // pixel of the tile's center and the radius is at most 5 pixels. Needs a zero baseline.
+  void add_tile_splats(uint32_t tx, uint32_t ty, uint32_t count, double z_lo, double z_hi,
+                       double opacity_lo, double opacity_hi) {
+    for (uint32_t n = 0; n < count; ++n) {
+      double u = 16.0 * tx + 8 + rng_.uniform(-1, 1);
+      double v = 16.0 * ty + 8 + rng_.uniform(-1, 1);
+      GenGaussian g =
+          place(u, v, rng_.uniform(z_lo, z_hi), rng_.uniform(2, 3.5), rng_.uniform(1, 1.5));
+      g.opacity = rng_.uniform(opacity_lo, opacity_hi);
+      random_sh(g, 0.4, 0.1);
+      gaussians.push_back(g);
+    }
+  }
+
+  void shuffle() {
+    for (size_t n = gaussians.size(); n > 1; --n)
+      std::swap(gaussians[n - 1], gaussians[rng_.below(uint32_t(n))]);
   }
 
   void random_sh(GenGaussian& g, double dc, double rest) {
@@ -232,7 +274,7 @@ class Builder {
     trans_stride = uint32_t(round_up(tiles_x * 64 + plane_pad[2], 64));
     for (uint32_t v = 0; v < 2; ++v) rec2d_base[v] = layout.place(32ull * count, 1024, v == 1);
     uint64_t keybuf_base = layout.place(keybuf_size, 256, true);
-    uint64_t spill_base = layout.place(spill_size, 64, false);
+    uint64_t spill_base = layout.place(uint64_t(spill_size) + spill_guard, 64, false);
     for (uint32_t v = 0; v < 2; ++v) {
       color_base[v] = layout.place(uint64_t(color_stride) * height, out_fp16 ? 128 : 64, v == 0);
       depth_base[v] = layout.place(uint64_t(depth_stride) * height, 64, v == 1);
@@ -414,9 +456,9 @@ Scene case_needles(uint32_t seed, uint32_t variant) {
   b.width = b.height = 48;
   b.background[2] = 0.2;
   b.background[3] = 1.0;
-  // variant 0 thin dilation, 1 default dilation, 2 no dilation with milder needles and a
-  // few Gaussians of zero size, whose determinant is exactly zero
-  b.dilation = variant == 1 ? 0.3 : variant == 2 ? 0.0 : 0.02;
+  // variant 0 thin dilation, 1 default dilation, 2 the smallest legal dilation with milder
+  // needles and a few Gaussians of zero size, whose determinant is the dilation squared
+  b.dilation = variant == 1 ? 0.3 : variant == 2 ? 0x1.0p-10 : 0.02;
   double thin_lo = variant == 2 ? 1.5 : 2, thin_hi = variant == 2 ? 2 : 4;
   for (int n = 0; n < 150; ++n) {
     double z = b.rng().uniform(2, 8);
@@ -486,6 +528,7 @@ Scene case_long_lists(uint32_t seed, uint32_t variant) {
   }
   b.add_random(60, 2, 10, 2, 8, 0.3, 1.0);
   b.keybuf_size = 512 * 1024;
+  b.spill_size = spill_for_any_build(count + 60);
   return b.finish();
 }
 
@@ -542,6 +585,136 @@ Scene case_termination_merge(uint32_t seed, uint32_t variant) {
   b.add_random(40, 2, 10, 2, 8, 0.3, 1.0);
   b.band_cap = 1;
   b.keybuf_size = 512 * 1024;
+  b.spill_size = spill_for_any_build(200 + behind + 40);
+  return b.finish();
+}
+
+// LONG LISTS
+// Tile lists of exact lengths around S, the sort entries of variant bits 1:0. Bit 2 puts
+// 16S + 1 keys in tile (2, 1), which needs a spill pass, and bit 3 keeps the first row
+// only. Every band is one tile row.
+Scene case_exact_lists(uint32_t seed, uint32_t variant) {
+  uint32_t s = variant_entries(variant);
+  Builder b("exact_lists", seed);
+  b.width = 64;
+  b.height = 48;
+  b.views = 1;
+  b.sh_degree = 0;
+  b.rig.baseline = 0;
+  b.background[2] = 0.2;
+  b.background[3] = 1.0;
+  b.band_cap = 1;
+  b.strip_height = 1;
+  std::vector<std::vector<uint32_t>> lists = {{s + 1, 2 * s, s, 40},
+                                              {37, s - 1, variant & 4 ? 16 * s + 1 : 3 * s + 5, 20},
+                                              {60, s + 1, 25, 0}};
+  if (variant & 8) {
+    b.height = 16;
+    lists.resize(1);
+  }
+  uint32_t longest = 0;
+  for (uint32_t ty = 0; ty < lists.size(); ++ty) {
+    for (uint32_t tx = 0; tx < 4; ++tx) {
+      b.add_tile_splats(tx, ty, lists[ty][tx], 2, 10, 0.01, 0.05);
+      longest = std::max(longest, lists[ty][tx]);
+    }
+  }
+  b.shuffle();
+  b.keybuf_size = keybuf_for_rows(lists);
+  b.spill_size = spill_for_any_build(longest);
+  b.spill_guard = 4096;
+  return b.finish();
+}
+
+// Tile (1, 1) holds a long list behind opaque splats, so it terminates while its keys stream
+// from memory runs. Long lists come before it, after it and in the next band. Variant bits
+// 1:0 pick S and bit 2 gives the terminating list 20S keys, which need a spill pass.
+Scene case_spill_termination(uint32_t seed, uint32_t variant) {
+  uint32_t s = variant_entries(variant);
+  Builder b("spill_termination", seed);
+  b.width = 64;
+  b.height = 48;
+  b.views = 1;
+  b.sh_degree = 1;
+  b.rig.baseline = 0;
+  b.background[0] = 0.1;
+  b.background[3] = 1.0;
+  b.band_cap = 1;
+  b.strip_height = 1;
+  const uint32_t front = 160;
+  for (uint32_t n = 0; n < front; ++n) {
+    GenGaussian g = b.place(b.rng().uniform(16, 32), b.rng().uniform(16, 32),
+                            b.rng().uniform(1.0, 1.8), b.rng().uniform(8, 14), 1);
+    g.opacity = b.rng().uniform(0.6, 1.0);
+    b.random_sh(g, 0.4, 0.1);
+    b.gaussians.push_back(g);
+  }
+  std::vector<std::vector<uint32_t>> lists = {
+      {20, s + 2, 15, 0},
+      {s + 5, variant & 4 ? 20 * s : 3 * s + 11, 2 * s + 3, 30},
+      {s + 9, 50, s + 1, 12}};
+  uint32_t longest = 0;
+  for (uint32_t ty = 0; ty < 3; ++ty) {
+    for (uint32_t tx = 0; tx < 4; ++tx) {
+      bool hidden = tx == 1 && ty == 1;
+      b.add_tile_splats(tx, ty, lists[ty][tx], hidden ? 3 : 2, hidden ? 9 : 10, hidden ? 0.3 : 0.01,
+                        hidden ? 0.9 : 0.05);
+      lists[ty][tx] += front;
+      longest = std::max(longest, lists[ty][tx]);
+    }
+  }
+  b.shuffle();
+  b.keybuf_size = keybuf_for_rows(lists);
+  b.spill_size = spill_for_any_build(longest);
+  b.spill_guard = 4096;
+  return b.finish();
+}
+
+// A list of about 5,000 keys at S = 4,096, scaled to the S of variant bits 1:0, directly
+// followed in tile order by one of about 400, twice in each of two bands.
+Scene case_read_ahead(uint32_t seed, uint32_t variant) {
+  uint32_t s = variant_entries(variant);
+  Builder b("read_ahead", seed);
+  b.width = 48;
+  b.height = 32;
+  b.views = 1;
+  b.sh_degree = 0;
+  b.rig.baseline = 0;
+  b.background[1] = 0.1;
+  b.background[3] = 1.0;
+  b.band_cap = 1;
+  b.strip_height = 1;
+  uint32_t big = 5000 * s / 4096, small = 400 * s / 4096;
+  std::vector<std::vector<uint32_t>> lists = {{big, small, big}, {small, big, small}};
+  uint32_t longest = 0;
+  for (uint32_t ty = 0; ty < 2; ++ty) {
+    for (uint32_t tx = 0; tx < 3; ++tx) {
+      b.add_tile_splats(tx, ty, lists[ty][tx], 2, 10, 0.01, 0.05);
+      longest = std::max(longest, lists[ty][tx]);
+    }
+  }
+  b.shuffle();
+  b.keybuf_size = keybuf_for_rows(lists);
+  b.spill_size = spill_for_any_build(longest);
+  b.spill_guard = 4096;
+  return b.finish();
+}
+
+// One 1440 x 1440 view whose tile (45, 45) holds all 524,288 Gaussians
+Scene case_one_tile_all(uint32_t seed, uint32_t) {
+  const uint32_t count = 524288, tile = 45;
+  Builder b("one_tile_all", seed);
+  b.width = b.height = 1440;
+  b.views = 1;
+  b.sh_degree = 0;
+  b.rig.baseline = 0;
+  b.background[3] = 1.0;
+  b.add_tile_splats(tile, tile, count, 2, 10, 0.01, 0.05);
+  std::vector<std::vector<uint32_t>> lists = {std::vector<uint32_t>(90, 0)};
+  lists[0][tile] = count;
+  b.keybuf_size = keybuf_for_rows(lists);
+  b.spill_size = spill_for_any_build(count);
+  b.spill_guard = 4096;
   return b.finish();
 }
 
@@ -709,6 +882,60 @@ Scene case_keybuf_overflow(uint32_t seed, uint32_t) {
   return b.finish();
 }
 
+// DILATION BOUND
+// Variant 0 renders at the smallest legal dilation, 2^-10. Axis-aligned needles of zero
+// thickness lie on rows and columns of pixel centers, so that every pixel they cover is at
+// the lanes' largest conic coefficient. Variant 1 leaves out these needles and variant 2 the
+// needles at random angles. Variants 8 to 12 write an illegal dilation.
+Scene case_dilation(uint32_t seed, uint32_t variant) {
+  static const uint32_t kIllegal[5] = {0x3A7FFFFFu, 0x00000000u, 0xBF000000u, 0x7F800000u,
+                                       0x7FC00000u};
+  Builder b("dilation", seed);
+  b.width = b.height = 48;
+  b.views = 1;
+  b.rig.baseline = 0;
+  b.tag = 0x400 + variant;
+  b.dilation = 0x1.0p-10;
+  b.depth_en = true;
+  b.trans_en = true;
+  b.background[1] = 0.25;
+  b.background[3] = 1.0;
+  b.add_random(40, 3, 10, 3, 10, 0.2, 0.7);
+
+  // Needles with their axis on a line of pixel centers, at depths whose binary32 projection
+  // is exact
+  for (int n = 0; n < (variant == 1 ? 0 : 48); ++n) {
+    GenGaussian g{};
+    double z = double(2 << b.rng().below(3));
+    double along = b.rng().uniform(2, 44) - 24;
+    double line = double(b.rng().below(48)) + 0.5 - 24;
+    bool vertical = n % 2;
+    g.pos[vertical ? 0 : 1] = line * z / b.focal;
+    g.pos[vertical ? 1 : 0] = along * z / b.focal;
+    g.pos[2] = z;
+    g.rot[0] = 1;
+    g.scale[vertical ? 1 : 0] = b.rng().uniform(1, 8) * z / b.focal;
+    g.opacity = b.rng().uniform(0.3, 1.0);
+    b.random_sh(g, 0.4, 0.1);
+    b.gaussians.push_back(g);
+  }
+
+  // Needles at random angles, a thousandth of a pixel thick
+  for (int n = 0; n < (variant == 2 ? 0 : 40); ++n) {
+    double z = b.rng().uniform(2, 8);
+    GenGaussian g = b.place(b.rng().uniform(0, 48), b.rng().uniform(0, 48), z, 3, 1);
+    double length = b.rng().uniform(3, 20) / 3.0 * z / b.focal;
+    g.scale[0] = length;
+    g.scale[1] = g.scale[2] = 1e-3 * z / b.focal;
+    g.opacity = b.rng().uniform(0.3, 1.0);
+    b.random_sh(g, 0.3, 0.1);
+    b.gaussians.push_back(g);
+  }
+  b.shuffle();
+  if (variant >= 8 && variant < 13) b.overrides.push_back({DGS_DILATION, kIllegal[variant - 8]});
+  return b.finish();
+}
+
 // Each variant breaks one validation rule of a small valid job.
 Scene case_param_error(uint32_t seed, uint32_t variant) {
   Builder b("param_error", seed);
@@ -786,7 +1013,12 @@ const CaseEntry kCases[] = {
     {"back_to_back", case_back_to_back},
     {"throughput", case_throughput},
     {"keybuf_overflow", case_keybuf_overflow},
+    {"dilation", case_dilation},
     {"param_error", case_param_error},
+    {"exact_lists", case_exact_lists},
+    {"spill_termination", case_spill_termination},
+    {"read_ahead", case_read_ahead},
+    {"one_tile_all", case_one_tile_all},
 };
 
 }  // namespace

@@ -280,6 +280,7 @@ void AxiMem::step(const AxiIn& in, AxiOut& out) {
     const bool taken = write ? b_fire && presented_.b_resp != kRespOkay
                              : r_fire && presented_.r_resp != kRespOkay;
     if (!taken) continue;
+    error_log_.push_back(TakenError{write ? presented_b_addr_ : presented_r_addr_, write});
     if (injection_.taken++ == 0) {
       injection_.first_addr = write ? presented_b_addr_ : presented_r_addr_;
       injection_.first_write = write;

@@ -52,6 +52,12 @@ struct ErrorInjection {
   bool first_write = false;
 };
 
+// Error response taken by the design, one per beat
+struct TakenError {
+  uint64_t addr;  // request address of the burst
+  bool write;
+};
+
 struct AxiIn {
   bool reset = false;  // reset asserted in this cycle
   bool aw_valid = false;
@@ -127,6 +133,9 @@ class AxiMem {
   void configure(const AxiMemConfig& config);
   const AxiMemConfig& config() const { return config_; }
   ErrorInjection& injection() { return injection_; }
+  // Every error response taken since the last clear, whatever injection gave it
+  const std::vector<TakenError>& error_log() const { return error_log_; }
+  void clear_error_log() { error_log_.clear(); }
 
   // CYCLE
   void step(const AxiIn& in, AxiOut& out);
@@ -194,6 +203,7 @@ class AxiMem {
 
   AxiMemConfig config_;
   ErrorInjection injection_;
+  std::vector<TakenError> error_log_;
   std::mt19937_64 rng_;
   std::unordered_map<uint64_t, std::unique_ptr<Page>> pages_;
 

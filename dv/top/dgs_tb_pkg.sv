@@ -21,6 +21,7 @@ package dgs_tb_pkg;
   localparam int RegJobTag = 'h100;
   localparam int RegJobCfg = 'h104;
   localparam int RegDilation = 'h128;
+  localparam int RegSpillSize = 'h15C;
   localparam int RegViewBase = 'h200;
   localparam int RegViewStep = 'h80;
   localparam int PlaneBaseOffsets[3] = '{'h48, 'h54, 'h60};
@@ -51,6 +52,7 @@ package dgs_tb_pkg;
   localparam int StatusParamCode = 1;
   localparam int StatusMemCode = 2;
   localparam int StatusKeybufCode = 3;
+  localparam int StatusSpillCode = 4;
   localparam int StatusAbortedCode = 6;
 
   // REGISTER PROBES
@@ -70,8 +72,9 @@ package dgs_tb_pkg;
 
   // MEMORY ERROR TARGETS
   // Region codes of tb_job_region: 0 scene, 1 records of view 0, 2 key buffer,
-  // 3 color plane of view 0, 4 records of view 1
+  // 3 color plane of view 0, 4 records of view 1, 5 spill area
   localparam int MemErrorTargets = 7;
+  localparam int RegionSpill = 5;
   localparam string MemErrorNames[MemErrorTargets] = '{
       "fetch",
       "binner",
@@ -193,6 +196,13 @@ package dgs_tb_pkg;
     output bit r_last
   );
   import "DPI-C" function int tb_mem_errors();
+  import "DPI-C" function void tb_mem_error_log_clear();
+  import "DPI-C" function int tb_mem_error_log_size();
+  import "DPI-C" function void tb_mem_error_log(
+    input int index,
+    output longint addr,
+    output int write
+  );
   import "DPI-C" function int tb_mem_idle();
   import "DPI-C" function void tb_mem_counts(
     output longint read_bursts,
@@ -270,6 +280,18 @@ package dgs_tb_pkg;
   import "DPI-C" function int tb_job_compare_raw(
     input int id_a,
     input int id_b
+  );
+  import "DPI-C" function void tb_job_spill(
+    input int id,
+    output longint need_min,
+    output longint need_max,
+    output longint list_bound,
+    output int undecided,
+    output longint written
+  );
+  import "DPI-C" function void tb_staged_spill_need(
+    output longint need_min,
+    output longint need_max
   );
   import "DPI-C" function void tb_job_region(
     input int id,

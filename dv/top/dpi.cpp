@@ -156,6 +156,25 @@ double fp32_value(uint32_t bits) {
   return double(f);
 }
 
+// Binary32 plane tolerances of the accuracy targets, from the alpha error budget per splat
+constexpr double kAlphaBudget = 1.1e-3;
+constexpr double kTransRounding = 1.2e-5;
+constexpr double kDepthRounding = 0x1.0p-16;
+constexpr double kTransHard = 1.0 / 32;
+
+double trans_tolerance(double trans) { return kAlphaBudget * (1.0 - trans) + kTransRounding; }
+
+double depth_tolerance(double depth, double depth_far) {
+  return 3 * kAlphaBudget * depth_far + kDepthRounding * depth;
+}
+
+uint32_t fp32_bits(double value) {
+  const float f = float(value);
+  uint32_t bits;
+  std::memcpy(&bits, &f, 4);
+  return bits;
+}
+
 struct Tally {
   uint64_t samples = 0;
   uint64_t within = 0;
@@ -164,7 +183,8 @@ struct Tally {
   int printed = 0;
 };
 
-// Compares one plane with the model, tolerance in LSB for RGBA8 and in binary16 ulps otherwise
+// Compares one plane with the model, tolerance in LSB for RGBA8, in binary16 ulps for FP16
+// and in whole plane tolerances for depth and transmittance
 void compare_plane(const Job& job, const Plane& plane, Tally& tally, int tolerance, int hard) {
   const dgs::ViewResult& expect = job.model.view[plane.view];
   const bool color = std::strcmp(plane.name, "color") == 0;
@@ -190,12 +210,20 @@ void compare_plane(const Job& job, const Plane& plane, Tally& tally, int toleran
           wanted = dgs::encode_fp16(model);
           diff = fp16_ulps(uint16_t(seen), uint16_t(wanted));
         } else {
-          model = std::strcmp(plane.name, "depth") == 0 ? expect.depth[index] : expect.trans[index];
-          // No tolerance is given for the binary32 planes, so both sides are rounded to binary16
+          const bool depth = std::strcmp(plane.name, "depth") == 0;
+          model = depth ? expect.depth[index] : expect.trans[index];
           const uint32_t bits = read32(pixel);
           seen = bits;
-          wanted = dgs::encode_fp16(model);
-          diff = fp16_ulps(dgs::encode_fp16(fp32_value(bits)), uint16_t(wanted));
+          wanted = fp32_bits(model);
+          const double error = std::fabs(fp32_value(bits) - model);
+          const double allowed =
+              depth ? depth_tolerance(model, expect.depth_far[index]) : trans_tolerance(model);
+          // diff counts whole tolerances, so 1 is within and a NaN is far outside
+          const double ratio = error == 0.0 ? 0.0 : error / allowed;
+          diff = ratio <= 1.0  ? (error == 0.0 ? 0 : 1)
+                 : ratio < 1e6 ? int(std::ceil(ratio))
+                               : 1 << 20;
+          if (!depth && !(error <= kTransHard)) diff = std::max(diff, hard + 1);
         }
         ++tally.samples;
         if (diff <= tolerance) ++tally.within;
@@ -308,6 +336,16 @@ void tb_mem_step(svBit reset, svBit aw_valid, int aw_id, int64_t aw_addr, int aw
 }
 
 int tb_mem_errors() { return int(mem.error_count()); }
+
+void tb_mem_error_log_clear() { mem.clear_error_log(); }
+
+int tb_mem_error_log_size() { return int(mem.error_log().size()); }
+
+void tb_mem_error_log(int index, int64_t* addr, int* write) {
+  const dgs_tb::TakenError& taken = mem.error_log().at(size_t(index));
+  *addr = int64_t(taken.addr);
+  *write = taken.write;
+}
 
 void tb_mem_poke(int64_t addr, int value) {
   const uint8_t byte = uint8_t(value);
@@ -452,7 +490,8 @@ int64_t tb_job_cycle_bound(int id, int slowdown) {
   const uint64_t lanes_factor = 256 / std::max(1u, build.lanes);
   const uint64_t pairs = std::max<uint64_t>(m.pairs_model, m.keys_min);
   const uint64_t work = 4 * m.projected + 4 * m.keys_min + 2 * lanes_factor * pairs +
-                        64 * uint64_t(m.tiles) + 4 * uint64_t(job->params.gauss_count);
+                        64 * uint64_t(m.tiles) + 4 * uint64_t(job->params.gauss_count) +
+                        4 * m.spill_keys;
   return int64_t((20000 + 2 * work) * uint64_t(std::max(1, slowdown)));
 }
 
@@ -475,6 +514,34 @@ void tb_job_model_counts(int id, int64_t* pairs_model, int64_t* max_list, int64_
   *terminated = int64_t(job->model.terminated);
 }
 
+// Spill needs of the model and the spill bytes written in the batch
+void tb_job_spill(int id, int64_t* need_min, int64_t* need_max, int64_t* list_bound, int* undecided,
+                  int64_t* written) {
+  *need_min = *need_max = *list_bound = *written = 0;
+  *undecided = 0;
+  Job* job = find_job(id);
+  if (!job) return;
+  *need_min = int64_t(job->model.spill_need_min);
+  *need_max = int64_t(job->model.spill_need_max);
+  *list_bound = int64_t(job->model.max_list_bound);
+  *undecided = job->model.spill_undecided;
+  if (!job->valid) return;
+  const Region spill{job->params.spill_base, job->params.spill_base + job->params.spill_size};
+  int64_t count = 0;
+  mem.for_each_written([&](uint64_t addr, uint8_t) { count += spill.contains(addr); });
+  *written = count;
+}
+
+// Spill needs of the staged job, before it is submitted
+void tb_staged_spill_need(int64_t* need_min, int64_t* need_max) {
+  dgs::ModelOptions options;
+  options.sort_entries = build.sort_entries;
+  options.sh_degree_max = build.sh_degree_max;
+  const dgs::ModelResult result = dgs::run_model(shadow, scene_reader, options);
+  *need_min = int64_t(result.spill_need_min);
+  *need_max = int64_t(result.spill_need_max);
+}
+
 // Output planes against the model; returns the number of failed rules
 int tb_job_check_output(int id) {
   Job* job = find_job(id);
@@ -489,7 +556,9 @@ int tb_job_check_output(int id) {
                                                                      : 2;
       if (plane_kind != kind) continue;
       const bool rgba8 = kind == 0 && !fp16;
-      compare_plane(*job, plane, tally, rgba8 ? 1 : 2, rgba8 ? 4 : 1 << 20);
+      const int tolerance = rgba8 ? 1 : kind == 0 ? 2 : 1;
+      const int hard = rgba8 ? 4 : kind == 2 ? 1 << 19 : 1 << 20;
+      compare_plane(*job, plane, tally, tolerance, hard);
     }
     if (tally.samples == 0) continue;
     const double within = 100.0 * double(tally.within) / double(tally.samples);
@@ -497,11 +566,17 @@ int tb_job_check_output(int id) {
     job->max_diff[kind] = tally.max_diff;
     job->samples[kind] = tally.samples;
     const char* what = kind == 0 ? (fp16 ? "color fp16" : "color rgba8") : kind == 1 ? "depth" : "trans";
+    const char* unit = kind == 0 ? (fp16 ? "ulp" : "LSB") : "tolerance";
     const bool pass = within >= 99.9 && tally.beyond_hard == 0;
-    std::printf("ACCURACY job %u %s: %.4f%% within %d %s, max %d, %llu beyond %d, %llu channels: %s\n",
-                job->id, what, within, kind == 0 && !fp16 ? 1 : 2, kind == 0 && !fp16 ? "LSB" : "ulp",
-                tally.max_diff, (unsigned long long)tally.beyond_hard, kind == 0 && !fp16 ? 4 : 0,
-                (unsigned long long)tally.samples, pass ? "pass" : "FAIL");
+    std::printf(
+        "ACCURACY job %u %s: %.4f%% within %d %s, max %d, %llu beyond the hard limit, %llu "
+        "channels: %s\n",
+        job->id, what, within,
+        kind == 0 && !fp16 ? 1
+        : kind == 0        ? 2
+                           : 1,
+        unit, tally.max_diff, (unsigned long long)tally.beyond_hard,
+        (unsigned long long)tally.samples, pass ? "pass" : "FAIL");
     if (!pass) ++failures;
   }
   std::fflush(stdout);
@@ -679,7 +754,7 @@ int tb_job_compare_raw(int id_a, int id_b) {
 }
 
 // Address of a job object for error injection: 0 scene, 1 record array of view 0,
-// 2 key buffer, 3 color plane of view 0, 4 record array of view 1
+// 2 key buffer, 3 color plane of view 0, 4 record array of view 1, 5 spill area
 void tb_job_region(int id, int which, int64_t* lo, int64_t* hi) {
   Job* job = find_job(id);
   *lo = *hi = 0;
@@ -700,6 +775,10 @@ void tb_job_region(int id, int which, int64_t* lo, int64_t* hi) {
     case 2:
       *lo = int64_t(p.keybuf_base);
       *hi = int64_t(p.keybuf_base + p.keybuf_size);
+      break;
+    case 5:
+      *lo = int64_t(p.spill_base);
+      *hi = int64_t(p.spill_base + p.spill_size);
       break;
     case 3:
       if (!job->planes.empty()) {

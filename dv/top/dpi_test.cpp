@@ -145,6 +145,39 @@ int main() {
       expect(tb_job_check_output(id) != 0, "5 LSB refused");
     }
 
+    // binary32 planes: half a tolerance passes, a transmittance 1/16 off fails alone, and depths
+    // off by two tolerances on 1% of the pixels fail
+    auto poke32 = [](uint64_t addr, float value) {
+      uint32_t bits;
+      std::memcpy(&bits, &value, 4);
+      for (int b = 0; b < 4; ++b) tb_mem_poke(int64_t(addr + b), int(bits >> (8 * b)) & 0xFF);
+    };
+    if (job.trans_en && job.depth_en) {
+      tb_mem_poke(int64_t(first_pixel), dgs::encode_rgba8(model.view[0].color[0]));
+      const dgs::ViewResult& view = model.view[0];
+      size_t index = 0;
+      while (index + 1 < view.trans.size() && view.trans[index] > 0.9) ++index;
+      const uint32_t x = uint32_t(index % job.width), y = uint32_t(index / job.width);
+      const uint64_t trans_at = job.view[0].trans_base + uint64_t(y) * job.view[0].trans_stride + 4 * x;
+      const double trans = view.trans[index];
+      const double tolerance = 1.1e-3 * (1 - trans) + 1.2e-5;
+      poke32(trans_at, float(trans + 0.5 * tolerance));
+      expect(tb_job_check_output(id) == 0, "transmittance half a tolerance off accepted");
+      poke32(trans_at, float(trans + 1.0 / 16));
+      expect(tb_job_check_output(id) != 0, "one transmittance 1/16 off refused");
+      poke32(trans_at, float(trans));
+      expect(tb_job_check_output(id) == 0, "transmittance restored");
+
+      const size_t pixels = size_t(job.width) * job.height;
+      for (size_t k = 0; k < pixels; k += 97) {
+        const uint64_t depth_at = job.view[0].depth_base +
+                                  uint64_t(k / job.width) * job.view[0].depth_stride + 4 * (k % job.width);
+        const double depth = view.depth[k];
+        poke32(depth_at, float(depth + 2 * (3.3e-3 * view.depth_far[k] + 0x1.0p-16 * depth) + 1e-3));
+      }
+      expect(tb_job_check_output(id) != 0, "1% of depths two tolerances off refused");
+    }
+
     // a second write of a pixel, a guard byte and a stray byte are all found
     uint8_t junk[64] = {};
     port_write(first_pixel, junk, 0xF);

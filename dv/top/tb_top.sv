@@ -535,6 +535,7 @@ module tb_top;
     if (word.tag != tb_job_tag(id)) begin
       fail($sformatf("job %0d: tag 0x%04h, expected 0x%04h", id, word.tag, tb_job_tag(id)));
     end
+    check_spill(id);
     if (code == StatusOkCode && word.code == StatusOkCode) begin
       if (word.keys < keys_min)
         fail($sformatf("job %0d: %0d keys, model needs %0d", id, word.keys, keys_min));
@@ -602,6 +603,8 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_long.svh"
+  `include "tb_top_checks.svh"
 
   // MAIN
   initial begin : main
@@ -631,6 +634,10 @@ module tb_top;
       "queue_full": test_queue_full(scene_seed);
       "param": test_param(scene_seed);
       "throughput": test_throughput(scene_seed);
+      "spill_small": test_spill_small(scene, scene_seed, variant);
+      "spill_mem_error": test_spill_mem_error(scene, scene_seed, variant);
+      "dilation": test_dilation(scene_seed);
+      "memerr_clear": test_memerr_clear(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

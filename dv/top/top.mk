@@ -46,6 +46,14 @@ test-top-param: $(TOP_SO)
 test-top-mem-error: $(TOP_SO)
 	$(call top_sim,5,+TEST=mem_error)
 
+TOP_TESTS += test-top-memerr-clear test-top-dilation
+
+test-top-memerr-clear: $(TOP_SO)
+	$(call top_sim,46,+TEST=memerr_clear)
+
+test-top-dilation: $(TOP_SO)
+	$(call top_sim,47,+TEST=dilation)
+
 # END TO END
 TOP_TESTS += test-top-smoke test-top-fp32 test-top-fp32-sh0 test-top-fp16-out test-top-planes
 TOP_TESTS += test-top-one-view test-top-one-view-unused test-top-nonfinite test-top-cull-planes
@@ -168,10 +176,111 @@ test-top-bands-identical: $(TOP_SO)
 	cmp $(TOP_BUILD)/bands0.bin $(TOP_BUILD)/bands1.bin
 	cmp $(TOP_BUILD)/bands0.bin $(TOP_BUILD)/bands2.bin
 
+# LONG LISTS
+# exact_lists, spill_termination and read_ahead take the sort entries they are shaped for
+# from VARIANT bits 1:0 (0 for 1,024, 2 for 4,096). Bit 2 adds a list that needs a spill pass,
+# and bit 3 keeps one band of exact_lists.
+SORT1024 := +define+DGS_SORT_ENTRIES=1024
+SORT2048 := +define+DGS_SORT_ENTRIES=2048
+TOP_TESTS += test-top-exact-lists test-top-exact-lists-pass test-top-exact-lists-default
+TOP_TESTS += test-top-long-random-mem test-top-long-identical test-top-spill-term
+TOP_TESTS += test-top-spill-term-passes test-top-spill-small test-top-spill-mem-error
+TOP_TESTS += test-top-read-ahead test-top-read-ahead-default
+
+test-top-exact-lists: $(TOP_SO)
+	$(call top_sim,50,+TEST=scene +SCENE=exact_lists +VARIANT=0 $(SORT1024))
+
+test-top-exact-lists-pass: $(TOP_SO)
+	$(call top_sim,51,+TEST=scene +SCENE=exact_lists +VARIANT=4 $(SORT1024))
+
+test-top-exact-lists-default: $(TOP_SO)
+	$(call top_sim,52,+TEST=scene +SCENE=exact_lists +VARIANT=10)
+
+test-top-long-random-mem: $(TOP_SO)
+	$(call top_sim,53,+TEST=random_mem +SCENE=exact_lists +VARIANT=0 $(SORT1024))
+
+test-top-long-identical: $(TOP_SO)
+	$(call top_sim,54,+TEST=scene +SCENE=long_lists +DUMP=$(TOP_BUILD)/long4096.bin)
+	$(call top_sim,55,+TEST=scene +SCENE=long_lists $(SORT2048) +DUMP=$(TOP_BUILD)/long2048.bin)
+	$(call top_sim,56,+TEST=scene +SCENE=long_lists $(SORT1024) +DUMP=$(TOP_BUILD)/long1024.bin)
+	cmp $(TOP_BUILD)/long4096.bin $(TOP_BUILD)/long2048.bin
+	cmp $(TOP_BUILD)/long4096.bin $(TOP_BUILD)/long1024.bin
+
+test-top-spill-term: $(TOP_SO)
+	$(call top_sim,57,+TEST=random_mem +SCENE=spill_termination +VARIANT=0 $(SORT1024))
+
+test-top-spill-term-passes: $(TOP_SO)
+	$(call top_sim,58,+TEST=random_mem +SCENE=spill_termination +VARIANT=4 $(SORT1024))
+
+test-top-spill-small: $(TOP_SO)
+	$(call top_sim,59,+TEST=spill_small +SCENE=exact_lists +VARIANT=0 $(SORT1024))
+
+test-top-spill-mem-error: $(TOP_SO)
+	$(call top_sim,60,+TEST=spill_mem_error +SCENE=exact_lists +VARIANT=8 $(SORT1024))
+
+test-top-read-ahead: $(TOP_SO)
+	$(call top_sim,61,+TEST=random_mem +SCENE=read_ahead +VARIANT=0 $(SORT1024))
+
+test-top-read-ahead-default: $(TOP_SO)
+	$(call top_sim,62,+TEST=random_mem +SCENE=read_ahead +VARIANT=2)
+
+# One 1440 x 1440 view with all 524,288 Gaussians in one tile, outside the test run
+.PHONY: test-top-one-tile-all
+test-top-one-tile-all: $(TOP_SO)
+	$(call top_sim,63,+TEST=scene +SCENE=one_tile_all +PROGRESS=200000 $(SORT1024))
+
 # MEASURED SCENE, the targets of the requirements
 TOP_TESTS += test-top-throughput
 test-top-throughput: $(TOP_SO)
 	$(call top_sim,1,+TEST=throughput)
 
+# The 64-lane build takes four clocks per splat, so its figures are measured, not targets
+.PHONY: test-top-throughput-lanes64
+test-top-throughput-lanes64: $(TOP_SO)
+	$(call top_sim,1,+TEST=throughput +define+DGS_LANES=64)
+
 .PHONY: $(TOP_TESTS) test-prep
 test-prep: $(TOP_SO)
+
+# VERILATOR BUILD
+# The same testbench in Verilator, for line and branch coverage. The blend lane is a
+# hierarchical block of tb_hier.vlt.
+TOP_VL_JOBS ?= 8
+TOP_VL_THREADS ?= 2
+TOP_VL_OPT ?= -O1
+TOP_VL_CFLAGS = -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/include
+
+# Warnings are printed and do not stop the build, because lint is a target of its own.
+# The hierarchical blocks are verilated with the include folders of the file lists as given,
+# relative to the build folder, so the folders are also named here by full path.
+TOP_VL_INCDIRS = $(addprefix +incdir+$(CURDIR)/,rtl/common rtl/top dv/top)
+
+# $(call top_verilate,NAME,OPTIONS): build the testbench in $(TOP_BUILD)/vl_NAME
+top_verilate = verilator --binary --timing --assert --hierarchical --top-module tb_top -Wno-fatal \
+  -Mdir $(TOP_BUILD)/vl_$(1) -j $(TOP_VL_JOBS) --threads $(TOP_VL_THREADS) \
+  --x-assign unique --x-initial unique \
+  -CFLAGS "$(TOP_VL_CFLAGS)" \
+  -MAKEFLAGS "OPT_FAST=$(TOP_VL_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TOP_VL_OPT)" \
+  $(TOP_VL_INCDIRS) rtl/lint/verilator.vlt dv/top/tb.vlt dv/top/tb_hier.vlt $(2) -F dv/top/tb.f \
+  $(addprefix $(CURDIR)/,$(TOP_CXX_SRCS))
+
+# $(call top_vl_run,NAME,SEED,PLUSARGS): run a Verilator build from a random start state
+top_vl_run = $(TOP_BUILD)/vl_$(1)/Vtb_top +verilator+seed+$(2) +verilator+rand+reset+2 $(3)
+
+TOP_VL_DEPS = $(TOP_CXX_SRCS) $(TOP_CXX_HDRS) dv/top/tb_top.sv dv/top/dgs_tb_pkg.sv \
+  $(wildcard dv/top/*.svh) dv/top/tb.vlt dv/top/tb_hier.vlt $(wildcard rtl/*/*.sv rtl/*/*.svh)
+
+$(TOP_BUILD)/vl_default/Vtb_top: $(TOP_VL_DEPS)
+	@mkdir -p $(TOP_BUILD)
+	$(call top_verilate,default,)
+
+$(TOP_BUILD)/vl_lanes64/Vtb_top: $(TOP_VL_DEPS)
+	@mkdir -p $(TOP_BUILD)
+	$(call top_verilate,lanes64,+define+DGS_LANES=64)
+
+.PHONY: test-top-verilator-smoke test-top-verilator-smoke-lanes64
+test-top-verilator-smoke: $(TOP_BUILD)/vl_default/Vtb_top
+	$(call top_vl_run,default,1,+TEST=smoke)
+
+test-top-verilator-smoke-lanes64: $(TOP_BUILD)/vl_lanes64/Vtb_top
+	$(call top_vl_run,lanes64,40,+TEST=smoke)
