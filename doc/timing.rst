@@ -100,9 +100,9 @@ failure. Paths from ports are marked (port).
 
 The unit tables were measured with the RAM wrappers as black boxes, before
 the wrappers held macros, except where a row says otherwise. With macros, the
-memory port (``make synth-mem_port``) has 42,427 cells, 10,315 registers and
-66 macros, an area of 24,272 (18,162 of it in macros), and meets the
-estimate with 17 ps to spare.
+memory port (``make synth-mem_port``) has 56,106 cells, 13,498 registers and
+49 macros, an area of 21,477 (13,484 of it in macros), and meets the
+estimate with 64 ps to spare.
 
 For most passing runs synthesis also guesses, without loads, how much a build
 for speed would leave: 500 to 1,100 ps for the operators, 481 ps for the lane
@@ -621,39 +621,29 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - Wasted bits per instance
    * - ``rtl/ctrl/dgs_ctrl_queue.sv``
      - ``u_ctrl.u_queue.u_ram``
-     - 2,681 x 8
-     - 59 of ``fakeregfile_32x46``
-     - 65,400
+     - 894 x 32
+     - 20 of ``fakeregfile_32x46``
+     - 7,992
    * - ``rtl/mem/dgs_mem_rd.sv``
      - ``u_mem_port.u_rd.u_addr_ram``
      - 40 x 128
      - 1 of ``fakeregfile_128x64``
      - 3,072
    * - ``rtl/mem/dgs_mem_rob.sv``
-     - ``u_mem_port.u_rd.g_share[*].g_rob.u_rob.u_ram``
-     - 514 x 192
-     - 18 of ``fakeregfile_128x64``
-     - 48,768
+     - ``u_mem_port.u_rd.g_share[*].g_rob.u_rob.u_ram``, 2 of them
+     - 512 x 256
+     - 16 of ``fakeregfile_128x64``
+     - 0
    * - ``rtl/mem/dgs_mem_rob.sv``
      - ``u_mem_port.u_rd.g_share[*].g_rob.u_rob.u_ram``, 2 of them
-     - 514 x 160
-     - 18 of ``fakeregfile_128x64``
-     - 65,216
-   * - ``rtl/mem/dgs_mem_rob.sv``
-     - ``u_mem_port.u_rd.g_share[*].g_rob.u_rob.u_ram``
-     - 514 x 128
-     - 9 of ``fakeregfile_128x64``
-     - 7,936
-   * - ``rtl/mem/dgs_mem_wr.sv``
-     - ``u_mem_port.u_wr.u_addr_ram``
-     - 40 x 160
-     - 2 of ``fakeregfile_128x64``
-     - 9,984
+     - 512 x 128
+     - 8 of ``fakeregfile_128x64``
+     - 0
    * - ``rtl/front/dgs_front_outbuf.sv``
      - ``u_project.u_outbuf.u_ram``
-     - 259 x 128
-     - 5 of ``fakeregfile_128x64``
-     - 7,808
+     - 256 x 128
+     - 4 of ``fakeregfile_128x64``
+     - 0
    * - ``rtl/front/dgs_sh.sv``
      - ``u_sh.g_basis.u_coef_ram``
      - 1,536 x 32
@@ -760,14 +750,13 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 13 of ``fakeregfile_32x46``
      - 672
 
-The default build takes 858 macros (663 of ``fakeregfile_128x64``, 45 of ``fakeregfile_64x64``, 142 of ``fakeregfile_32x46`` and 8 of ``fakeram7_256x256``), which waste
-1,590,968 bits in all. A few shapes map badly. We propose the following
-changes in the units, none of which is made yet.
+The default build takes 801 macros (645 of ``fakeregfile_128x64``, 45 of ``fakeregfile_64x64``, 103 of ``fakeregfile_32x46`` and 8 of ``fakeram7_256x256``), which waste
+1,329,632 bits in all. A few shapes map badly. The job queue, the read
+buffer shares, the write addresses of the memory port and the projection
+output buffer were restructured in their units, which took the count down
+from 858 (see their unit notes). We propose the following changes for the
+others, none of which is made yet.
 
-- ``dgs_ctrl_queue`` (2,681 x 8): each column of 46 bits takes a 32-word
-  register file of which 8 words are used, 59 in all. An entry is read once
-  per job, so it can be read as 64-bit beats over 42 clocks at the start of
-  a job, from 336 words in 3 of ``fakeregfile_128x64``.
 - ``dgs_binner_count`` (20 x 2,160, 16 instances): two counters share each
   64-bit row, and 2,160 words take 9 banks. A write mask on the wrapper
   would let three counters share a row at 720 rows, in 6 macros, which saves
@@ -776,14 +765,6 @@ changes in the units, none of which is made yet.
   the register file double the columns, and 540 words need a fifth bank. A
   state of 64 bits at 512 words would take 4 macros in place of 10, 96 fewer
   in all.
-- ``dgs_mem_rob`` (514 x 192, 160 and 128): the two bits of beat status
-  beside the 512 data bits add a ninth column, and 160 or 192 words need a
-  second bank. Status bits in flops and a depth of 128 or 256 words leave 8
-  or 16 macros per buffer.
-- ``dgs_mem_wr`` addresses (40 x 160): 128 words would take one macro in
-  place of two.
-- ``dgs_front_outbuf`` in projection (259 x 128): three bits past 256 take a
-  fifth macro.
 - ``dgs_raster_out`` (2,048 and 512 x 96): 96 words leave a quarter of each
   128-word macro empty. A depth of 128 takes no more macros.
 - ``dgs_binner_readback`` (531 x 256): 19 bits past 512 take a ninth

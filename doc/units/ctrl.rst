@@ -20,7 +20,8 @@ implements it.
    * - ``dgs_ctrl_check``
      - parameter checks of the staged job, two register stages
    * - ``dgs_ctrl_queue``
-     - 8-entry job queue in RAM, ABORT cancel count, 9-entry status FIFO
+     - 8-entry job queue in RAM with a loaded head entry, ABORT cancel count,
+       9-entry status FIFO
    * - ``dgs_ctrl_seq``
      - job sequencer and the running job's ``job_o``
    * - ``dgs_ctrl_perf``
@@ -65,11 +66,24 @@ changes.
 Job queue
 ---------
 
-A queue entry is the 2,680-bit ``job_t`` plus the check result, so the
-8-entry queue is a ``dgs_ram_1r1w`` of 8 x 2,681 bits rather than flops. A
-submit writes the packed staging registers at the write pointer in the clock
-the CMD write takes effect. The sequencer reads the head, and ``job_o`` is
-loaded from the RAM output before the start pulse.
+A queue entry is the 2,680-bit ``job_t`` plus the check result. It is moved
+in three beats of 894 bits, so the queue RAM is a ``dgs_ram_1r1w`` of
+32 x 894 bits (four words per entry, three used) in 20 register files. Read
+and written in one clock, the same 8 entries took 59.
+
+- A submit writes beat 0, which holds the check result, in the clock the CMD
+  write takes effect, and beats 1 and 2 in the next two clocks. The staging
+  registers can't change in those clocks, because the register port takes
+  three clocks per write. Assertions check that they hold still and that no
+  submit meets a write in progress.
+- The oldest entry is kept whole in a head register. The queue loads it from
+  the RAM in three reads, starting in the pop clock of the entry before, or
+  as soon as the RAM holds an entry while the head is empty. A submit to an
+  empty queue goes straight into the head register in the clock of the
+  submit.
+- The sequencer sees the queue count only while the head is loaded. The
+  entry comes from the head register one clock after the pop, as before, and
+  ``job_o`` is loaded from it before the start pulse.
 
 The submit is accepted while queued jobs + running job + unread status words
 < 9 and the queue is not full. Every job is counted exactly once in that sum
@@ -115,7 +129,9 @@ Sequencing
 ``job_start_o`` comes three clocks after the CMD write takes effect when the
 queue was empty and the units idle. The status word is posted in the clock in
 which ``job_done_i`` and all ``unit_idle_i`` are seen, and the next job starts
-three clocks later. ``job_o`` does not change from the start pulse until the
+three clocks later. After a PARAM or cancelled entry the next entry is popped
+four clocks after the pop of that entry rather than three, because its head
+load takes the extra clock. ``job_o`` does not change from the start pulse until the
 next entry is loaded, which an assertion checks during Run and Flush.
 
 In Run the first error sets the code. Errors arriving in one clock are ranked
@@ -176,7 +192,7 @@ Testbench
 ---------
 
 ``make test-ctrl`` runs ``dv/unit/ctrl/tb_ctrl.sv`` against the unit alone
-(about 3,450 cycles). Simple unit models go busy on ``job_start_o``, report
+(about 3,900 cycles). Simple unit models go busy on ``job_start_o``, report
 ``job_done_i`` after a set number of clocks (or never while held), and go idle
 a few clocks after ``job_flush_o``. Expected values are typed in from the
 register header and the register rules.
@@ -219,6 +235,10 @@ register header and the register rules.
        nine unread words is refused, ABORT with nothing to abort does
        nothing, an ABORT in the clock the head is popped, a submit after
        ABORT runs
+   * - queued jobs
+     - four jobs queued behind a held one start with their own tag,
+       DILATION, view 0 color stride and view 1 color base, one field in each
+       beat of the entry
    * - errors
      - SPILL before KEYBUF gives SPILL with flush raised and dropped, SPILL
        kept over a later ABORT, MEM with the capture registers
@@ -232,7 +252,7 @@ register header and the register rules.
      - readies and flush low in reset, a read presented in the first clock
        after reset completes, registers back at reset values
 
-Results: ``make test-ctrl`` passes with seed 1, and with seeds 2 to 10 run
+Results: ``make test-ctrl`` passes with seed 1, and with seeds 2 to 6 run
 by hand. The make target starts the unit from a random register state before
 reset. The testbench also builds and passes in Verilator 5 with ``--binary
 --assert --timing``, its lint warnings switched off. Deliberate
@@ -262,13 +282,17 @@ run with seed 1:
      - status of the job at -0
    * - all-ones exponent of DILATION not checked
      - status of the job at +infinity
+   * - beat 1 of the head never loaded from the RAM
+     - fields of the queued jobs
+   * - every beat written with the data of beat 0
+     - fields of the queued jobs
 
 Timing
 ------
 
 ``synth-ctrl`` of ``syn/syn.mk`` synthesizes the unit at the slow corner
 against ``syn/dgs_top.sdc``. In the last run the RAM wrapper mapped the queue
-to 59 register-file macros (``fakeregfile_32x46``).
+to 20 register-file macros (``fakeregfile_32x46``).
 
 .. list-table::
    :header-rows: 1
@@ -276,21 +300,24 @@ to 59 register-file macros (``fakeregfile_32x46``).
    * - Figure
      - Value
    * - cells, registers
-     - 32,694, of which 6,882 registers
+     - 42,141, of which 9,578 registers
    * - area
-     - 9,506 um^2, of which 4,862 in the macros
+     - 7,839 um^2, of which 1,648 in the macros
    * - setup slack, synthesis estimate
-     - +170 ps, ``u_axil.aw_addr_q`` to ``job_start_o`` (port)
+     - +245 ps
    * - setup slack, netlist at the slow corner
-     - -583 ps
+     - +391 ps, ``unit_idle_i`` (port) through the pop to
+       ``u_queue.capture_beat_q``
    * - hold slack, netlist at the fast corner
-     - -18.7 ps
+     - -7.2 ps, -641 ps in total
 
-Both netlist figures come from nets that layout buffers. The setup path runs
-from the queue's read pointer through a single unbuffered inverter that drives
-the address pins of all 59 macros (1.9 ns). The hold path ends at a macro's
-write-data pin, fed from ``u_check.valid_o`` through one inverter, against
-the macro's 50 ps hold time.
+The head register adds about 2,700 registers. With the queue in 59 macros the
+same run gave 32,694 cells, 9,506 um^2 (4,862 in the macros) and -583 ps of
+setup slack on the netlist, from the read pointer through one unbuffered
+inverter to the address pins of every macro. The worst hold paths now run
+from ``u_queue.wr_ptr_q`` to itself and from ``u_check.valid_o`` and the
+staging registers to the write-data pins of the macros, which have 50 ps of
+hold time. Layout buffers such nets.
 
 Known weaknesses
 ----------------
@@ -304,9 +331,15 @@ Known weaknesses
   capture of a job are not affected.
 - Failures presented outside Run and Flush are not captured. The unit test
   does not drive such failures.
-- Netlist timing of ``synth-ctrl`` misses setup by 583 ps and hold by
-  18.7 ps at the queue's macros, as described under Timing. The unit has not
-  been laid out, so it is not shown that buffering closes both.
+- Netlist timing of ``synth-ctrl`` misses hold by 7.2 ps (641 ps in total)
+  at the queue and its macros, as described under Timing. The unit has not
+  been laid out, so it is not shown that buffering closes it.
+- The head register holds a second copy of the job beside ``job_o`` in the
+  sequencer. Loading the beats straight into the job register would save
+  about 2,700 registers but needs the sequencer to wait for the load.
+- A refill reads each beat exactly one clock after its write when a submit
+  comes one clock before the pop of the head. The ``read_before_write``
+  assertion guards that case, but no test case aims at it.
 
 Review findings
 ---------------

@@ -78,7 +78,10 @@ it and for every item in flight, because no operator can stall. A credit
 counter counts items from acceptance until they leave the output buffer. The
 buffer holds ``1 << clog2(ProjLat + 8)`` entries (128), enough to run at one
 item per clock with no backpressure. It is a two-port RAM through
-``dgs_ram_1r1w`` with a 4-entry flop FIFO at its head.
+``dgs_ram_1r1w`` with a 4-entry flop FIFO at its head. Up to 8 bits past a
+whole number of 64-bit columns go to a second wrapper beside it, which stays
+in flops. The 259-bit projection output therefore takes a 256-bit RAM of 4
+macros and 3 bits in flops, where one RAM would need a fifth macro.
 
 The world-space part (quaternion, rotation, R times diag(scale) and the cull
 planes) reads operand registers that load only for a view-0 item. A view-1

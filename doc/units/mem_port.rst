@@ -51,8 +51,10 @@ across IDs beat by beat. The last beat of a request frees its ID. ``last`` sent
 to the client comes from the stored length, and an assertion checks it against
 RLAST.
 
-Each share is a ring in a ``dgs_ram_1r1w`` with a filled bit per slot. The
-drain pointer reads its slot as soon as the slot is filled and the two-entry
+Each share is a ring with a filled bit per slot. The 512 data bits of a beat
+are kept in one ``dgs_ram_1r1w`` and its ``last`` and ``err`` bits in a
+second one of 2 bits, which stays in flops, so that the data RAM fills whole
+register files. The drain pointer reads its slot as soon as the slot is filled and the two-entry
 output FIFO has room counting the beat in the RAM read, which gives one beat
 per clock to a client that keeps its ready high. A share frees a slot when the
 beat leaves the RAM, so free space never depends on another client.
@@ -72,31 +74,38 @@ a share of about B x (158 + burst length) beats.
      - Beats
      - Reason
    * - fetch
-     - 192
-     - one beat per clock in pass one with 16-beat bursts, 158 + 16 = 174
-       rounded up to whole bursts
+     - 256
+     - one beat per clock in pass one with 16-beat bursts, 158 + 16 = 174,
+       rounded up to whole register files
    * - binner
-     - 160
+     - 256
      - pass-two read-back, up to one beat per clock, shares the bus with the
-       back end
+       back end, 174 rounded up to whole register files
    * - sorter
      - 128
      - list reads (K/8 beats per band) one tile ahead, and 16 runs x 4 beats
        of prefetch during an external merge
    * - splat fetch
-     - 160
+     - 128
      - single narrow reads, up to one per clock, held about 158 cycles each
+       but never more than the 128 IDs in flight
    * - tile writer
      - 0
      - no reads
    * - total
-     - 640
+     - 768
      -
 
-The plan gave about 600 beats in all. We moved fetch from 160 to 192 beats
-because the testbench measured 0.92 beats per clock for fetch alone with
-160 beats and 16-beat bursts, against 0.98 with 192. The storage is
-4 x 514-bit RAMs of 192, 160, 128 and 160 words.
+Every depth is a whole number of 128-word register files, so the data RAMs
+take 16, 16, 8 and 8 macros. A depth between two of those steps costs the
+macros of the larger one, so fetch and binner take 256 beats rather than 192
+and 160. Splat fetch holds one beat per ID, and the ID pool caps it at 128
+reads in flight whatever its share, so its share is 128 beats. Note that the
+sorter's share and the ID pool are unchanged, so no client can hold more IDs
+than before.
+
+With 16-beat bursts ``make test-mem`` measured 0.92 beats per clock for fetch
+alone with 160 beats, 0.981 with 192 and 0.975 with 256.
 
 Because each client reserves before it issues, a client that stops taking
 data fills only its own share and then is no longer eligible. The other
@@ -118,8 +127,11 @@ allows.
 
 AWID equal to the client keeps each client's responses in order, so BREADY is
 high outside reset and a response is routed by BID alone. The request address
-is kept in a 160 x 40-bit RAM addressed by {client, 5-bit pointer}, read with
-BID and used only for error capture. ``wr_outstanding_o`` counts a client's
+is used only for error capture. It is kept in a 32 x 40-bit array, one slot
+per write in flight. The grant takes the lowest free slot and appends it to
+the client's chain of slots in issue order (a head, a tail and a next index
+per slot). BID selects the head of its client's chain, which is read and then
+freed in the response clock. ``wr_outstanding_o`` counts a client's
 accepted requests without a response. It rises in the clock after the grant
 and falls in the clock after the response pulse.
 
@@ -224,7 +236,7 @@ read ID is reused while in flight.
      - no valid and no ready during reset, idle after it, both requests
        accepted within two clocks and completed
 
-Results of ``make test-mem`` (seed 1), also passed with seeds 2 to 40:
+Results of ``make test-mem`` (seed 1), also passed with seeds 2 to 12:
 
 .. list-table::
    :header-rows: 1
@@ -234,13 +246,13 @@ Results of ``make test-mem`` (seed 1), also passed with seeds 2 to 40:
    * - request accepted to first beat taken, 150-cycle memory
      - 158 cycles
    * - fetch alone, 16-beat bursts, 150-cycle memory
-     - 0.981 beats per clock
+     - 0.975 beats per clock
    * - four read clients and three writers, random lengths
-     - 0.933 read beats per clock
+     - 0.936 read beats per clock
    * - read beats checked, marked err
-     - 76,301, 300
+     - 76,065, 327
    * - write bursts checked, with error response
-     - 5,397, 178
+     - 5,396, 213
 
 The make target starts the port from a random register state before reset.
 The testbench also builds and passes in Verilator 5 (``--binary --assert
@@ -248,7 +260,9 @@ The testbench also builds and passes in Verilator 5 (``--binary --assert
 slot wrap, arbiter ignoring its weight, RRESP bit 0 taken as the error, write
 error flag dropped, ID freed on every beat, WLAST on the first beat, free
 count off by one, narrow reads issued as full beats), and each one failed the
-test.
+test. Two more on the write address chain (the head read without the
+response of the same clock, a new slot linked behind a chain that empties in
+that clock) failed it as well.
 
 Timing
 ------
@@ -265,10 +279,11 @@ Known weaknesses
 ----------------
 
 - Arbitration weighs requests, not beats.
-- The share depths of 192 and 160 words and the 160-word write address RAM
-  are not powers of two, so the RAM wrapper's read draws an out-of-range
-  warning in synthesis lint. The addresses never exceed the depth, which the
-  wrapper's own assertions check.
+- Fetch alone reaches 0.975 beats per clock with its 256-beat share against
+  0.981 with 192 beats. The cause of the small loss has not been found.
+- The figures under Timing come from the run with black boxes, before the
+  512-bit share RAMs and the 32-slot write address array. The run with
+  macros after that change is in the timing note.
 
 Review findings
 ---------------

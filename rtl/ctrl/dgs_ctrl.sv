@@ -81,7 +81,8 @@ module dgs_ctrl #(
   job_t staged_job, entry_job;
   logic [31:0] staged_gauss_count;
   logic staged_ok;
-  logic pop, entry_valid, entry_cancel, entry_ok;
+  logic pop, entry_valid, entry_cancel, entry_ok, entry_ready;
+  logic [CountW-1:0] ready_queued;
 
   // CONTROL PORT
   dgs_ctrl_axil u_axil (
@@ -182,6 +183,7 @@ module dgs_ctrl #(
       .entry_ok_o    (entry_ok),
       .entry_job_o   (entry_job),
       .entry_valid_o (entry_valid),
+      .entry_ready_o (entry_ready),
       .queued_o      (queued),
       .running_i     (running),
       .post_i        (post),
@@ -193,10 +195,13 @@ module dgs_ctrl #(
   );
 
   // SEQUENCER
+  // The head is popped only once it is loaded
+  assign ready_queued = entry_ready ? queued : '0;
+
   dgs_ctrl_seq u_seq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .queued_i      (queued),
+      .queued_i      (ready_queued),
       .pop_o         (pop),
       .entry_valid_i (entry_valid),
       .entry_cancel_i(entry_cancel),

@@ -24,6 +24,14 @@ module dgs_front_outbuf #(
   localparam int unsigned HeadCountW = $clog2(HeadDepth + 1);
 
   // RAM QUEUE
+  // A few bits past a whole number of register file columns go to a flop array
+  // beside the main RAM, to avoid a column of macros that is nearly empty.
+  localparam int unsigned ColumnW = dgs_ram_pkg::regfile_width(dgs_ram_pkg::RegfileD128W64);
+  localparam int unsigned SideMaxW = 8;
+  localparam int unsigned SideW = ((Width > ColumnW) && ((Width % ColumnW) <= SideMaxW)) ?
+      (Width % ColumnW) : 0;
+  localparam int unsigned MainW = Width - SideW;
+
   logic [AddrW-1:0] wr_ptr_q, rd_ptr_q;
   logic [CountW-1:0] ram_count_q;
   logic read_issue;
@@ -31,18 +39,34 @@ module dgs_front_outbuf #(
   logic [Width-1:0] ram_rdata;
 
   dgs_ram_1r1w #(
-      .Width(Width),
+      .Width(MainW),
       .Depth(Depth)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (push_i),
       .waddr_i(wr_ptr_q),
-      .wdata_i(push_data_i),
+      .wdata_i(push_data_i[Width-1:SideW]),
       .re_i   (read_issue),
       .raddr_i(rd_ptr_q),
-      .rdata_o(ram_rdata)
+      .rdata_o(ram_rdata[Width-1:SideW])
   );
+
+  if (SideW > 0) begin : g_side
+    dgs_ram_1r1w #(
+        .Width(SideW),
+        .Depth(Depth)
+    ) u_side_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (push_i),
+        .waddr_i(wr_ptr_q),
+        .wdata_i(push_data_i[SideW-1:0]),
+        .re_i   (read_issue),
+        .raddr_i(rd_ptr_q),
+        .rdata_o(ram_rdata[SideW-1:0])
+    );
+  end
 
   // HEAD FIFO
   logic head_ready;

@@ -34,8 +34,8 @@ module dgs_mem_rd
     output logic                                   idle_o
 );
 
-  // Share depth per client in beats
-  localparam int unsigned RobBeats[NumClients] = '{192, 160, 128, 160, 0};
+  // Share depth per client in beats, in whole 128-word register files
+  localparam int unsigned RobBeats[NumClients] = '{256, 256, 128, 128, 0};
   localparam int unsigned SlotW = 8;
   localparam int unsigned FreeW = 9;
   localparam int unsigned IdCount = MaxReadsInFlight;

@@ -94,19 +94,47 @@ module dgs_mem_rob
   assign free_o = free_q;
 
   // BEAT STORAGE
+  // The status bits sit in an array of their own, so that the data RAM is
+  // exactly 512 bits wide and fills whole register files.
+  typedef struct packed {
+    logic last;
+    logic err;
+  } beat_status_t;
+
+  beat_status_t fill_status, ram_status;
+
+  assign fill_status = '{last: fill_beat_i.last, err: fill_beat_i.err};
+
   dgs_ram_1r1w #(
-      .Width($bits(rd_beat_t)),
+      .Width(AxiDataW),
       .Depth(Beats)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (fill_i),
       .waddr_i(fill_slot_i),
-      .wdata_i(fill_beat_i),
+      .wdata_i(fill_beat_i.data),
       .re_i   (drain),
       .raddr_i(head_q),
-      .rdata_o(ram_beat)
+      .rdata_o(ram_beat.data)
   );
+
+  dgs_ram_1r1w #(
+      .Width($bits(beat_status_t)),
+      .Depth(Beats)
+  ) u_status_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (fill_i),
+      .waddr_i(fill_slot_i),
+      .wdata_i(fill_status),
+      .re_i   (drain),
+      .raddr_i(head_q),
+      .rdata_o(ram_status)
+  );
+
+  assign ram_beat.last = ram_status.last;
+  assign ram_beat.err  = ram_status.err;
 
   // OUTPUT FIFO
   dgs_fifo #(

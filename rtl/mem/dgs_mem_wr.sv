@@ -43,7 +43,6 @@ module dgs_mem_wr
   localparam int unsigned BeatIdxW = 4;
   localparam int unsigned SlotW = $clog2(MaxWritesInFlight);
   localparam int unsigned TotalW = $clog2(MaxWritesInFlight + 1);
-  localparam int unsigned AddrSlots = NumClients * MaxWritesInFlight;
 
   typedef struct packed {
     logic [ClientW-1:0]  client;
@@ -69,8 +68,6 @@ module dgs_mem_wr
   logic [TotalW-1:0] total_d, total_q;
   logic aw_room, order_room;
   wr_req_t granted_req;
-  logic [SlotW-1:0] granted_push_ptr;
-  logic [NumClients-1:0][SlotW-1:0] push_ptr_q, pop_ptr_d, pop_ptr_q;
   logic [1:0] aw_count, w_count;
   logic [$clog2(MaxWritesInFlight+1)-1:0] order_count;
   logic unused_inputs;
@@ -110,10 +107,8 @@ module dgs_mem_wr
 
   always_comb begin
     granted_req = '0;
-    granted_push_ptr = '0;
     for (int unsigned c = 0; c < NumClients; c++) begin
       granted_req = granted_req | (grant[c] ? wr_req_i[c] : '0);
-      granted_push_ptr = granted_push_ptr | (grant[c] ? push_ptr_q[c] : '0);
     end
   end
 
@@ -220,38 +215,90 @@ module dgs_mem_wr
   assign m_axi_wstrb_o  = w_out.strb;
   assign m_axi_wlast_o  = w_out.last;
 
-  // REQUEST ADDRESSES PER CLIENT, in issue order
+  // REQUEST ADDRESSES
+  // Every write in flight holds one of 32 slots, and each client's slots are
+  // chained in issue order. This keeps the address RAM at the port's limit of
+  // writes in flight, where a ring per client would need 5 x 32 words.
   addr_t resp_addr;
   logic b0_valid_q;
   logic [ClientW-1:0] b0_client_q;
   logic b0_err_q;
 
-  logic [SlotW-1:0] bid_pop_ptr;
+  logic [MaxWritesInFlight-1:0] slot_free_d, slot_free_q;
+  logic [MaxWritesInFlight-1:0][SlotW-1:0] slot_next_d, slot_next_q;
+  logic [NumClients-1:0][SlotW-1:0] head_d, head_q, tail_d, tail_q;
+  logic [SlotW-1:0] alloc_slot, done_slot, bid_slot;
+  logic [NumClients-1:0][WrOutstandingW-1:0] outstanding_q;
+
+  // Lowest free slot
+  always_comb begin
+    alloc_slot = '0;
+    for (int s = MaxWritesInFlight - 1; s >= 0; s--) begin
+      if (slot_free_q[s]) begin
+        alloc_slot = SlotW'(s);
+      end
+    end
+  end
 
   always_comb begin
-    pop_ptr_d   = pop_ptr_q;
-    bid_pop_ptr = '0;
+    slot_free_d = slot_free_q;
+    slot_next_d = slot_next_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    done_slot = '0;
+    bid_slot = '0;
     for (int unsigned c = 0; c < NumClients; c++) begin
-      if (b0_valid_q && (b0_client_q == ClientW'(c))) begin
-        pop_ptr_d[c] = pop_ptr_q[c] + 1'b1;
+      logic pop, push, empty_after_pop;
+      pop = b0_valid_q && (b0_client_q == ClientW'(c));
+      push = grant[c];
+      empty_after_pop = (outstanding_q[c] == WrOutstandingW'(pop));
+      if (pop) begin
+        done_slot = head_q[c];
+        slot_free_d[head_q[c]] = 1'b1;
+        head_d[c] = slot_next_q[head_q[c]];
       end
+      // A response never belongs to a write granted in the same clock, so the
+      // read address leaves out the grant to keep the arbiter off its path
       if (m_axi_bid_i[ClientW-1:0] == ClientW'(c)) begin
-        bid_pop_ptr = pop_ptr_d[c];
+        bid_slot = head_d[c];
       end
+      if (push) begin
+        slot_free_d[alloc_slot] = 1'b0;
+        tail_d[c] = alloc_slot;
+        if (empty_after_pop) begin
+          head_d[c] = alloc_slot;
+        end else begin
+          slot_next_d[tail_q[c]] = alloc_slot;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= '1;
+      slot_next_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      slot_free_q <= slot_free_d;
+      slot_next_q <= slot_next_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
     end
   end
 
   dgs_ram_1r1w #(
       .Width(AddrW),
-      .Depth(AddrSlots)
+      .Depth(MaxWritesInFlight)
   ) u_addr_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (grant_valid),
-      .waddr_i({grant_idx, granted_push_ptr}),
+      .waddr_i(alloc_slot),
       .wdata_i(granted_req.addr),
       .re_i   (m_axi_bvalid_i && active_q),
-      .raddr_i({m_axi_bid_i[ClientW-1:0], bid_pop_ptr}),
+      .raddr_i(bid_slot),
       .rdata_o(resp_addr)
   );
 
@@ -285,7 +332,7 @@ module dgs_mem_wr
   assign err_addr_o   = resp_addr;
 
   // OUTSTANDING COUNTS
-  logic [NumClients-1:0][WrOutstandingW-1:0] outstanding_d, outstanding_q;
+  logic [NumClients-1:0][WrOutstandingW-1:0] outstanding_d;
 
   always_comb begin
     outstanding_d = outstanding_q;
@@ -308,17 +355,9 @@ module dgs_mem_wr
     if (!rst_ni) begin
       outstanding_q <= '0;
       total_q <= '0;
-      push_ptr_q <= '0;
-      pop_ptr_q <= '0;
     end else begin
       outstanding_q <= outstanding_d;
       total_q <= total_d;
-      pop_ptr_q <= pop_ptr_d;
-      for (int unsigned c = 0; c < NumClients; c++) begin
-        if (grant[c]) begin
-          push_ptr_q[c] <= push_ptr_q[c] + 1'b1;
-        end
-      end
     end
   end
 
@@ -404,5 +443,9 @@ module dgs_mem_wr
   `DGS_ASSERT(bid_range, (m_axi_bvalid_i && active_q) |-> (int'(m_axi_bid_i) < NumClients), clk_i,
               rst_ni)
   `DGS_ASSERT(total_in_range, total_q <= TotalW'(MaxWritesInFlight), clk_i, rst_ni)
+  `DGS_ASSERT(slot_count, $countones(slot_free_q) == (MaxWritesInFlight - int'(total_q)), clk_i,
+              rst_ni)
+  `DGS_ASSERT(alloc_slot_free, grant_valid |-> slot_free_q[alloc_slot], clk_i, rst_ni)
+  `DGS_ASSERT(done_slot_busy, b0_valid_q |-> !slot_free_q[done_slot], clk_i, rst_ni)
 
 endmodule

@@ -228,11 +228,13 @@ module tb_ctrl;
   int unsigned starts = 0;
   logic hold_units = 1'b0;
   job_t last_job;
+  job_t started_jobs[$];
 
   always @(posedge clk) begin
     if (job_start) begin
       starts++;
-      last_job  = job;
+      last_job = job;
+      started_jobs.push_back(job);
       busy_left = job_cycles;
       unit_idle <= '0;
       job_done  <= 1'b0;
@@ -665,6 +667,33 @@ module tb_ctrl;
     pop_check(16'h400, StatusAborted);
     pop_check(16'h401, StatusAborted);
     pop_check(16'h402, StatusOk);
+
+    // Jobs that wait in the queue reach the units intact, with fields in every beat of the entry
+    hold_units = 1'b1;
+    wr(ATag, 32'h440);
+    wr(ACmd, 32'h1);
+    for (int j = 0; j < 4; j++) begin
+      wr(ATag, 32'h441 + j);
+      wr(ADilation, 32'h3E99_999A + j);
+      wr(AView0 + 12'h50, 32'd2048 + 64 * j);
+      wr(AView1 + 12'h48, 32'h0300_0000 + j * 32'h0001_0000);
+      wr(ACmd, 32'h1);
+    end
+    started_jobs.delete();
+    hold_units = 1'b0;
+    wait_posts(5);
+    for (int j = 0; j < 5; j++) pop_check(16'h440 + j, StatusOk);
+    if (started_jobs.size() != 4) fail($sformatf("%0d queued jobs started", started_jobs.size()));
+    for (int j = 0; j < 4 && j < started_jobs.size(); j++) begin
+      if (started_jobs[j].tag != 16'h441 + j || started_jobs[j].dilation != 32'h3E99_999A + j ||
+          started_jobs[j].view[0].color_stride != 32'd2048 + 64 * j ||
+          started_jobs[j].view[1].color_base != 40'h0300_0000 + j * 40'h0001_0000 ||
+          started_jobs[j].gauss_count != 20'd20000 || started_jobs[j].k_sigma != 32'h4040_0000)
+        fail($sformatf("queued job %0d does not match its staging registers", j));
+    end
+    wr(ADilation, 32'h3E99_999A);
+    wr(AView0 + 12'h50, 32'd1024);
+    wr(AView1 + 12'h48, 32'h0210_0000);
 
     // Unit errors, the first one of a job sets the code
     job_cycles = 400;

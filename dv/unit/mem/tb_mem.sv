@@ -4,7 +4,7 @@
 module tb_mem;
   import dgs_pkg::*;
 
-  localparam int unsigned ShareBeats[NumClients] = '{192, 160, 128, 160, 0};
+  localparam int unsigned ShareBeats[NumClients] = '{256, 256, 128, 128, 0};
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned ErrEvery = 23;
 
