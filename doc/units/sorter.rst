@@ -295,6 +295,15 @@ taken holds back every beat behind it. We went through each kind of beat:
   next pass or the final merge after a pass) issues its first run read only
   once the writer is idle, with every burst sent and every response back.
   Within a pass, the reads and the writes use different halves.
+- The port's read share. The port takes a read only when the sorter's share
+  of its reorder buffer (128 beats) has room for all its beats, and a read
+  that does not fit holds the request register, so no other read is issued
+  meanwhile. The share still drains. From the first run read of a phase to
+  the last run read of the final merge only table and run beats are
+  outstanding, and both are always taken. The list reads of later tiles
+  follow the last run read, so their beats return behind every run beat. A
+  small share fills the rings more slowly, which delays the first key of a
+  merge but cannot stop it.
 
 A second long tile waits for the spill area to be free before its list is
 read, which is earlier than needed, since only its runs must wait. The tile after a long one is read as soon
@@ -537,19 +546,26 @@ random backpressure, checks the same burst rules, full strobes and the last
 flag, refuses any write outside [SPILL_BASE, SPILL_BASE + SPILL_SIZE), and
 returns responses in order after a random latency. It flags a run read of a
 line whose write response has not returned, and a run read of a line never
-written in the job. SPILL_BASE is one beat past a 1 KB boundary, so runs start
-with short bursts. The binner side writes a tile table and unsorted lists into
-a half, hands the band over only after the half was released, and checks every
-release: all tiles of the band must have ended or been terminated, no read to
-the half may be outstanding, and no read may reach a half after its release.
-The expected order of every list comes from sorting the generated keys in the
-testbench, and the testbench models the walk to get the expected tile order.
+written in the job. In the read-share phases the model takes a read only when
+the beats requested and not yet taken, the new ones included, stay within 128,
+as the port's share for the sorter does. A beat counts there until the sorter
+takes it, which is slightly stricter than the port. SPILL_BASE is one beat
+past a 1 KB boundary, so runs start with short bursts. The binner side writes
+a tile table and unsorted lists into a half, hands the band over only after
+the half was released, and checks every release: all tiles of the band must
+have ended or been terminated, no read to the half may be outstanding, and no
+read may reach a half after its release. The expected order of every list
+comes from sorting the generated keys in the testbench, and the testbench
+models the walk to get the expected tile order.
 
 .. list-table::
    :header-rows: 1
 
    * - Phase
      - What is checked
+   * - after reset
+     - idle, and no read, write, key token, release or SPILL in the three
+       clocks between reset and the first job start
    * - cycles per list
      - lengths 1 to S, table above, no empty clock inside a stream
    * - rate
@@ -575,6 +591,11 @@ testbench, and the testbench models the walk to get the expected tile order.
      - 5,000 x S/4,096 keys then 400 x S/4,096, latency 150, no empty clock
    * - sorted long list
      - 16S keys stored in sorted order, no empty clock
+   * - read share
+     - a read share of 128 beats with lists of 300, 16S + 1, 65, 2S + 5, S/2,
+       0 and 414 keys under random latency and backpressure, then 16S + 1 keys
+       stored sorted and 300 keys at latency 150, no empty clock in the long
+       stream
    * - term in merge
      - lists of 2S + 5, 3S + 1, 300, 17S and 100 keys, every tile terminated
        at a random point, under backpressure
@@ -614,23 +635,23 @@ keys.
      - Keys checked
      - Errors
    * - SortEntries 1,024
-     - 192
+     - 202
      - 97
-     - 417,752
+     - 439,904
      - 0
    * - SortEntries 2,048
-     - 186
+     - 198
      - 102
-     - 245,364
+     - 340,476
      - 0
    * - SortEntries 4,096
-     - 188
+     - 198
      - 103
-     - 485,207
+     - 610,393
      - 0
 
-``make test-sorter`` takes 2 minutes 18 seconds for the three builds on a
-machine shared with other jobs.
+``make test-sorter`` takes about a minute for the three builds on a machine
+shared with other jobs.
 
 The deliberate fault in ``dgs_sorter_pass.sv`` that lets a pass push a word
 after losing its bank to a stream read (``read_valid_o || read_grant_i`` for
@@ -640,6 +661,15 @@ phase. The assertion ``push_after_grant`` of the pass engine fires at the
 first lost grant, and the phase then runs into its cycle watchdog. The
 S = 1,024 and 2,048 builds pass with the fault, because there a list with a
 pass takes all four regions and no merger reads the scratch while it runs.
+
+A reset value of 1 for the spill unit's descriptor flag (``desc_valid_q``)
+fails the after-reset phase, because the writer then opens a run and
+``idle_o`` stays low until the first job start. A reset value of 1 for the run
+writer's fault flag (``fault_q``) cannot be told apart from 0 by any test that
+keeps to the interface. The flag and the spill unit's copy of it only gate run
+reads and run beats, and no band arrives before the first job start, so until
+then they reach no output. Every job begins with ``job_start_i``, which clears
+both, and from that clock on the two designs hold the same state.
 
 Known weaknesses
 ----------------
@@ -658,8 +688,15 @@ Known weaknesses
 - A term for a long tile while its runs are being written is ignored.
 - The memory port's read share for the sorter is 128 beats, and the 16 rings
   can ask for 512 beats at the start of a merge. The port then holds the
-  sorter's requests back, which lengthens the fill before the first key. This
-  was not measured at the top level.
+  sorter's requests back, which lengthens the fill before the first key. The
+  read-share phase of the testbench completes on all three builds, but the
+  fill time was not measured at the top level.
+- At the top level a tile of more than 8,192 keys stops streaming soon after
+  its 8,192nd item (``make test-top-exact-lists-pass``, tile (2, 1) of 16,385
+  keys, stops after 8,333). Splat fetch counts the items of a tile in 13 bits,
+  and after the count wraps the ways last read by items just below 8,192 seem
+  never consumed, so the record cache finds no free way. With the count
+  widened to 20 bits in a copy of the tree the test passes.
 - The run writer's ring (32 x 513 bits) and the prefetch rings are behind
   ``dgs_ram_1r1w``. The leaf state (16 run addresses, counts and pointers) is
   in flops, about 1,200 bits.

@@ -20,7 +20,7 @@ module tb_sorter;
   logic band_valid = 1'b0, band_ready;
   band_t band;
   logic release_valid, release_half;
-  logic rd_req_valid, rd_req_ready = 1'b0;
+  logic rd_req_valid, rd_req_ready, rd_req_roll = 1'b0;
   rd_req_t rd_req;
   logic rd_valid = 1'b0, rd_ready;
   rd_beat_t rd_beat;
@@ -82,6 +82,7 @@ module tb_sorter;
   int lat_min = 1, lat_max = 40;
   int req_ready_pct = 100, beat_gap_pct = 0, key_ready_pct = 100, term_pct = 0;
   int wr_ready_pct = 100;
+  int read_share = 0;  // beats the port may hold for the sorter, 0 for no limit
   longint watchdog = 400000;
   longint unsigned spill_size = SpillSizeLarge;
 
@@ -110,6 +111,7 @@ module tb_sorter;
   longint q_due[$];
   int beat_idx = 0;
   int outstanding_beats = 0;
+  int share_used = 0;
   int line_pending[longint unsigned];  // lines of write bursts without a response
   bit spill_written[longint unsigned];
   int rd_err_countdown = -1, wr_err_at = -1, wr_bursts = 0;
@@ -181,7 +183,8 @@ module tb_sorter;
         beat_idx++;
       end
     end
-    rd_req_ready <= ($urandom_range(99) < req_ready_pct);
+    rd_req_roll <= ($urandom_range(99) < req_ready_pct);
+    share_used  <= outstanding_beats;
     if ((rd_valid && !rd_ready) || (q_addr.size() > 0 && q_due[0] <= cycle + 1 && $urandom_range(
             99
         ) >= beat_gap_pct)) begin
@@ -209,6 +212,11 @@ module tb_sorter;
       rd_valid <= 1'b0;
     end
   end
+
+  // Like the port, a request is taken only when the share has room for all of its beats. A beat
+  // counts here until the sorter takes it, a little longer than in the port.
+  assign rd_req_ready = rd_req_roll &&
+      ((read_share == 0) || (share_used + int'(rd_req.len) + 1 <= read_share));
 
   // WRITE MODEL, responses in request order after a random latency
   longint unsigned aw_addr[$];
@@ -959,6 +967,27 @@ module tb_sorter;
     end
     if (ok) long_report.push_back({"stored sorted, ", stream_figures(0)});
 
+    // The port's read share of 128 beats, short tiles around a list with a spill pass
+    set_spill_traffic(1);
+    list_mode = -1;
+    read_share = 128;
+    lens = '{300, 16 * SortEntries + 1, 65, 2 * SortEntries + 5, SortEntries / 2, 0, 414};
+    run_row("read share", lens, ok);
+    if (ok) long_report.push_back({"read share, ", stream_figures(1)});
+    set_spill_traffic(0);
+    lat_min = 150;
+    lat_max = 150;
+    list_mode = 4;
+    lens = '{16 * SortEntries + 1, 300};
+    run_row("read share sorted", lens, ok);
+    if (gap_cycles[0] != 0) begin
+      $error("read share sorted: %0d idle clocks inside the stream", gap_cycles[0]);
+      errors++;
+    end
+    if (ok)
+      long_report.push_back({"read share at latency 150, stored sorted, ", stream_figures(0)});
+    read_share = 0;
+
     // Terms at random points of streaming merges, then short tiles that must be clean
     set_spill_traffic(1);
     list_mode = -1;
@@ -1094,7 +1123,17 @@ module tb_sorter;
     gap_total = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+
+    // Out of reset and before any job start the sorter is idle and asks for nothing
+    repeat (3) begin
+      @(posedge clk);
+      if (idle !== 1'b1 || rd_req_valid !== 1'b0 || wr_req_valid !== 1'b0 || wr_valid !== 1'b0 ||
+          key_valid !== 2'b00 || release_valid !== 1'b0 || err_spill !== 1'b0) begin
+        $error("after reset: idle %b, read %b, write %b, W %b, keys %b, release %b, spill %b",
+               idle, rd_req_valid, wr_req_valid, wr_valid, key_valid, release_valid, err_spill);
+        errors++;
+      end
+    end
 
     if ($test$plusargs("huge")) begin
       // One tile covered by every Gaussian
