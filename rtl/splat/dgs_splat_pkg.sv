@@ -11,7 +11,7 @@ package dgs_splat_pkg;
   localparam int unsigned LineW = $clog2(Records);
   localparam int unsigned TagW = 1 + GaussIdxW - SetW;
   localparam int unsigned FillW = 16;
-  localparam int unsigned ItemW = 13;
+  localparam int unsigned ItemW = GaussCntW;  // items of one tile, up to every Gaussian
 
   typedef struct packed {
     logic             valid;
