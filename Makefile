@@ -60,7 +60,7 @@ test-top: $(TOP_TESTS)
 # tree. Only units whose own tests pass are run. A survivor fails the target
 # unless doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= 6
 MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1 } \
   !/^\#/ && ($$2 in keep) { print $$1 }' dv/mutants/table.tsv)
 MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rst)

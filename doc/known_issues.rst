@@ -8,93 +8,133 @@ and is reported there, and its failure does not fail the target.
 Failing tests
 -------------
 
-None at present.
+- ``test-top-dilation``: at DILATION = 2^-10, needles of zero thickness lying
+  on rows of pixel centers give 99.88% of RGBA8 channels within 1 LSB against
+  99.9% (worst 2 LSB, a steady -2 LSB along the needle's row) and 89.1% of
+  transmittance pixels within the tolerance of the specification (seed 47,
+  job 0, tile (1, 2) pixel (0, 15) blue: expected 0x6b, seen 0x69). The
+  tolerance is derived for a dilation of at least 0.3.
 
 Missed targets
 --------------
 
-- Blend accept rate on the measured scene: 0.896 against at least 0.90
-  (``test-top-throughput``). About 12,000 work cycles are still lost with the
-  current tile's first entry waiting for its record fill. Two rounds of
-  changes to splat fetch have been made, and the miss is kept at its best
-  figure.
-- Job cycles on the measured scene: 201,515 against 1.2 x (pairs +
-  projections) = 193,924 (``test-top-throughput``). It follows mostly from the
-  accept rate and from the exposed scatter of view 0.
-- Timing of the projection at 480 MHz: the synthesis estimate misses by
-  211 ps (``make synth-project``) on paths from job fields into the first
-  adder and multiplier stages. A registered copy of the job fields was tried,
-  and the estimate still missed by 207 ps, now from the floor of the
-  eigenvalue discriminant into the seed lookup of the reciprocal square root,
-  so the copy was not kept.
-- Timing margins elsewhere: the tile writer's estimate misses by 39 ps while
-  its netlist timing passes with 110 ps (``make synth-tile_writer``), the
-  binner's estimate misses by 57 ps while its netlist timing passes with
-  122 ps (``make synth-binner``), and splat fetch meets the estimate with no
-  margin (``make synth-splat_fetch``).
+- Blend accept rate on the measured scene: 0.884 against at least 0.90
+  (``test-top-throughput``). Splat fetch gained a third queue region and
+  fill forwarding, and the blend array now takes tiles back to back, yet
+  15,162 of 15,930 lost work clocks are waits for record fills, mostly in the
+  middle of tiles, where the current tile's lookups lose arbitration and tag
+  bank reads to the next tile's (``make perf-splat-idle``). Kept at its best
+  figure after two rounds of changes.
+- Job cycles on the measured scene: 194,488 against 1.2 x (pairs +
+  projections) = 194,030 (``test-top-throughput``), after pass two of the
+  binner moved to two records per clock.
+- Scatter at full size in random storage order: 0.22 keys per clock, for an
+  estimated stereo job of about 33 million cycles against the 6.67 million
+  of 72 Hz per eye (``make perf-binner-full``). Morton order gives 5.73 keys
+  per clock and about 5.5 million cycles. The specification asks for a
+  spatially coherent storage order, because meeting random order needs about
+  8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
+  The job estimates rest on the back-end rate of the measured scene.
+- Timing of the projection at 480 MHz: after its job fields and the
+  discriminant floor were registered, the synthesis estimate misses by 20 ps
+  (``make synth-project``) in the first stage of a binary32 adder fed from a
+  multiplier register. Netlist timing passes with 165 ps.
+- Timing of the tile writer: the estimate misses by 90 ps (``make
+  synth-tile_writer``), netlist setup passes with 95 ps and hold fails by
+  9 ps into the beat-buffer macro.
 
 Not built or not run
 --------------------
 
-- Lists longer than the build's sort entries: the run write-back, the merge
-  from memory runs, the spill passes and status SPILL. Such a job ends with
-  status LISTCAP. Design-review row R7 and second-review case S2 cannot occur
-  until this is built.
-- Mapping of the RAM wrappers to the PDK's macros. The wrappers hold
-  behavioural arrays, so synthesis treats them as black boxes.
-- Whole-block synthesis at full size, layout of the whole block, equivalence
-  of any netlist with the RTL, and the gate-level run from unknown state.
+- Whole-block synthesis at full size (``make synth``) was not run, because it
+  needs about 28 GB. Timing comes from ``make synth-top_shell`` (the block
+  with black-box lanes, estimate +0.4 ps) and ``make synth-raster_lane``
+  (+15 ps), so paths across a lane's boundary are not timed end to end.
+- Layout of the whole block, equivalence of any netlist with the RTL, and the
+  gate-level run from unknown state.
 - The coverage and formal targets (line and branch coverage in Verilator and
   SymbiYosys proofs of sort order and exactly-once delivery).
-- The scatter-rate run at 1440 x 1440 in random and Morton order (review row
-  R14).
+- The 1440 x 1440 job with all 524,288 Gaussians in one tile
+  (``make test-top-one-tile-all``, outside CI) stopped after 56 minutes at
+  6.0 million cycles on the 1,024-entry build, with 4,233 of 8,100 tiles
+  written. Splat fetch then counted a tile's items in 13 bits, which stalled
+  any tile above 8,192 keys. The count now covers every Gaussian, and
+  ``test-top-exact-lists-pass`` (16S + 1 keys) passes, but the full-size job
+  has not been run again. The sorter's unit test runs that list on all three
+  builds (``make test-sorter-huge``).
+- The Verilator build of the top-level testbench runs the smoke test on the
+  default build in 9 min 24 s (``make test-top-verilator-smoke``) and on the
+  64-lane build in 4 min 34 s, so neither is in ``make test``.
 
 Weaknesses
 ----------
 
-- The blend array's output banks (two banks of 73,728 bits) are flops outside
-  the RAM wrappers, above the project's 4,096-bit limit for flop arrays.
-- Several RAM wrappers have depths that are not powers of two (160, 192,
-  1,080, 2,160 and the 9-entry status FIFO), so synthesis lint warns that a
-  read past the end is undefined. Assertions check every address in
-  simulation.
-- Pass two of the binner reads one record per clock where the plan asks for
-  two, so the scatter of view 0 takes about 24,600 cycles.
-- The write-combining buffer is direct mapped per bank. On wide views in
-  random storage order the scatter falls to about 0.67 keys per clock.
-- Setup works in binary32, so a long thin splat evaluated far from its center
-  loses some precision. A splat whose scale needs an exponent above 22, or a
-  tile more than 2^13 pixels from the splat's center, is skipped for that
-  tile.
-- A tile needs a free output bank to finish, so a long run of tiles shorter
-  than about 30 clocks each stalls the array.
-- In the sorter, a list that needs merge passes holds up the loading of the
-  tiles behind it, and the merger's leaf refill uses a fixed priority that has
-  not been shown to be free of starvation.
-- The control unit's memory-error capture sees only the first error of each
-  job, so clearing MEMERR_INFO in the middle of a job arms it for the next job.
-- The top-level testbench compares the depth and transmittance planes after
-  rounding both sides to binary16, because the specification gives no
-  tolerance for those binary32 planes.
-- The Verilator build of the top-level testbench finished for the 64-lane
-  build only. The 256-lane build did not finish compiling in 30 minutes.
+- Netlist timing without buffering fails on nets that fan out to many macro
+  pins (the sorter's prefetch ring address, the binner's write masks and
+  counter sweep, the control unit's queue), and hold fails by up to 22 ps at
+  macro inputs driven straight from registers. The synthesis estimate, which
+  includes repair, meets the clock. Layout with the macros has not been run.
+- The macro models return the old word on a read during a write and hold a
+  single-port RAM's read data through a write. The platform's files state
+  neither, so both must be checked against the real macros.
+- The default build takes 801 macros and leaves about 1.3 Mbit of them
+  unused. The worst shapes left are the binner's combining-buffer state
+  (69 x 540) and counters (20 x 2,160) and the blend array's output RAMs
+  (96 bits deep). ``doc/timing.rst`` gives the restructuring proposed for
+  each.
+- The job queue writes an entry in three beats, which relies on the register
+  port taking at least three clocks per write. Only assertions guard this,
+  and its head register keeps a second copy of the job beside the
+  sequencer's.
+- Fetch alone reaches 0.975 beats per clock with its 256-beat read share
+  against 0.981 with 192 (``make test-mem``), for a reason not found.
+- Splats whose conic is large relative to the tile lose precision in the
+  binary32 setup: a long, thin splat evaluated far from its center has its
+  quadratic as the small difference of large terms.
+- The second output bank is 73,728 bits of registers spread over the lanes,
+  at most 1,152 bits per lane, outside the RAM wrappers.
+- With 128 and 64 lanes a run of short tiles takes 18 and 20 clocks per tile
+  instead of 16 (``make test-raster``).
+- In the sorter, run write-back (1.3 to 1.75 clocks per key) and spill passes
+  (one clock per key) use one merger, so a 524,288-key tile waits 1.35 to
+  1.61 million clocks for its first key (``make test-sorter-huge``). A second
+  long tile waits for the spill area before its list is read.
+- The memory port's read share for the sorter is 128 beats, below the 512
+  beats of leaf prefetch that a merge from memory can ask for at its start.
+- Splat fetch meets the synthesis estimate by 2 ps after its item count was
+  widened to every Gaussian (``make synth-splat_fetch``), and looks up the tile after next only once its stream
+  has passed the current tile (98 of 510 tiles on the measured scene).
+- In pass two of the binner each pair of records holds the coverage input
+  for as many clocks as its taller record needs, and the keys counter lags by
+  a short backlog inside a band.
+- The model decides SPILL only where SPILL_SIZE is clear of the gap between
+  the needs of its two list bounds, and a SPILL boundary on a list that needs
+  the doubled area is checked only in ``make model-selftest``. Lists above 16S
+  are not run at the top level on the default build.
+- The binary32 plane tolerances are derived for a dilation of at least 0.3, a
+  covariance condition of at most 16 and means within 2^9 pixels. Other
+  pixels rely on the 0.1% allowance.
+- Several RAM wrappers have depths that are not powers of two, so synthesis
+  lint warns that a read past the end is undefined. Assertions check every
+  address in simulation.
+- The shape list of the RAM wrapper test (``make test-ram``) is kept by hand
+  and must grow when a unit adds a wrapper shape.
 
 Surviving mutants
 -----------------
 
-- ``M01``: in the sorter's merge pass, a scratch read that is requested but
-  not granted is counted as pending. No test makes a merge pass lose a
-  scratch bank to a stream read, so ``test-sorter``, ``test-top-random-mem``,
-  ``test-top-term-merge-passes`` and ``test-top-sort2048`` all pass with it.
-  A directed sorter case with that contention is needed. It has not been
-  shown to be equivalent, and it is not waived.
+None at present.
 
 Mutants waived as equivalent
 ----------------------------
 
-One row of the deliberate test bugs in ``dv/mutants/table.tsv`` survives its
-test and is waived, because no test can tell it from the design.
+Two rows of the deliberate test bugs in ``dv/mutants/table.tsv`` survive their
+tests and are waived, because no test can tell them from the design. Neither
+has been proved equivalent by an equivalence tool.
 
 - ``M26``: the raster's tile-parity register resets to 1 instead of 0. Every
   job start sets it to 0 before the first splat, so the reset value is never
   used.
+- ``M34``: the sorter run writer's fault flag resets to 1 instead of 0. It
+  only gates run reads and run beats, no band can arrive before the first job
+  start, and every job start clears it, so it reaches no output.

@@ -297,12 +297,13 @@ critical.
      - ``read_leaf_q`` to ``g_leaf[14].u_words.count_q``, leaf word counts
    * - ``synth-sorter``
      - ``dgs_sorter``
-     - 180,649
-     - 46,147
-     - 26,229
-     - +5
-     - +11
-     - ``keybuf_size_q`` to ``half_base_q``
+     - n/a
+     - n/a
+     - n/a
+     - +59
+     - -17.6
+     - RAMs as macros; netlist setup -1,691 on the prefetch ring's read
+       address, an unbuffered net to 32 macro pins
    * - ``synth-mem_port``
      - ``dgs_mem_port``
      - 40,655
@@ -347,13 +348,13 @@ critical.
      - ``g_lane[0].u_row.c12_q`` to ``g_lane[3].u_row.s_r_part_q``
    * - ``synth-binner``
      - ``dgs_binner``
-     - 504,818
-     - 109,257
-     - 75,527
-     - -57
-     - +8
-     - coverage row lanes, counter RAM read to RAM write (netlist timing of
-       the same run: +122)
+     - 655,701
+     - 148,923
+     - 227,198
+     - +14
+     - -21
+     - ``u_cover.g_lane[3].u_row.c8_q`` to ``u_cover.g_lane[0].u_row.t_r_part_q``;
+       RAMs as macros, netlist setup fails on unbuffered write-mask nets
    * - ``synth-splat_lookup``
      - ``dgs_splat_lookup``
      - 1,453
@@ -365,29 +366,30 @@ critical.
        port budgets
    * - ``synth-splat_fetch``
      - ``dgs_splat_fetch``
-     - 28,106
-     - 6,656
-     - 4,096
-     - +20
-     - +12
-     - tag RAM read data to tag RAM write data (both black box)
+     - 40,360
+     - 7,479
+     - 34,037
+     - +2
+     - -10.6
+     - RAMs as macros, 20-bit item counts; netlist setup -647 on unbuffered
+       macro nets
    * - ``synth-tile_writer``
      - ``dgs_tile_writer``
-     - 357,680
-     - 58,957
      - n/a
-     - -39
-     - +7
-     - a background copy, the row register or a reciprocal output into a
-       multiplier's first stage (netlist timing of the same run: +110)
+     - n/a
+     - n/a
+     - -90
+     - -9
+     - ``u_t_bg`` into the alpha adder; RAMs as macros (netlist timing of the
+       same run: +95)
    * - ``synth-ctrl``
      - ``dgs_ctrl``
-     - 32,695
-     - 6,882
-     - 4,645
-     - +80
-     - +15
-     - ``u_queue.u_ram`` (black box) to ``u_seq.job_q``
+     - 42,141
+     - n/a
+     - 7,839
+     - n/a
+     - -7.2
+     - queue in three beats over 20 macros; netlist setup +391
 
 .. list-table:: Whole block
    :header-rows: 1

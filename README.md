@@ -81,7 +81,8 @@ tool runs each step.
 What the RTL does today, each item run at the top level by `make test`:
 
 - AXI4-Lite registers, an 8-job queue with staging registers, a 9-word status
-  FIFO, ABORT, parameter checks (status PARAM), memory-error capture, 13
+  FIFO, ABORT, parameter checks (status PARAM, including the least covariance
+  dilation), memory-error capture that re-arms on every clear, 13
   performance counters and a level interrupt.
 - AXI4 512-bit memory port with 128 reads and 32 writes in flight, a read
   reorder buffer with a reserved share per client, in-order return per client,
@@ -93,19 +94,24 @@ What the RTL does today, each item run at the top level by `make test`:
   specification.
 - SH color up to degree 3 (and a degree-0 build).
 - Binner with exact conservative coverage at eight tile rows per clock,
-  counting by row-span differences, band planning with a band-height cap, key
-  scatter through a write-combining buffer, and band hand-off with release.
+  counting by row-span differences, band planning with a band-height cap, a
+  pass two that reads two records per clock, key scatter through a
+  sixteen-bank write-combining buffer, and band hand-off with release.
 - Tile sorter with four scratch regions, runs of 64 at load, merge passes for
-  lists over 1,024 keys and two 16-way streaming mergers.
+  lists over 1,024 keys and two 16-way streaming mergers. Lists longer than
+  the sort entries are sorted into runs in the spill area, merged from memory
+  through per-leaf prefetch rings, with 16-way spill passes above 16 runs
+  and status SPILL when the area is too small.
 - Splat fetch with a 2,048-record four-way cache, two lookups per clock and
-  the ping-pong splat queue.
+  three queue regions, so three tiles are in flight.
 - Blend array of 256, 128 or 64 lanes with termination, giving bit-identical
-  output across lane counts and band splits.
+  output across lane counts and band splits. Finished tiles wait in RAM for
+  the tile writer, so tiles of any length follow back to back.
 - Tile writer with background compositing, RGBA8 or FP16 color, and the
   expected-depth and transmittance planes.
-
-Lists longer than the build's sort entries end the job with status LISTCAP,
-because the external merge is not built.
+- RAM wrappers that build every array above 4,096 bits from the ASAP7
+  platform's fakeram and fakeregfile macros, with simulation models of our
+  own.
 
 ## Measured results
 
@@ -118,19 +124,30 @@ also in the known-issues list.
 | RGBA8 channels within 1 LSB of the float64 model, measured scene | 100.0%, worst 1 LSB | `test-top-throughput` | 99.9%, none beyond 4 LSB |
 | FP16 channels within 2 ulps | 100.0% | `test-top-fp16-out` | 99.9% |
 | Output across 256, 128 and 64 lanes, and across three band splits | bit-identical | `test-top-lanes-identical`, `test-top-bands-identical` | bit-identical |
-| Output under random memory latency and backpressure | bit-identical | `test-top-random-mem` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.896 (121,604 of 135,654 cycles), missed | `test-top-throughput` | at least 0.90 |
-| Job cycles, measured scene | 201,515 against 193,924, missed | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,739,744 bytes against 3,610,992 (keys) and 1,945,664 (evaluated pairs) | `test-top-throughput` | at most keys x 32 / 2 |
-| Pass one, measured scene | 40,332 cycles | `test-top-throughput` | (plan: G = 40,000) |
+| Output under random memory latency and backpressure | bit-identical | `test-top-random-mem`, `test-top-long-random-mem` | bit-identical |
+| Output of a long-list scene across 1,024, 2,048 and 4,096 sort entries | bit-identical | `test-top-long-identical` | bit-identical |
+| Blend accept rate while a tile has work, measured scene | 0.884 (121,692 of 137,622 cycles), missed | `test-top-throughput` | at least 0.90 |
+| Job cycles, measured scene | 194,488 against 194,030, missed | `test-top-throughput` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,751,808 bytes against 3,610,992 (keys) and 1,947,072 (evaluated pairs) | `test-top-throughput` | at most keys x 32 / 2 |
+| Pass one, measured scene | 40,336 cycles | `test-top-throughput` | (plan: G = 40,000) |
+| Binner pass two, measured scene | 7.58 keys per clock, view 0 scattered in 15,405 cycles | `perf-binner` | (plan: two records per clock) |
+| Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
+| Stream of a 20,000-key list from memory runs, 150-cycle memory | 1.000 key per clock | `perf-sorter-long` | one key per clock |
 
-Synthesis at the slow ASAP7 corner against the 2,080 ps clock is summarized
-per unit in `doc/timing.rst` (`make synth-<unit>`). The operators, the lane,
-fetch, SH color, the sorter, splat fetch, the memory port and the control unit
-meet the clock in the synthesis estimate. The binner and the tile writer miss
-the estimate by 57 ps and 39 ps and pass netlist timing. The projection misses
-by 211 ps. The whole block has not been synthesized at full size, and no
-layout of the whole block has been run.
+The measured scene on the 64-lane build (`make test-top-throughput-lanes64`,
+outside `make test`) takes 504,084 cycles with an accept rate of 0.2506,
+against at most 0.25 there because a splat takes four clocks of a 64-lane
+array. RGBA8 is 100% within 1 LSB and gather is 1,769,216 bytes.
+
+Synthesis runs at the slow ASAP7 corner against the 2,080 ps clock, with every
+RAM wrapper above 4,096 bits built from the platform's macros. The whole
+default build at full size did not fit the machine's memory, so it was split:
+the block with black-box lanes (`make synth-top_shell`, 2,008,232 cells, 858
+macros before the RAM shapes were reworked to 801) meets the synthesis
+estimate with 0.4 ps, and one lane (`make synth-raster_lane`) with 15 ps.
+The projection misses the estimate by 20 ps and the tile writer by 90 ps in
+their unit runs. Per-unit figures are in `doc/timing.rst`. No layout of the
+whole block has been run.
 
 ## Known issues
 
