@@ -23,8 +23,9 @@ Missed targets
   fill forwarding, and the blend array now takes tiles back to back, yet
   15,162 of 15,930 lost work clocks are waits for record fills, mostly in the
   middle of tiles, where the current tile's lookups lose arbitration and tag
-  bank reads to the next tile's (``make perf-splat-idle``). Kept at its best
-  figure after two rounds of changes.
+  bank reads to the next tile's (``make perf-splat-idle``). The same splat
+  fetch with the earlier blend-array hand-off measured 0.897. After further
+  rounds of changes the miss is kept at the figure of the design as it is.
 - Job cycles on the measured scene: 194,488 against 1.2 x (pairs +
   projections) = 194,030 (``test-top-throughput``), after pass two of the
   binner moved to two records per clock.
@@ -39,9 +40,10 @@ Missed targets
   discriminant floor were registered, the synthesis estimate misses by 20 ps
   (``make synth-project``) in the first stage of a binary32 adder fed from a
   multiplier register. Netlist timing passes with 165 ps.
-- Timing of the tile writer: the estimate misses by 90 ps (``make
-  synth-tile_writer``), netlist setup passes with 95 ps and hold fails by
-  9 ps into the beat-buffer macro.
+- Timing of the tile writer: the estimate misses by 90 ps with its RAM built
+  from macros (``make synth-tile_writer``), netlist setup passes with 95 ps
+  and hold fails by 9 ps into the beat-buffer macro. The best figure, with
+  the RAM as a black box before the last change, was a 39 ps miss.
 
 Not built or not run
 --------------------
@@ -123,7 +125,12 @@ Weaknesses
 Surviving mutants
 -----------------
 
-None at present.
+- ``M08``: in splat fetch, the lookup index of an item is taken for start and
+  end tokens and an item gets index 0. With three queue regions no case of
+  ``test-splat`` now makes a later lookup of the current tile evict a way
+  that a queued entry still reads. The current-set phase (120 Gaussians of
+  one set in one slowly drained tile) was added for it and does not kill it.
+  It has not been shown to be equivalent, and it is not waived.
 
 Mutants waived as equivalent
 ----------------------------

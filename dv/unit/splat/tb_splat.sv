@@ -631,6 +631,20 @@ module tb_splat;
     $display("three pins: %0d lookups of the next tile and %0d of the tile after next held back",
              bounce_next, bounce_after);
 
+    // One tile over many Gaussians of one set, looked up while it is the
+    // current tile and drained slowly, so a way may be reused only after its
+    // entry has left the queue
+    raster_ready_pct = 30;
+    start_job();
+    begin
+      int indices[$];
+      indices.delete();
+      for (int k = 0; k < 120; k++) indices.push_back(37 + 512 * k);
+      add_tile(0, 0, 0, indices, -1);
+    end
+    wait_job("current set");
+    raster_ready_pct = 90;
+
     $display("tb_splat: %0d records checked, at most %0d reads in flight, %0d errors", checked,
              max_outstanding, errors);
     if (errors != 0) $fatal(1, "tb_splat failed");
