@@ -498,6 +498,10 @@ gather pulses must equal the reads.
      - 30 tiles of 12 keys, all in one cache set and drawn from 40 Gaussians,
        latency 100 to 400, every fourth tile cut after 4 items. The phase fails
        unless a lookup of the tile after next is held back at the pin limit.
+   * - current set
+     - one tile of 120 Gaussians, all in one cache set, drained by a raster
+       ready on 30% of clocks, so that the tile's lookups run while it is the
+       current tile and every way is reused. Every record is checked.
 
 .. list-table::
    :header-rows: 1
