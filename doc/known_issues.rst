@@ -60,7 +60,8 @@ Not built or not run
   (``make test-top-one-tile-all``, outside CI) stopped after 56 minutes at
   6.0 million cycles on the 1,024-entry build, with 4,233 of 8,100 tiles
   written. Splat fetch then counted a tile's items in 13 bits, which stalled
-  any tile above 8,192 keys. The count now covers every Gaussian, and
+  any tile above 8,192 keys and probably stopped this job too (not
+  confirmed). The count now covers every Gaussian, and
   ``test-top-exact-lists-pass`` (16S + 1 keys) passes, but the full-size job
   has not been run again. The sorter's unit test runs that list on all three
   builds (``make test-sorter-huge``).
