@@ -9,6 +9,7 @@ common/dgs_ram_1rw.sv
 common/dgs_ram_1r1w.sv
 common/dgs_rst_sync.sv
 common/dgs_delay.sv
+common/dgs_valid_delay.sv
 fp/dgs_fp_round.sv
 fp/dgs_fp_rcp_table.sv
 fp/dgs_fp_rsqrt_table.sv

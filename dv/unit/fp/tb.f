@@ -1,6 +1,7 @@
 +incdir+../../../rtl/common
 ../../../rtl/pkg/dgs_pkg.sv
 ../../../rtl/common/dgs_delay.sv
+../../../rtl/common/dgs_valid_delay.sv
 ../../../rtl/fp/dgs_fp_round.sv
 ../../../rtl/fp/dgs_fp_rcp_table.sv
 ../../../rtl/fp/dgs_fp_rsqrt_table.sv

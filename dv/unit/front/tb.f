@@ -19,6 +19,7 @@ tb_front_pkg.sv
 ../../../rtl/fp/dgs_fix_to_fp32.sv
 ../../../rtl/fp/dgs_fp16_to_fp32.sv
 ../../../rtl/common/dgs_delay.sv
+../../../rtl/common/dgs_valid_delay.sv
 ../../../rtl/front/dgs_front_outbuf.sv
 ../../../rtl/front/dgs_fetch.sv
 ../../../rtl/front/dgs_project_world.sv

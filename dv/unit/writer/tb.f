@@ -11,6 +11,7 @@
 ../../../rtl/fp/dgs_fp32_rcp.sv
 ../../../rtl/fp/dgs_fp32_to_fp16.sv
 ../../../rtl/common/dgs_delay.sv
+../../../rtl/common/dgs_valid_delay.sv
 ../../../rtl/writer/dgs_writer_format.sv
 ../../../rtl/writer/dgs_tile_writer.sv
 tb_writer.sv
