@@ -12,6 +12,25 @@ module dgs_fp32_add (
   localparam int unsigned SigW = 24;
   localparam int unsigned SumW = SigW + 4;  // carry, significand, guard, round, sticky
   localparam int unsigned ExpW = 10;
+  localparam int unsigned WindowW = SigW + 2;
+
+  // Significand shifted right, with guard, round and sticky bits. A shift of
+  // 54 places or more leaves the sticky bit clear, which cannot change the
+  // rounded sum.
+  function automatic logic [SumW-2:0] align(input logic [SigW-1:0] sig, input logic [7:0] shift);
+    logic [WindowW-1:0] window;
+    logic [WindowW-1:0] kept;
+    logic sticky;
+    window = {sig, 2'b00};
+    if (shift[7:5] != '0) begin
+      kept   = '0;
+      sticky = (shift < 8'(2 * SumW - 2)) && (sig != '0);
+    end else begin
+      kept   = window >> shift[4:0];
+      sticky = |(window & ~({WindowW{1'b1}} << shift[4:0]));
+    end
+    return {kept, sticky};
+  endfunction
 
   // UNPACK
   logic a_sign, b_sign;
@@ -31,29 +50,34 @@ module dgs_fp32_add (
   assign b_nan  = (b_exp == 8'hff) && (b_i[22:0] != '0);
 
   // ORDER BY EXPONENT
+  // Each significand is aligned against the other before the compare is
+  // known, and the compare only picks one of the two. This keeps the
+  // exponent carry chain and its wide fanout out of the shifter.
   logic swap;
   logic subtract;
-  logic [7:0] exp_diff;
+  logic exp_equal;
+  logic [8:0] diff_ab, diff_ba;
   logic [7:0] big_exp;
   logic big_sign;
-  logic [SigW-1:0] big_sig, small_sig;
+  logic [SigW-1:0] big_sig;
 
   assign subtract  = a_sign ^ b_sign;
-  assign swap      = b_exp > a_exp;
-  assign exp_diff  = swap ? (b_exp - a_exp) : (a_exp - b_exp);
+  assign diff_ab   = {1'b0, a_exp} - {1'b0, b_exp};
+  assign diff_ba   = {1'b0, b_exp} - {1'b0, a_exp};
+  assign swap      = diff_ab[8];
+  assign exp_equal = a_exp == b_exp;
   assign big_exp   = swap ? b_exp : a_exp;
   assign big_sign  = swap ? b_sign : a_sign;
   assign big_sig   = swap ? b_sig : a_sig;
-  assign small_sig = swap ? a_sig : b_sig;
 
   // ALIGN
-  logic [  SumW-2:0] big_ext;
-  logic [  SumW-2:0] small_ext;
-  logic [2*SumW-3:0] small_wide;
+  logic [SumW-2:0] big_ext;
+  logic [SumW-2:0] a_aligned, b_aligned, small_ext;
 
-  assign big_ext = {big_sig, 3'b000};
-  assign small_wide = {small_sig, 3'b000, {(SumW - 1) {1'b0}}} >> exp_diff;
-  assign small_ext = {small_wide[2*SumW-3:SumW], |small_wide[SumW-1:0]};
+  assign big_ext   = {big_sig, 3'b000};
+  assign a_aligned = align(a_sig, diff_ba[7:0]);
+  assign b_aligned = align(b_sig, diff_ab[7:0]);
+  assign small_ext = swap ? a_aligned : b_aligned;
 
   // FAR PATH
   logic [SumW-1:0] far_sum;
@@ -75,7 +99,7 @@ module dgs_fp32_add (
   // latest path of the whole block.
   logic exact_zero;
 
-  assign exact_zero = (a_exp == b_exp) && (a_sig == b_sig) && (subtract || (a_sig == '0));
+  assign exact_zero = exp_equal && (a_sig == b_sig) && (subtract || (a_sig == '0));
 
   // STAGE 1
   logic [SumW-1:0] sum_d, sum_q;
@@ -87,7 +111,7 @@ module dgs_fp32_add (
   always_comb begin
     sum_d  = far_sum;
     sign_d = big_sign;
-    if (subtract && exp_diff == 8'd0) begin
+    if (subtract && exp_equal) begin
       if (near_ab[SigW]) begin
         sum_d  = {1'b0, near_ba, 3'b000};
         sign_d = b_sign;
