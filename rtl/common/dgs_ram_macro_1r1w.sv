@@ -32,6 +32,29 @@ module dgs_ram_macro_1r1w #(
   localparam int unsigned ExtW = PackW + MacroAW + BankW;
   localparam int unsigned RowW = Columns * MacroW;
 
+  // WRITE REGISTER
+  // Writes reach the macros one clock late and straight from registers. The
+  // macros' files do not say what a read of the word being written returns,
+  // so a read of the word still held here takes its data from the register.
+  logic             we_q;
+  logic [AddrW-1:0] waddr_q;
+  logic [Width-1:0] wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      we_q <= 1'b0;
+    end else begin
+      we_q <= we_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      waddr_q <= waddr_i;
+      wdata_q <= wdata_i;
+    end
+  end
+
   // ADDRESS SPLIT
   // Low bits pick the word within a shared row, then the macro row, then the bank
   logic [ExtW-1:0] waddr_ext, raddr_ext;
@@ -39,7 +62,7 @@ module dgs_ram_macro_1r1w #(
   logic [BankW-1:0] wbank, rbank;
   logic [SlotW-1:0] wslot;
 
-  assign waddr_ext = ExtW'(waddr_i);
+  assign waddr_ext = ExtW'(waddr_q);
   assign raddr_ext = ExtW'(raddr_i);
   assign wrow = MacroAW'(waddr_ext >> PackW);
   assign rrow = MacroAW'(raddr_ext >> PackW);
@@ -54,7 +77,7 @@ module dgs_ram_macro_1r1w #(
     wdata_row = '0;
     wmask_row = '0;
     for (int unsigned slot = 0; slot < Pack; slot++) begin
-      wdata_row[slot*Width+:Width] = wdata_i;
+      wdata_row[slot*Width+:Width] = wdata_q;
       wmask_row[slot*Width+:Width] = {Width{(Pack == 1) || (wslot == SlotW'(slot))}};
     end
   end
@@ -64,7 +87,7 @@ module dgs_ram_macro_1r1w #(
   logic [RowW-1:0] bank_rdata[Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    assign bank_we[b] = we_i && (wbank == BankW'(b));
+    assign bank_we[b] = we_q && (wbank == BankW'(b));
     assign bank_re[b] = re_i && (rbank == BankW'(b));
 
     for (genvar c = 0; c < Columns; c++) begin : g_column
@@ -115,7 +138,8 @@ module dgs_ram_macro_1r1w #(
   // READ SELECT
   // The bank and word of the last read choose the output, which holds with the
   // macros' read data until the next read
-  logic [RowW-1:0] rdata_row;
+  logic [ RowW-1:0] rdata_row;
+  logic [Width-1:0] rdata_word;
 
   if (Banks > 1) begin : g_bank_select
     logic [BankW-1:0] rbank_q;
@@ -150,15 +174,38 @@ module dgs_ram_macro_1r1w #(
       end
     end
 
-    assign rdata_o = rdata_row[rslot_q*Width+:Width];
+    assign rdata_word = rdata_row[rslot_q*Width+:Width];
   end else begin : g_whole_row
-    assign rdata_o = rdata_row[Width-1:0];
+    assign rdata_word = rdata_row[Width-1:0];
 
     if (RowW > Width) begin : g_spare_bits
       logic unused_pad;
       assign unused_pad = ^rdata_row[RowW-1:Width];
     end
   end
+
+  // FORWARD
+  logic             forward_q;
+  logic [Width-1:0] forward_data_q;
+  logic             forward;
+
+  assign forward = we_q && (waddr_q == raddr_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else if (re_i) begin
+      forward_q <= forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (re_i && forward) begin
+      forward_data_q <= wdata_q;
+    end
+  end
+
+  assign rdata_o = forward_q ? forward_data_q : rdata_word;
 
   `DGS_ASSERT(waddr_in_range, we_i |-> (int'(waddr_i) < Depth), clk_i, rst_ni)
   `DGS_ASSERT(raddr_in_range, re_i |-> (int'(raddr_i) < Depth), clk_i, rst_ni)

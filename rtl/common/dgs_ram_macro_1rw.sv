@@ -119,12 +119,32 @@ module dgs_ram_macro_1rw #(
     assign rdata_row = bank_rdata[0];
   end
 
-  assign rdata_o = rdata_row[Width-1:0];
-
   if (RowW > Width) begin : g_spare_bits
     logic unused_pad;
     assign unused_pad = ^rdata_row[RowW-1:Width];
   end
+
+  // READ HOLD
+  // The macros' files do not say what the read data does during a write, so
+  // the word is taken in the clock after its read and kept here until the next.
+  logic             read_q;
+  logic [Width-1:0] hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= req_i && !we_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      hold_q <= rdata_row[Width-1:0];
+    end
+  end
+
+  assign rdata_o = read_q ? rdata_row[Width-1:0] : hold_q;
 
   `DGS_ASSERT(addr_in_range, req_i |-> (int'(addr_i) < Depth), clk_i, rst_ni)
   `DGS_ASSERT(one_bank_enabled, $onehot0(bank_ce), clk_i, rst_ni)

@@ -10,12 +10,18 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem_q[2048];
 
-  // The read data changes only on a read. The macro's Liberty file does not
-  // say what it shows after a write, so this holding behaviour is assumed.
+  // The platform's files do not say what the read data does during a write.
+  // The model holds it, or under DGS_MACRO_NEW_DATA shows the written word and
+  // under DGS_MACRO_X_DATA unknown bits.
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem_q[addr_in] <= wd_in;
+`ifdef DGS_MACRO_X_DATA
+        rd_out <= 'x;
+`elsif DGS_MACRO_NEW_DATA
+        rd_out <= wd_in;
+`endif
       end else begin
         rd_out <= mem_q[addr_in];
       end

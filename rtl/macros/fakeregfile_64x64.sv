@@ -20,11 +20,22 @@ module fakeregfile_64x64 (
     end
   end
 
-  // A read of the word being written returns the old word, and the read data
-  // holds while ren_in is low
+  // The platform's files do not say what a read of the word being written
+  // returns. The model gives the old word, or under DGS_MACRO_NEW_DATA the
+  // new one and under DGS_MACRO_X_DATA unknown bits under the write mask.
+  // Bits outside the mask keep the old value, and the read data holds while
+  // ren_in is low.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
+`ifdef DGS_MACRO_X_DATA
+      rdata_out <= (wen_in && (waddr_in == raddr_in)) ?
+          ((mem_q[raddr_in] & ~wmask_in) | ({64{1'bx}} & wmask_in)) : mem_q[raddr_in];
+`elsif DGS_MACRO_NEW_DATA
+      rdata_out <= (wen_in && (waddr_in == raddr_in)) ?
+          ((mem_q[raddr_in] & ~wmask_in) | (wdata_in & wmask_in)) : mem_q[raddr_in];
+`else
       rdata_out <= mem_q[raddr_in];
+`endif
     end
   end
 

@@ -55,6 +55,16 @@ module tb_ram;
       '{1, 100, 300}
   };
 
+  // Read data of the macro models on a read of the word being written, and of
+  // a single-port macro during a write
+`ifdef DGS_MACRO_X_DATA
+  localparam string MacroModel = "unknown read data";
+`elsif DGS_MACRO_NEW_DATA
+  localparam string MacroModel = "new read data";
+`else
+  localparam string MacroModel = "old read data";
+`endif
+
   logic clk;
   logic rst_n;
   logic [Shapes-1:0] done;
@@ -99,8 +109,8 @@ module tb_ram;
       total_errors += errors[i];
       total_checked += checked[i];
     end
-    $display("tb_ram: %0d reads checked on %0d shapes, %0d errors", total_checked, Shapes,
-             total_errors);
+    $display("tb_ram: macros with %s, %0d reads checked on %0d shapes, %0d errors", MacroModel,
+             total_checked, Shapes, total_errors);
     if (total_errors != 0) $fatal(1, "tb_ram FAILED");
     $finish;
   end

@@ -17,7 +17,7 @@ module tb_ram_check #(
   localparam int unsigned TailWords = (Depth > 64) ? 64 : Depth;
 
   logic req, we, re;
-  logic [AddrW-1:0] addr, waddr, raddr;
+  logic [AddrW-1:0] addr, waddr, raddr, last_write;
   logic [Width-1:0] wdata, rdata;
 
   // DESIGN
@@ -52,11 +52,13 @@ module tb_ram_check #(
 
   // STIMULUS
   // Addresses are uniform, at the top of the array (the partly used last
-  // bank) or equal to the other port's address
-  function automatic logic [AddrW-1:0] pick_addr(logic [AddrW-1:0] other);
+  // bank), equal to the other port's address or to the last write's
+  function automatic logic [AddrW-1:0] pick_addr(logic [AddrW-1:0] other,
+                                                 logic [AddrW-1:0] last_write);
     int unsigned choice = $urandom % 8;
     if (choice == 0) return other;
     if (choice == 1) return AddrW'(Depth - 1 - ($urandom % TailWords));
+    if (choice == 2) return last_write;
     return AddrW'($urandom % Depth);
   endfunction
 
@@ -85,6 +87,7 @@ module tb_ram_check #(
     addr = '0;
     waddr = '0;
     raddr = '0;
+    last_write = '0;
     wdata = '0;
     @(posedge rst_ni);
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
@@ -104,17 +107,18 @@ module tb_ram_check #(
       wdata = pick_data();
       if (SinglePort) begin
         req  = ($urandom % 5) != 0;
-        addr = pick_addr(addr);
+        addr = pick_addr(addr, last_write);
       end else begin
         re = ($urandom % 5) < 3;
-        waddr = pick_addr(raddr);
-        raddr = pick_addr(waddr);
+        waddr = pick_addr(raddr, last_write);
+        raddr = pick_addr(waddr, last_write);
       end
 
       @(posedge clk_i);
       if (SinglePort) begin
         if (req && we) begin
           model[addr] = wdata;
+          last_write  = addr;
         end else if (req) begin
           expect_rdata = model[addr];
           read_seen = 1'b1;
@@ -126,6 +130,7 @@ module tb_ram_check #(
         end
         if (we) begin
           model[waddr] = wdata;
+          last_write   = waddr;
         end
       end
     end

@@ -1,0 +1,2 @@
++define+DGS_MACRO_NEW_DATA
+-F tb.f

@@ -1,0 +1,2 @@
++define+DGS_MACRO_X_DATA
+-F tb.f
