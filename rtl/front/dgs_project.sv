@@ -174,20 +174,17 @@ module dgs_project
   end
 
   // VALID PIPE
-  logic [ProjLat-1:0] valid_pipe_q;
   logic out_push;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_pipe_q <= '0;
-    end else if (job_flush_i) begin
-      valid_pipe_q <= '0;
-    end else begin
-      valid_pipe_q <= {valid_pipe_q[ProjLat-2:0], in_valid_q};
-    end
-  end
-
-  assign out_push = valid_pipe_q[ProjLat-1];
+  dgs_valid_delay #(
+      .Depth(ProjLat)
+  ) u_valid_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(job_flush_i),
+      .valid_i(in_valid_q),
+      .valid_o(out_push)
+  );
 
   // WORLD AND VIEW PARTS
   fp32_t [2:0][2:0] rs, rs_merge;

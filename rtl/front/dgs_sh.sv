@@ -173,20 +173,17 @@ module dgs_sh
   end
 
   // VALID PIPE
-  logic [ShLat-1:0] valid_pipe_q;
   logic out_push;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_pipe_q <= '0;
-    end else if (job_flush_i) begin
-      valid_pipe_q <= '0;
-    end else begin
-      valid_pipe_q <= {valid_pipe_q[ShLat-2:0], in_valid_q};
-    end
-  end
-
-  assign out_push = valid_pipe_q[ShLat-1];
+  dgs_valid_delay #(
+      .Depth(ShLat)
+  ) u_valid_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(job_flush_i),
+      .valid_i(in_valid_q),
+      .valid_o(out_push)
+  );
 
   // BASIS AND COEFFICIENTS AT THE PRODUCTS
   fp32_t [NumBasis-1:0] basis;
