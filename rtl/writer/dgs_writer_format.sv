@@ -19,6 +19,7 @@ module dgs_writer_format
   localparam int unsigned AlphaLat = FpAddLat + FpAddLat;
   localparam int unsigned DepthLat = FpAddLat + FpRcpLat + FpMulLat;
   localparam int unsigned Latency = DepthLat;
+  localparam int unsigned TransCopies = 5;
 
   // RGBA8 in two steps: clamp and scale to value * 2^32, then floor(v*255 + 0.5)
   function automatic logic [32:0] to_fixed(input fp32_t v);
@@ -42,14 +43,17 @@ module dgs_writer_format
   for (genvar c = 0; c < TileDim; c++) begin : g_pix
     // INPUT REGISTERS
     // Each pixel's operators read their own copy of the row and of the
-    // background, so no register fans out to more than one pixel. keep stops
-    // synthesis from merging the equal background copies.
+    // background, so no register fans out to more than one pixel. The
+    // transmittance feeds four multipliers and an adder, and each of them
+    // gets a copy of its own. keep stops synthesis from merging the copies.
     pix_t pix_q;
     (* keep *) fp32_t [3:0] background_q;
+    (* keep *) fp32_t [TransCopies-1:0] trans_copy_q;  // colours, alpha product, 1 - T
 
     always_ff @(posedge clk_i) begin
       pix_q        <= pix_i[c];
       background_q <= background_i[c];
+      trans_copy_q <= {TransCopies{pix_i[c].trans}};
     end
 
     // COLOUR OVER BACKGROUND
@@ -67,7 +71,7 @@ module dgs_writer_format
       dgs_fp32_madd u_over (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
-          .a_i   (pix_q.trans),
+          .a_i   (trans_copy_q[ch]),
           .b_i   (background_q[ch]),
           .c_i   (value),
           .y_o   (color[ch])
@@ -88,14 +92,14 @@ module dgs_writer_format
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (FpOne),
-        .b_i   ({~pix_q.trans[31], pix_q.trans[30:0]}),
+        .b_i   ({~trans_copy_q[4][31], trans_copy_q[4][30:0]}),
         .y_o   (one_minus_t)
     );
 
     dgs_fp32_mul u_t_bg (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .a_i   (pix_q.trans),
+        .a_i   (trans_copy_q[3]),
         .b_i   (background_q[3]),
         .y_o   (t_bg)
     );
