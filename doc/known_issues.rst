@@ -36,14 +36,13 @@ Missed targets
   spatially coherent storage order, because meeting random order needs about
   8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
   The job estimates rest on the back-end rate of the measured scene.
-- Timing of the projection at 480 MHz: after its job fields and the
-  discriminant floor were registered, the synthesis estimate misses by 20 ps
-  (``make synth-project``) in the first stage of a binary32 adder fed from a
-  multiplier register. Netlist timing passes with 165 ps.
-- Timing of the tile writer: the estimate misses by 90 ps with its RAM built
-  from macros (``make synth-tile_writer``), netlist setup passes with 95 ps
-  and hold fails by 9 ps into the beat-buffer macro. The best figure, with
-  the RAM as a black box before the last change, was a 39 ps miss.
+- Timing of the tile writer: the estimate misses by 85 ps with its RAM built
+  from macros (``make synth-tile_writer``), netlist setup passes with 112 ps
+  and hold fails by 20.7 ps at the beat buffer's macro pins. The latest paths
+  are first stages of binary32 multipliers and adders fed from registers. The
+  best figure with macros, before the adder, wrapper and transmittance
+  changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
+  run.
 
 Not built or not run
 --------------------
@@ -75,11 +74,26 @@ Weaknesses
 - Netlist timing without buffering fails on nets that fan out to many macro
   pins (the sorter's prefetch ring address, the binner's write masks and
   counter sweep, the control unit's queue), and hold fails by up to 22 ps at
-  macro inputs driven straight from registers. The synthesis estimate, which
-  includes repair, meets the clock. Layout with the macros has not been run.
-- The macro models return the old word on a read during a write and hold a
-  single-port RAM's read data through a write. The platform's files state
-  neither, so both must be checked against the real macros.
+  macro inputs driven straight from registers (19.5 ps in ``make
+  synth-project`` and 20.7 ps in ``make synth-tile_writer``, where the RAM
+  wrappers' write registers drive them). The synthesis estimate, which
+  includes repair, meets the clock in those runs but the tile writer's.
+  Layout with the macros has not been run, so the hold repair at those pins
+  is untried.
+- The RAM wrappers give the same result whatever a register file returns on
+  a read of the row being written and whatever a single-port RAM's read data
+  does during a write (``make test-ram`` runs old, new and unknown data). They
+  still rely on two behaviours that the platform's files do not state. A
+  register file must keep its read data while ``ren_in`` is low, also through
+  later writes to that row, and bits outside the write mask must read
+  correctly during a masked write of the same row, which the word-packed
+  shapes (the binner's counters) use. Both must be checked against the real
+  macros.
+- The wrappers' own write, forward and hold registers add about 35,000 flops
+  to the default build. Where a unit never reads the word that it writes in
+  the same clock, an assertion of that would let its two-port wrappers drop
+  both the write and the forward register, but no unit has been checked for
+  it.
 - The default build takes 801 macros and leaves about 1.3 Mbit of them
   unused. The worst shapes left are the binner's combining-buffer state
   (69 x 540) and counters (20 x 2,160) and the blend array's output RAMs

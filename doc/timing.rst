@@ -125,12 +125,13 @@ clock.
      - Critical path
    * - ``synth-fp32_add``
      - ``dgs_fp32_add``
-     - 1,111
+     - 1,087
      - 71
-     - 128
-     - +11
-     - +13
-     - ``a_i`` (port) to ``sign_q``, exponent compare, align and add of stage 1
+     - 125
+     - +14
+     - +12.7
+     - stage 1, both operands aligned before the exponent compare picks one
+       (the previous form, rerun: 1,106 cells, +1)
    * - ``synth-fp32_mul``
      - ``dgs_fp32_mul``
      - 1,537
@@ -322,14 +323,15 @@ critical.
      - ``mem_rd_req_ready_i`` (port) to ``req_addr_q``
    * - ``synth-project``
      - ``dgs_project``
-     - 323,728
-     - 40,450
-     - 44,016
-     - -20
-     - +5
-     - ``u_world.g_product[3].u_product.y_q`` to
-       ``u_world.g_rot_row[0].g_rot_col[1].u_sum.sign_q``, adder stage 1
-       (netlist timing of the same run: +165)
+     - 315,200
+     - 40,985
+     - 44,370
+     - +16
+     - -19.5
+     - ``u_meta_out`` delay line to ``u_view.g_jw_row[0].g_jw_col[1].u_cross_term``,
+       multiplier stage 1; RAM as macros, netlist setup +148, hold fails at
+       the output buffer's macro pins (before the adder and wrapper changes,
+       rerun: +3, setup +67, hold -22)
    * - ``synth-sh``
      - ``dgs_sh``
      - 202,350
@@ -375,13 +377,15 @@ critical.
        macro nets
    * - ``synth-tile_writer``
      - ``dgs_tile_writer``
-     - n/a
-     - n/a
-     - n/a
-     - -90
-     - -9
-     - ``u_t_bg`` into the alpha adder; RAMs as macros (netlist timing of the
-       same run: +95)
+     - 372,415
+     - 67,330
+     - 53,160
+     - -85
+     - -20.7
+     - background copy into a colour multiplier's stage 1; RAM as macros,
+       netlist setup +112, hold fails at the beat buffer's macro pins (before
+       the adder, wrapper and transmittance changes, rerun: -67, setup +77,
+       hold -9.1)
    * - ``synth-ctrl``
      - ``dgs_ctrl``
      - 42,141
@@ -601,14 +605,47 @@ Read latency and read-during-write behaviour are those of the flop arrays:
 read data comes one clock after the read and holds until the next read, and
 a read of the address being written returns the old word.
 
+The platform's files state neither what a register file returns on a read
+of the row being written, nor what a single-port RAM's read data does during
+a write. The wrappers therefore give these results themselves, whatever the
+macros do:
+
+- ``dgs_ram_macro_1r1w`` registers the write (enable, address and data) and
+  writes the macros one clock later. A read in that clock of the word held in
+  the write register takes the word from there (a second register holds it
+  until the next read), and the macros' own read data of that row is not
+  used. A read of the word being written at the wrapper's port reaches the
+  macros a clock before the write, so it returns the old word. The write
+  inputs of every register file macro thus come straight from registers.
+- ``dgs_ram_macro_1rw`` takes the read word in the clock after its read and
+  keeps it until the next read, so a write does not change ``rdata_o``.
+
+Both cost flops: a write register and a forward register of the word width
+for each two-port wrapper with macros, and a hold register of the word width
+for each single-port one. Over the instances of the table below that comes to
+about 35,000 flops (17,331 bits of write data, as many of forward data and
+512 of read data) in the default build. The flop arrays need neither. A
+register output now drives every write pin of the register files, so
+netlist hold with ideal clocks fails at those pins by about 20 ps until
+layout inserts hold buffers. Of the runs with macros only ``synth-project``,
+``synth-tile_writer`` and ``synth-fp32_add`` were repeated with these
+registers. The other rows with macros (memory port, sorter, binner, splat
+fetch, control unit and ``synth-top_shell``) were measured before them.
+
 We wrote the macros' simulation models in ``rtl/macros`` from the pin names
-of their LEF and Liberty files. The files give no read-during-write
-behaviour, and none for the read data of a single-port RAM after a write. The
-models assume that a register file returns the old word and that the read
-data holds through a write. Synthesis reads the platform's Liberty files
-instead of the models. ``make test-ram`` runs every wrapper shape of the six
-builds against a plain array under random traffic, with shapes that reach
-the other macros and word packing.
+of their LEF and Liberty files. By default a register file returns the old
+word on a read of the row being written and a single-port RAM holds its read
+data through a write. The define ``DGS_MACRO_NEW_DATA`` makes them return the
+new word instead, and ``DGS_MACRO_X_DATA`` unknown bits. A register file with
+a write mask is taken to return the stored value in bits outside the mask.
+Synthesis reads the platform's Liberty files instead of the models.
+``make test-ram`` runs every wrapper shape of the six builds against a plain
+array under random traffic, with shapes that reach the other macros and word
+packing, once with each of the three model behaviours. One address in eight
+repeats the last write, so that reads from the write register occur.
+Wrappers that leave both cases to the macros, as ours did at first, fail the
+runs with new and with unknown read data (17,764 errors in 132,336 reads
+each).
 
 The table lists the wrapper instances of the default build with their
 macros. Wasted bits are those of the macros that hold no data, per instance.

@@ -89,12 +89,16 @@ Other rules that the units share:
 Add and multiply
 ----------------
 
-The adder orders the operands by exponent in its first stage and shifts the
-smaller significand right with guard, round and sticky bits. The same stage
-adds or subtracts the aligned significands. When the exponents are equal and
-the operation is a subtraction the smaller operand is not known, so both
-differences are formed in parallel and the positive one is kept. The second
-stage counts leading zeros, normalizes and rounds.
+The adder's first stage forms both exponent differences, shifts each
+significand right by the difference against the other, with guard, round and
+sticky bits, and only then lets the exponent compare pick the smaller operand.
+The compare and its wide fanout therefore run beside the shifters instead of
+in front of them. The sticky bit is formed from a mask of the shift amount,
+beside the shift. The same stage adds or subtracts the aligned significands.
+When the exponents are equal and the operation is a subtraction the smaller
+operand is not known, so both differences are formed in parallel and the
+positive one is kept. The second stage counts leading zeros, normalizes and
+rounds.
 
 The multiplier splits the 24 x 24 significand product on b into two 24 x 12
 products, which are registered at the end of the first stage together with the

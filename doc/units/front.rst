@@ -147,7 +147,8 @@ Flush, idle and reset
 
 On ``job_flush_i`` fetch stops issuing requests and work, drops its raw and
 record registers and FIFOs, and keeps taking beats until none is outstanding.
-Projection and SH clear their valid pipes, credits and output buffers and
+Projection and SH clear their valid pipes (each a ``dgs_valid_delay`` line
+with the flush as its clear), credits and output buffers and
 take and discard their inputs. Each ``idle_o`` is high when the unit holds no
 work of the job: for fetch no request to issue, no beat outstanding and all
 stages empty, for projection and SH no credit in use and no job setup
@@ -344,7 +345,8 @@ Timing
 ------
 
 ``make synth-project`` synthesizes ``dgs_project`` alone at the slow corner
-against ``syn/dgs_top.sdc``, with the output buffer's RAM as a black box.
+against ``syn/dgs_top.sdc``, with the output buffer's RAM built from the
+platform's register file macros. Netlist timing uses ideal clocks.
 
 .. list-table::
    :header-rows: 1
@@ -352,33 +354,39 @@ against ``syn/dgs_top.sdc``, with the output buffer's RAM as a black box.
    * - Figure
      - Value
    * - cells, registers
-     - 323,728, of which 40,450 registers
+     - 315,200, of which 40,985 registers
    * - area
-     - 44,016 um^2
+     - 44,370 um^2
    * - setup slack, synthesis estimate
-     - -20 ps
+     - +16 ps
    * - setup slack, netlist at the slow corner (``sta-project``)
-     - +165 ps
+     - +148 ps
    * - hold slack, netlist at the fast corner
-     - +4.5 ps
+     - -19 ps
 
-None of the 50 worst path ends of the run is reached from a port. The
-estimate's latest path runs from a product register of the world part
-(``u_world.g_product[3].u_product.y_q``) into the first stage of a rotation
-sum (``u_world.g_rot_row[0].g_rot_col[1].u_sum``), with no logic in front of
-the adder. The first stages of the other adders, multipliers and root seeds
-lie within a few tens of picoseconds of it, because synthesis trades the time
-left over for area. The netlist's worst setup path runs from the view bit of
-the item into the offset column of the view matrix
-(``u_view.g_row[1].u_offset``).
+The estimate's latest path runs from the item delay line
+(``u_meta_out``) into the first stage of a multiplier of the Jacobian
+(``u_view.g_jw_row[0].g_jw_col[1].u_cross_term``). The first stages of the
+other adders, multipliers and root seeds lie within a few tens of picoseconds
+of it, because synthesis trades the time left over for area. Before the
+adder's first stage was reorganized (see the binary32 operators) and the RAM
+wrapper registered its writes, the same run met the estimate by 3 ps, with
+309,481 cells, netlist setup of +67 ps and hold of -22 ps. An older run, before
+the output buffer held macros, had missed it by 20 ps from a product register
+into a rotation sum. The netlist's worst setup path runs from a sum of the
+covariance into a multiplier (``u_cov.g_minor[2].u_pos``).
+
+Every hold failure of the netlist lies at the write pins of the output
+buffer's macros, which the RAM wrapper drives straight from its write
+register (see ``doc/timing.rst``). Hold buffers at those pins are left to
+layout, which has not been run for this unit.
 
 Known weaknesses
 ----------------
 
-- The synthesis estimate of ``make synth-project`` misses the 2,080 ps clock
-  by 20 ps, in the first stage of the binary32 adder fed straight from a
-  register. Nothing in the unit lies in front of that stage, so a further
-  gain has to come from the adder itself.
+- The synthesis estimate of ``make synth-project`` meets the 2,080 ps clock
+  by only 16 ps, and netlist hold fails by 19 ps at the output buffer's
+  macro pins until layout repairs it.
 - The projection holds about 107 multipliers, 75 adders, 3 reciprocals, a
   reciprocal square root and two square roots, and its delay lines hold
   several thousand flops. The radius ceiling is a 24-bit shift and increment

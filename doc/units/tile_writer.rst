@@ -45,8 +45,9 @@ RGBA8 clamps to [0, 1] and computes ``floor(v*255 + 0.5)`` exactly in fixed
 point from the binary32 value (NaN gives 0). Binary16 goes through
 ``dgs_fp32_to_fp16`` without a clamp. The pipeline is 12 clocks long:
 
-- an input register per pixel, holding the pixel and its own copy of the
-  background
+- an input register per pixel, holding the pixel, its own copy of the
+  background and a copy of the transmittance for each of the five operators
+  that read it
 - add, reciprocal and multiply for the depth, with the reciprocal on the
   multiplier's a side
 - two format registers, because the RGBA8 scaling and its rounding do not fit
@@ -211,8 +212,9 @@ Synthesis
 ---------
 
 The ``synth-tile_writer`` target of ``syn/syn.mk`` gave these results. The
-last row was synthesized with the RAM wrappers mapped to the platform's
-macros, the earlier rows with black-box wrappers.
+first three rows were synthesized with black-box RAM wrappers, the others
+with the beat buffer built from the platform's register file macros. Netlist
+timing uses ideal clocks, setup at the slow corner and hold at the fast one.
 
 .. list-table::
    :header-rows: 1
@@ -221,22 +223,44 @@ macros, the earlier rows with black-box wrappers.
      - Cells
      - Registers
      - Layout estimate
-     - Netlist setup slack, slow corner
+     - Netlist setup slack
+     - Netlist hold slack
    * - job fields taken from the port
      - 350,249
      - 56,784
      - misses 2.08 ns by 684 ps
      - -588 ps
+     - not recorded
    * - local job copies, one background copy per four pixels
      - 357,680
      - 58,957
      - misses 2.08 ns by 39 ps
      - +110 ps
+     - not recorded
    * - input register per pixel with its own background copy, reciprocal into the multiplier's a side
      - 368,545
      - 63,705
      - misses 2.08 ns by 90 ps
-     - +95 ps (hold -9 ps)
+     - +95 ps
+     - -9 ps
+   * - the same design, run again with macros
+     - 370,279
+     - 63,705
+     - misses 2.08 ns by 67 ps
+     - +77 ps
+     - -9.1 ps
+   * - adder aligning both operands before the compare
+     - 364,946
+     - 63,705
+     - misses 2.08 ns by 93 ps
+     - +83 ps
+     - -9.1 ps
+   * - a transmittance register per reader, beat buffer writes registered in the RAM wrapper
+     - 372,415
+     - 67,330
+     - misses 2.08 ns by 85 ps
+     - +112 ps
+     - -20.7 ps
 
 With the job fields taken from the port, a path from the background input
 into the multipliers missed the clock by far, and synthesis relaxed the whole
@@ -251,11 +275,26 @@ Each pixel now has an input register, so no register feeds more than one
 pixel's operators. A register between the reciprocal and the depth multiplier
 was tried first. Synthesis built that multiplier's first stage as a ripple
 chain, the estimate missed by 525 ps, and the register was taken out again.
-In the kept version the worst paths of the estimate are the address sum from
-``color_off_q`` into ``meta_in`` (15 ps short) and a pixel's input register
-into the colour multiply (4 ps short). The whole-design figure of 90 ps comes
-from the path from ``u_t_bg`` into the alpha adder, inside the format
-pipeline. The hold figure is a path from ``ser_data_q`` into the beat
-buffer's RAM macro at the fast corner. The timing of 480 MHz is therefore
-still open. The multiplier alone has 4 ps to spare in the layout estimate of
-``synth-fp32_mul``. The netlist slack is timed with ideal clocks.
+
+The same design missed the estimate by 90 ps in one run and by 67 ps in the
+next, so differences of a few tens of picoseconds between runs are not
+significant. In the 67 ps run the latest path ran from the ``1 - T`` adder
+into the alpha adder's first stage. After the adder was reorganized it ran
+from the transmittance field of the pixel register, whose bits drive four
+multipliers and an adder through a buffer tree, into the ``1 - T`` adder.
+With a kept transmittance copy for each of these readers it runs from a
+background copy into the first stage of a colour multiplier. The first
+stages of the multipliers and adders are all within a few tens of
+picoseconds of the worst path, because synthesis trades the time left over
+for area, so no single path is left to shorten. The timing of 480 MHz is
+therefore still open, and the best estimate with macros is the 67 ps miss
+of the design before these changes.
+
+The beat buffer's wrapper now registers its writes (see the RAM wrappers in
+``doc/timing.rst``), so the serializer's multiplexer no longer reaches the
+macro pins in the same clock. Hold at the fast corner fails at those pins,
+now by 20.7 ps, because the wrapper's write register drives them through one
+inverter (49 ps against the 70 ps of the macro's hold time and the hold
+uncertainty). Neither registering the inputs nor splitting the stage can
+lengthen that path, so hold at the macro pins is left to the hold buffers of
+layout, which has not been run for this unit.

@@ -16,6 +16,8 @@ module dgs_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
+  // The macro tiling registers the write and forwards from that register, so
+  // a read of the word being written returns the old word here too
   if (Width * Depth > dgs_ram_pkg::RamFlopBits) begin : g_macro
     dgs_ram_macro_1r1w #(
         .Width(Width),

@@ -15,6 +15,8 @@ module dgs_ram_1rw #(
     output logic [Width-1:0] rdata_o
 );
 
+  // The macro tiling keeps the read word in a register of its own, so the
+  // read data holds through a write here too
   if (Width * Depth > dgs_ram_pkg::RamFlopBits) begin : g_macro
     dgs_ram_macro_1rw #(
         .Width(Width),
