@@ -145,8 +145,9 @@ default build at full size did not fit the machine's memory, so it was split:
 the block with black-box lanes (`make synth-top_shell`, 2,008,232 cells, 858
 macros before the RAM shapes were reworked to 801) meets the synthesis
 estimate with 0.4 ps, and one lane (`make synth-raster_lane`) with 15 ps.
-The projection misses the estimate by 20 ps and the tile writer by 90 ps in
-their unit runs. Per-unit figures are in `doc/timing.rst`. No layout of the
+In their unit runs the projection meets the estimate with 16 ps
+(`make synth-project`) and the tile writer misses it by 85 ps
+(`make synth-tile_writer`). Per-unit figures are in `doc/timing.rst`. No layout of the
 whole block has been run.
 
 ## Known issues
