@@ -56,14 +56,15 @@ module dgs_fp32_add (
   logic swap;
   logic subtract;
   logic exp_equal;
-  logic [8:0] diff_ab, diff_ba;
+  logic [8:0] diff_ab;
+  logic [7:0] diff_ba;
   logic [7:0] big_exp;
   logic big_sign;
   logic [SigW-1:0] big_sig;
 
   assign subtract  = a_sign ^ b_sign;
   assign diff_ab   = {1'b0, a_exp} - {1'b0, b_exp};
-  assign diff_ba   = {1'b0, b_exp} - {1'b0, a_exp};
+  assign diff_ba   = b_exp - a_exp;
   assign swap      = diff_ab[8];
   assign exp_equal = a_exp == b_exp;
   assign big_exp   = swap ? b_exp : a_exp;
@@ -75,7 +76,7 @@ module dgs_fp32_add (
   logic [SumW-2:0] a_aligned, b_aligned, small_ext;
 
   assign big_ext   = {big_sig, 3'b000};
-  assign a_aligned = align(a_sig, diff_ba[7:0]);
+  assign a_aligned = align(a_sig, diff_ba);
   assign b_aligned = align(b_sig, diff_ab[7:0]);
   assign small_ext = swap ? a_aligned : b_aligned;
 
