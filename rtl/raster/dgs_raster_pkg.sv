@@ -19,6 +19,7 @@ package dgs_raster_pkg;
   localparam fp32_t FpHalfLog2e = 32'h3f38_aa3b;  // log2(e)/2
 
   typedef logic signed [QW-1:0] qword_t;
+  typedef logic [$clog2(TileDim)-1:0] pixel_pos_t;  // column or row within a tile
 
   typedef struct packed {
     qword_t c00;

@@ -21,7 +21,8 @@ module dgs_raster_setup
 
   // Operation start and ready times, in clocks after the unpack register
   localparam int unsigned T1 = 1;
-  localparam int unsigned TX = T1 + A;
+  localparam int unsigned TB = T1 + 1;
+  localparam int unsigned TX = TB + A;
   localparam int unsigned TL = T1 + M;
   localparam int unsigned TRY = TX + M;
   localparam int unsigned TP1 = TL + M;
@@ -40,7 +41,8 @@ module dgs_raster_setup
   localparam int unsigned TC000 = (TGW > THY) ? TGW : THY;
   localparam int unsigned TC00 = TC000 + A;
   localparam int unsigned TEnd = TC00;
-  localparam int unsigned Latency = TEnd + ScaleLat;
+  localparam int unsigned RebaseLat = 3;
+  localparam int unsigned Latency = TEnd + ScaleLat + RebaseLat;
 
   function automatic fp32_t float24_to_fp32(input logic [Float24W-1:0] f);
     return {f, 8'b0};
@@ -50,12 +52,12 @@ module dgs_raster_setup
     return {1'b0, f, 12'b0};
   endfunction
 
-  // Tile origin plus half a pixel, 16*t + 0.5, exact in binary32
-  function automatic fp32_t origin_to_fp32(input tile_coord_t t);
+  // Pivot pixel center, 16*t + p + 0.5, exact in binary32
+  function automatic fp32_t center_to_fp32(input tile_coord_t t, input pixel_pos_t p);
     logic [TileCoordW+4:0] m;
     logic [7:0] e;
     logic [22:0] frac;
-    m = {t, 5'b00001};
+    m = {t, p, 1'b1};
     e = 8'd0;
     frac = '0;
     for (int unsigned b = 0; b <= TileCoordW + 4; b++) begin
@@ -67,15 +69,41 @@ module dgs_raster_setup
     return {1'b0, e, frac};
   endfunction
 
+  // Pixel of the tile nearest to a mean coordinate, floor(mean) - 16*t clamped to the tile
+  function automatic pixel_pos_t pivot_of(input fp32_t mean, input tile_coord_t t);
+    localparam int unsigned IntW = TileCoordW + 4;
+    logic [IntW-1:0] whole;
+    logic beyond;
+    whole  = '0;
+    beyond = 1'b0;
+    if (mean[31]) begin
+      whole = '0;
+    end else if (mean[30:23] >= 8'(127 + IntW)) begin
+      beyond = 1'b1;
+    end else if (mean[30:23] >= 8'd127) begin
+      whole = IntW'({1'b1, mean[22:0]} >> (8'd150 - mean[30:23]));
+    end
+    if (beyond || (whole[IntW-1:4] > t)) begin
+      return pixel_pos_t'(TileDim - 1);
+    end else if (whole[IntW-1:4] < t) begin
+      return '0;
+    end
+    return whole[3:0];
+  endfunction
+
   // UNPACK
-  fp32_t bx_q, by_q, u_q, v_q, a_q, r_q, e_q;
+  fp32_t u_q, v_q, a_q, r_q, e_q;
+  tile_coord_t tx_q, ty_q;
+  pixel_pos_t pivot_x_q, pivot_y_q;
   logic [UFloat19W-1:0] opacity_q;
   fp32_t red_q, green_q, blue_q, depth_q;
   logic valid_q;
 
   always_ff @(posedge clk_i) begin
-    bx_q      <= origin_to_fp32(tx_i);
-    by_q      <= origin_to_fp32(ty_i);
+    tx_q      <= tx_i;
+    ty_q      <= ty_i;
+    pivot_x_q <= pivot_of(rec_i.mean_x, tx_i);
+    pivot_y_q <= pivot_of(rec_i.mean_y, ty_i);
     u_q       <= rec_i.mean_x;
     v_q       <= rec_i.mean_y;
     a_q       <= float24_to_fp32(rec_i.conic_a);
@@ -116,14 +144,25 @@ module dgs_raster_setup
       .y_o   (k_level)
   );
 
-  // OFFSETS AND SCALED CONIC
+  // OFFSETS FROM THE PIVOT
+  // The quadratic is expanded around the pixel nearest to the mean, so that a
+  // needle's large conic terms vanish along its own row or column instead of
+  // cancelling between large binary32 coefficients.
+  fp32_t bx_q, by_q, ub_q, vb_q;
   fp32_t x0, y0, a_l, e_l;
+
+  always_ff @(posedge clk_i) begin
+    bx_q <= center_to_fp32(tx_q, pivot_x_q);
+    by_q <= center_to_fp32(ty_q, pivot_y_q);
+    ub_q <= u_q;
+    vb_q <= v_q;
+  end
 
   dgs_fp32_add u_x0 (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   (bx_q),
-      .b_i   ({~u_q[31], u_q[30:0]}),
+      .b_i   ({~ub_q[31], ub_q[30:0]}),
       .y_o   (x0)
   );
 
@@ -131,10 +170,11 @@ module dgs_raster_setup
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   (by_q),
-      .b_i   ({~v_q[31], v_q[30:0]}),
+      .b_i   ({~vb_q[31], vb_q[30:0]}),
       .y_o   (y0)
   );
 
+  // OFFSETS AND SCALED CONIC
   dgs_fp32_mul u_a_l (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -463,6 +503,8 @@ module dgs_raster_setup
   assign valid_end = valid_pipe_q[TEnd-T1-1];
 
   // SCALE AND FIXED POINT
+  setup_t scaled;
+
   dgs_raster_scale u_scale (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -476,8 +518,55 @@ module dgs_raster_setup
       .valid_i  (valid_end),
       .opacity_i(opa_end),
       .color_i  ({depth_end, blue_end, green_end, red_end}),
-      .setup_o  (setup_o)
+      .setup_o  (scaled)
   );
+
+  // REBASE FROM THE PIVOT TO THE TILE ORIGIN
+  // Exact integer shift of the polynomial by (-i0, -j0), with products by 4-bit offsets only.
+  // Every word stays within 2^41 for a splat that passes the far test, and the two's
+  // complement sums wrap back for one that does not.
+  pixel_pos_t pivot_x_end, pivot_y_end;
+  qword_t pivot_i, pivot_j;
+  setup_t rebase1_q, rebase2_q, rebase3_q;
+  qword_t i_c20_q, j_c02_q, i_c11_q, j_c11_q, i0_q, j0_q;
+  qword_t half10_q, half01_q;
+
+  dgs_delay #(
+      .Width(2 * $bits(pixel_pos_t)),
+      .Depth(TEnd + ScaleLat - T1)
+  ) u_d_pivot (
+      .clk_i(clk_i),
+      .d_i  ({pivot_x_q, pivot_y_q}),
+      .q_o  ({pivot_x_end, pivot_y_end})
+  );
+
+  assign pivot_i = qword_t'(pivot_x_end);
+  assign pivot_j = qword_t'(pivot_y_end);
+
+  always_ff @(posedge clk_i) begin
+    rebase1_q <= scaled;
+    i_c20_q   <= scaled.coef.c20 * pivot_i;
+    j_c02_q   <= scaled.coef.c02 * pivot_j;
+    i_c11_q   <= scaled.coef.c11 * pivot_i;
+    j_c11_q   <= scaled.coef.c11 * pivot_j;
+    i0_q      <= pivot_i;
+    j0_q      <= pivot_j;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rebase2_q          <= rebase1_q;
+    rebase2_q.coef.c10 <= rebase1_q.coef.c10 - (i_c20_q <<< 1) - j_c11_q;
+    rebase2_q.coef.c01 <= rebase1_q.coef.c01 - (j_c02_q <<< 1) - i_c11_q;
+    half10_q           <= i0_q * (rebase1_q.coef.c10 - i_c20_q - j_c11_q);
+    half01_q           <= j0_q * (rebase1_q.coef.c01 - j_c02_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    rebase3_q          <= rebase2_q;
+    rebase3_q.coef.c00 <= rebase2_q.coef.c00 - half10_q - half01_q;
+  end
+
+  assign setup_o = rebase3_q;
 
   logic unused_radius;
   assign unused_radius = ^rec_i.radius;
