@@ -31,6 +31,7 @@ raster/dgs_raster_scale.sv
 raster/dgs_raster_setup.sv
 raster/dgs_raster_lane.sv
 raster/dgs_raster_ctrl.sv
+raster/dgs_raster_drain.sv
 raster/dgs_raster_out.sv
 ctrl/dgs_ctrl_axil.sv
 ctrl/dgs_ctrl_regs.sv

@@ -70,96 +70,38 @@ module dgs_raster_out
   assign space_o = free_q != '0;
 
   // TRANSMITTANCE DRAIN
-  // Markers still in the pipeline after a flush find no tile due and are ignored.
-  logic [CountW-1:0] trans_due_q, sum_due_q;
-  logic trans_start, trans_busy_q;
-  logic [3:0] trans_row_q;
-  logic [SlotW-1:0] trans_slot_q;
+  logic trans_start, trans_busy, trans_last;
+  logic [CountW-1:0] trans_due;
+  logic [ SlotW-1:0] trans_slot;
 
-  assign trans_start = ctl_trans_i.marker && ctl_trans_i.capture &&
-      (32'(ctl_trans_i.phase) == PhaseLast) && (trans_due_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trans_due_q  <= '0;
-      trans_busy_q <= 1'b0;
-      trans_row_q  <= '0;
-      trans_slot_q <= '0;
-    end else if (flush_i) begin
-      trans_due_q  <= '0;
-      trans_busy_q <= 1'b0;
-      trans_row_q  <= '0;
-      trans_slot_q <= '0;
-    end else begin
-      trans_due_q <= trans_due_q + CountW'(capture_i) - CountW'(trans_start);
-      if (trans_busy_q) begin
-        trans_row_q <= trans_row_q + 1'b1;
-      end
-      if (trans_busy_q && (trans_row_q == 4'd15)) begin
-        trans_busy_q <= 1'b0;
-        trans_slot_q <= next_slot(trans_slot_q);
-      end
-      if (trans_start) begin
-        trans_busy_q <= 1'b1;
-        trans_row_q  <= '0;
-      end
-    end
-  end
-
-  assign shift_trans_o = trans_busy_q;
-
-  dgs_ram_1r1w #(
-      .Width(32 * TileDim),
-      .Depth(Depth)
-  ) u_trans_ram (
+  dgs_raster_drain #(
+      .Lanes  (Lanes),
+      .Width  (32 * TileDim),
+      .Latency(0)
+  ) u_trans (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (trans_busy_q),
-      .waddr_i(RamAddrW'({trans_slot_q, trans_row_q})),
+      .flush_i(flush_i),
+      .due_i  (capture_i),
+      .ctl_i  (ctl_trans_i),
+      .start_o(trans_start),
+      .shift_o(shift_trans_o),
       .wdata_i(trans_row_i),
+      .last_o (trans_last),
+      .busy_o (trans_busy),
+      .due_o  (trans_due),
+      .slot_o (trans_slot),
       .re_i   (read),
       .raddr_i(read_addr),
       .rdata_o(trans_rdata)
   );
 
   // SUM DRAIN AND JOIN
-  logic sum_start, sum_busy_q;
-  logic [3:0] sum_row_q;
-  logic [SlotW-1:0] sum_slot_q;
-
-  assign sum_start = ctl_acc_i.marker && ctl_acc_i.capture &&
-      (32'(ctl_acc_i.phase) == PhaseLast) && (sum_due_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_due_q  <= '0;
-      sum_busy_q <= 1'b0;
-      sum_row_q  <= '0;
-      sum_slot_q <= '0;
-    end else if (flush_i) begin
-      sum_due_q  <= '0;
-      sum_busy_q <= 1'b0;
-      sum_row_q  <= '0;
-      sum_slot_q <= '0;
-    end else begin
-      sum_due_q <= sum_due_q + CountW'(trans_start) - CountW'(sum_start);
-      if (sum_busy_q) begin
-        sum_row_q <= sum_row_q + 1'b1;
-      end
-      if (sum_busy_q && (sum_row_q == 4'd15)) begin
-        sum_busy_q <= 1'b0;
-        sum_slot_q <= next_slot(sum_slot_q);
-      end
-      if (sum_start) begin
-        sum_busy_q <= 1'b1;
-        sum_row_q  <= '0;
-      end
-    end
-  end
-
-  assign shift_sum_o = sum_busy_q;
-
   fp32_t [TileDim-1:0][3:0] joined;
+  logic [TileDim-1:0][3:0][31:0] sum_rdata;
+  logic sum_start, sum_busy, sum_last;
+  logic [CountW-1:0] sum_due;
+  logic [ SlotW-1:0] sum_slot;
 
   for (genvar c = 0; c < TileDim; c++) begin : g_col
     for (genvar ch = 0; ch < 4; ch++) begin : g_ch
@@ -173,42 +115,23 @@ module dgs_raster_out
     end
   end
 
-  logic [FpAddLat-1:0] join_valid_q;
-  logic [RamAddrW-1:0] join_addr;
-  logic join_last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      join_valid_q <= '0;
-    end else if (flush_i) begin
-      join_valid_q <= '0;
-    end else begin
-      join_valid_q <= {join_valid_q[FpAddLat-2:0], sum_busy_q};
-    end
-  end
-
-  dgs_delay #(
-      .Width(RamAddrW),
-      .Depth(FpAddLat)
-  ) u_join_addr (
-      .clk_i(clk_i),
-      .d_i  (RamAddrW'({sum_slot_q, sum_row_q})),
-      .q_o  (join_addr)
-  );
-
-  assign join_last = join_valid_q[FpAddLat-1] && (join_addr[3:0] == 4'd15);
-
-  logic [TileDim-1:0][3:0][31:0] sum_rdata;
-
-  dgs_ram_1r1w #(
-      .Width(128 * TileDim),
-      .Depth(Depth)
-  ) u_sum_ram (
+  dgs_raster_drain #(
+      .Lanes  (Lanes),
+      .Width  (128 * TileDim),
+      .Latency(FpAddLat)
+  ) u_sum (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (join_valid_q[FpAddLat-1]),
-      .waddr_i(join_addr),
+      .flush_i(flush_i),
+      .due_i  (trans_start),
+      .ctl_i  (ctl_acc_i),
+      .start_o(sum_start),
+      .shift_o(shift_sum_o),
       .wdata_i(joined),
+      .last_o (sum_last),
+      .busy_o (sum_busy),
+      .due_o  (sum_due),
+      .slot_o (sum_slot),
       .re_i   (read),
       .raddr_i(read_addr),
       .rdata_o(sum_rdata)
@@ -239,7 +162,7 @@ module dgs_raster_out
       rd_row_q  <= '0;
       valid_q   <= 1'b0;
     end else begin
-      ready_q <= ready_q + CountW'(join_last) - CountW'(read_last);
+      ready_q <= ready_q + CountW'(sum_last) - CountW'(read_last);
       if (read) begin
         rd_row_q <= rd_row_q + 1'b1;
         valid_q  <= 1'b1;
@@ -272,11 +195,11 @@ module dgs_raster_out
   end
 
   assign pix_valid_o = valid_q;
-  assign idle_o = (free_q == CountW'(OutTiles)) && !valid_q && !trans_busy_q && !sum_busy_q &&
-      (join_valid_q == '0);
+  // A row in the join adders always belongs to a held place, so free places cover it.
+  assign idle_o = (free_q == CountW'(OutTiles)) && !valid_q && !trans_busy && !sum_busy;
 
-  logic unused_ctl;
-  assign unused_ctl = ^{ctl_trans_i, ctl_acc_i};
+  logic unused_drain;
+  assign unused_drain = trans_last ^ sum_start;
 
   // ASSERTIONS
   `DGS_ASSERT(PixHold,
@@ -285,23 +208,12 @@ module dgs_raster_out
   `DGS_ASSERT_NEVER(CaptureWithoutSpace, capture_i && (free_q == '0), clk_i, rst_ni)
   `DGS_ASSERT(FreeInRange, free_q <= CountW'(OutTiles), clk_i, rst_ni)
   `DGS_ASSERT(TilesAccounted,
-              (5'(trans_due_q) + 5'(sum_due_q) + 5'(ready_q) + 5'(free_q)) <= 5'(OutTiles), clk_i,
+              (5'(trans_due) + 5'(sum_due) + 5'(ready_q) + 5'(free_q)) <= 5'(OutTiles), clk_i,
               rst_ni)
-  `DGS_ASSERT_NEVER(TransOverrun, trans_start && trans_busy_q && (trans_row_q != 4'd15), clk_i,
-                    rst_ni)
-  `DGS_ASSERT_NEVER(SumOverrun, sum_start && sum_busy_q && (sum_row_q != 4'd15), clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(
-      CaptureIntoTransDrain,
-      ctl_trans_i.marker && ctl_trans_i.capture && (trans_due_q != '0) && trans_busy_q && (trans_row_q != 4'd15),
-      clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(
-      CaptureIntoSumDrain,
-      ctl_acc_i.marker && ctl_acc_i.capture && (sum_due_q != '0) && sum_busy_q && (sum_row_q != 4'd15),
-      clk_i, rst_ni)
   `DGS_ASSERT_NEVER(ReadBeforeWritten, read && (ready_q == '0), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(
       ReadSlotInDrain,
-      read && ((sum_busy_q && (rd_slot_q == sum_slot_q)) || (trans_busy_q && (rd_slot_q == trans_slot_q))),
+      read && ((sum_busy && (rd_slot_q == sum_slot)) || (trans_busy && (rd_slot_q == trans_slot))),
       clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(PixValidKnown, pix_valid_o, clk_i, rst_ni)
 

@@ -489,18 +489,16 @@ module dgs_raster_setup
       .d_i  ({red_q, green_q, blue_q, depth_q}),
       .q_o  ({red_end, green_end, blue_end, depth_end})
   );
-  // Valid is control state, so its delay line is reset
-  logic [TEnd-T1-1:0] valid_pipe_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_pipe_q <= '0;
-    end else begin
-      valid_pipe_q <= {valid_pipe_q[TEnd-T1-2:0], valid_q};
-    end
-  end
-
-  assign valid_end = valid_pipe_q[TEnd-T1-1];
+  dgs_valid_delay #(
+      .Depth(TEnd - T1)
+  ) u_d_valid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .valid_i(valid_q),
+      .valid_o(valid_end)
+  );
 
   // SCALE AND FIXED POINT
   setup_t scaled;

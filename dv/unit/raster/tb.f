@@ -13,6 +13,7 @@
 ../../../rtl/raster/dgs_raster_setup.sv
 ../../../rtl/raster/dgs_raster_lane.sv
 ../../../rtl/raster/dgs_raster_ctrl.sv
+../../../rtl/raster/dgs_raster_drain.sv
 ../../../rtl/raster/dgs_raster_out.sv
 ../../../rtl/raster/dgs_raster.sv
 tb_raster.sv

@@ -1,0 +1,123 @@
+// One output chain drained a row per clock into its tile RAM.
+`include "dgs_assert.svh"
+
+module dgs_raster_drain
+  import dgs_pkg::*;
+  import dgs_raster_pkg::*;
+#(
+    parameter  int unsigned Lanes   = 256,
+    parameter  int unsigned Width   = 32 * TileDim,
+    parameter  int unsigned Latency = 0,                          // clocks from a shift to its row
+    localparam int unsigned Groups  = TilePixels / Lanes,
+    localparam int unsigned SlotW   = $clog2(OutTiles),
+    localparam int unsigned CountW  = $clog2(OutTiles + 1),
+    localparam int unsigned AddrW   = $clog2(OutTiles * TileDim)
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              flush_i,
+    input  logic              due_i,    // one more tile will be captured into the chain
+    input  ctl_t              ctl_i,    // slot at the chain's capture stage
+    output logic              start_o,
+    output logic              shift_o,
+    input  logic [ Width-1:0] wdata_i,  // row, Latency clocks after its shift
+    output logic              last_o,   // last row of a tile written
+    output logic              busy_o,
+    output logic [CountW-1:0] due_o,
+    output logic [ SlotW-1:0] slot_o,   // place being written
+    input  logic              re_i,
+    input  logic [ AddrW-1:0] raddr_i,
+    output logic [ Width-1:0] rdata_o
+);
+
+  localparam int unsigned PhaseLast = Groups - 1;
+
+  // DRAIN CONTROL
+  // Markers still in the pipeline after a flush find no tile due and are ignored.
+  logic [CountW-1:0] due_q;
+  logic busy_q;
+  logic [3:0] row_q;
+  logic [SlotW-1:0] slot_q;
+
+  assign start_o = ctl_i.marker && ctl_i.capture && (32'(ctl_i.phase) == PhaseLast) &&
+      (due_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q  <= '0;
+      busy_q <= 1'b0;
+      row_q  <= '0;
+      slot_q <= '0;
+    end else if (flush_i) begin
+      due_q  <= '0;
+      busy_q <= 1'b0;
+      row_q  <= '0;
+      slot_q <= '0;
+    end else begin
+      due_q <= due_q + CountW'(due_i) - CountW'(start_o);
+      if (busy_q) begin
+        row_q <= row_q + 1'b1;
+      end
+      if (busy_q && (row_q == 4'd15)) begin
+        busy_q <= 1'b0;
+        slot_q <= (slot_q == SlotW'(OutTiles - 1)) ? '0 : slot_q + 1'b1;
+      end
+      if (start_o) begin
+        busy_q <= 1'b1;
+        row_q  <= '0;
+      end
+    end
+  end
+
+  assign shift_o = busy_q;
+  assign busy_o  = busy_q;
+  assign due_o   = due_q;
+  assign slot_o  = slot_q;
+
+  // WRITE
+  logic write;
+  logic [AddrW-1:0] write_addr;
+
+  dgs_valid_delay #(
+      .Depth(Latency)
+  ) u_write_valid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(flush_i),
+      .valid_i(busy_q),
+      .valid_o(write)
+  );
+
+  dgs_delay #(
+      .Width(AddrW),
+      .Depth(Latency)
+  ) u_write_addr (
+      .clk_i(clk_i),
+      .d_i  (AddrW'({slot_q, row_q})),
+      .q_o  (write_addr)
+  );
+
+  assign last_o = write && (write_addr[3:0] == 4'd15);
+
+  dgs_ram_1r1w #(
+      .Width(Width),
+      .Depth(OutTiles * TileDim)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (write),
+      .waddr_i(write_addr),
+      .wdata_i(wdata_i),
+      .re_i   (re_i),
+      .raddr_i(raddr_i),
+      .rdata_o(rdata_o)
+  );
+
+  // ASSERTIONS
+  `DGS_ASSERT_NEVER(Overrun, start_o && busy_q && (row_q != 4'd15), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(CaptureIntoDrain,
+                    ctl_i.marker && ctl_i.capture && (due_q != '0) && busy_q && (row_q != 4'd15),
+                    clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(DueOverflow, due_i && (due_q == CountW'(OutTiles)), clk_i, rst_ni)
+
+endmodule
