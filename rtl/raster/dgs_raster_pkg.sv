@@ -13,7 +13,7 @@ package dgs_raster_pkg;
   localparam int signed KMax = 22;
   localparam int unsigned MW = 27;  // exp mantissa, 26 fraction bits
   localparam int unsigned ScaleLat = 4;  // splat scale to lane words
-  localparam int unsigned OutTiles = 6;  // finished tiles held for the tile writer
+  localparam int unsigned OutTiles = 8;  // finished tiles held for the tile writer, 128 RAM words
 
   localparam fp32_t FpOne = 32'h3f80_0000;
   localparam fp32_t FpHalfLog2e = 32'h3f38_aa3b;  // log2(e)/2
