@@ -1,12 +1,11 @@
-// Output buffer: lane shift chains drained into tile RAMs, even and odd sums joined, rows to the writer.
+// Output buffer: the two chain drains, the even-odd join, tile places and the row read.
 `include "dgs_assert.svh"
 
 module dgs_raster_out
   import dgs_pkg::*;
   import dgs_raster_pkg::*;
 #(
-    parameter  int unsigned Lanes  = 256,
-    localparam int unsigned Groups = TilePixels / Lanes
+    parameter int unsigned Lanes = 256
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -30,7 +29,6 @@ module dgs_raster_out
   localparam int unsigned CountW = $clog2(OutTiles + 1);
   localparam int unsigned Depth = OutTiles * TileDim;
   localparam int unsigned RamAddrW = $clog2(Depth);
-  localparam int unsigned PhaseLast = Groups - 1;
 
   function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
     return (slot == SlotW'(OutTiles - 1)) ? '0 : slot + 1'b1;
