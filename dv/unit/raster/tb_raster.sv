@@ -140,7 +140,8 @@ module tb_raster;
   endtask
 
   // Splats at the smallest dilation that a job may have, 2^-10 pixels squared:
-  // round ones near pixel centres and thin ones along a row
+  // round ones near pixel centres, thin ones along a row and needles on the
+  // tile's last row and column
   localparam real DilationMin = 1.0 / 1024.0;
   bit bound_tile[MaxTiles];
 
@@ -165,7 +166,14 @@ module tb_raster;
       v = 16.0 * ty + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.06;
       add_splat_cov(u, v, 9.0 + DilationMin, DilationMin, 0.0, 10.0 + k, 0.9);
     end
-    tile_count[s] = 12;
+
+    // Needles of zero thickness on the last row and column, where the thin
+    // direction's terms are largest around the tile origin
+    u = 16.0 * tx + 4.0 + urand() * 8.0;
+    add_splat_cov(u, 16.0 * ty + 15.5, 36.0 + DilationMin, DilationMin, 0.0, 14.0, 0.8);
+    v = 16.0 * ty + 4.0 + urand() * 8.0;
+    add_splat_cov(16.0 * tx + 15.5, v, DilationMin, 36.0 + DilationMin, 0.0, 15.0, 0.8);
+    tile_count[s] = 14;
     bound_tile[s] = 1'b1;
     num_tiles++;
   endtask
@@ -442,7 +450,7 @@ module tb_raster;
   int unsigned shown;
 
   // Splats at the dilation bound are scored on their own. A channel beyond
-  // 4 LSB fails the run, the other counts are reported.
+  // 4 LSB, or more than 0.1% of channels beyond 1 LSB, fails the run.
   int unsigned bound_pixels, bound_missing, bound_extra, bound_over1, bound_worst_lsb;
 
   task automatic score_bound(input int unsigned s, input int unsigned p, input real t_d,
@@ -707,6 +715,8 @@ module tb_raster;
         "dilation bound: %0d pixels, %0d blended by the reference only, %0d by the design only, %0d RGB channels beyond 1 LSB, worst %0d LSB",
         bound_pixels, bound_missing, bound_extra, bound_over1, bound_worst_lsb);
     if (bound_worst_lsb > 4) $error("dilation bound: a channel is %0d LSB off", bound_worst_lsb);
+    if (bound_over1 * 1000 > bound_pixels * 3)
+      $error("dilation bound: %0d RGB channels beyond 1 LSB, above 0.1%%", bound_over1);
     $display("transmittance worst abs error %g, depth sum worst rel error %g", worst_trans,
              worst_depth);
     for (int d = 0; d < Builds; d++)
