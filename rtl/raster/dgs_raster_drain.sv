@@ -5,29 +5,29 @@ module dgs_raster_drain
   import dgs_pkg::*;
   import dgs_raster_pkg::*;
 #(
-    parameter  int unsigned Lanes   = 256,
-    parameter  int unsigned Width   = 32 * TileDim,
-    parameter  int unsigned Latency = 0,                          // clocks from a shift to its row
-    localparam int unsigned Groups  = TilePixels / Lanes,
-    localparam int unsigned SlotW   = $clog2(OutTiles),
-    localparam int unsigned CountW  = $clog2(OutTiles + 1),
-    localparam int unsigned AddrW   = $clog2(OutTiles * TileDim)
+    parameter  int unsigned Lanes    = 256,
+    parameter  int unsigned Width    = 32 * TileDim,
+    parameter  int unsigned Latency  = 0,                          // clocks from a shift to its row
+    localparam int unsigned Groups   = TilePixels / Lanes,
+    localparam int unsigned SlotW    = $clog2(OutTiles),
+    localparam int unsigned CountW   = $clog2(OutTiles + 1),
+    localparam int unsigned RamAddrW = $clog2(OutTiles * TileDim)
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              flush_i,
-    input  logic              due_i,    // one more tile will be captured into the chain
-    input  ctl_t              ctl_i,    // slot at the chain's capture stage
-    output logic              start_o,
-    output logic              shift_o,
-    input  logic [ Width-1:0] wdata_i,  // row, Latency clocks after its shift
-    output logic              last_o,   // last row of a tile written
-    output logic              busy_o,
-    output logic [CountW-1:0] due_o,
-    output logic [ SlotW-1:0] slot_o,   // place being written
-    input  logic              re_i,
-    input  logic [ AddrW-1:0] raddr_i,
-    output logic [ Width-1:0] rdata_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                flush_i,
+    input  logic                due_i,    // one more tile will be captured into the chain
+    input  ctl_t                ctl_i,    // slot at the chain's capture stage
+    output logic                start_o,
+    output logic                shift_o,
+    input  logic [   Width-1:0] wdata_i,  // row, Latency clocks after its shift
+    output logic                last_o,   // last row of a tile written
+    output logic                busy_o,
+    output logic [  CountW-1:0] due_o,
+    output logic [   SlotW-1:0] slot_o,   // place being written
+    input  logic                re_i,
+    input  logic [RamAddrW-1:0] raddr_i,
+    output logic [   Width-1:0] rdata_o
 );
 
   localparam int unsigned PhaseLast = Groups - 1;
@@ -76,7 +76,7 @@ module dgs_raster_drain
 
   // WRITE
   logic write;
-  logic [AddrW-1:0] write_addr;
+  logic [RamAddrW-1:0] write_addr;
 
   dgs_valid_delay #(
       .Depth(Latency)
@@ -89,11 +89,11 @@ module dgs_raster_drain
   );
 
   dgs_delay #(
-      .Width(AddrW),
+      .Width(RamAddrW),
       .Depth(Latency)
   ) u_write_addr (
       .clk_i(clk_i),
-      .d_i  (AddrW'({slot_q, row_q})),
+      .d_i  (RamAddrW'({slot_q, row_q})),
       .q_o  (write_addr)
   );
 
@@ -112,6 +112,9 @@ module dgs_raster_drain
       .raddr_i(raddr_i),
       .rdata_o(rdata_o)
   );
+
+  logic unused_ctl;
+  assign unused_ctl = ^ctl_i;
 
   // ASSERTIONS
   `DGS_ASSERT_NEVER(Overrun, start_o && busy_q && (row_q != 4'd15), clk_i, rst_ni)
