@@ -714,9 +714,14 @@ module tb_raster;
     $display(
         "dilation bound: %0d pixels, %0d blended by the reference only, %0d by the design only, %0d RGB channels beyond 1 LSB, worst %0d LSB",
         bound_pixels, bound_missing, bound_extra, bound_over1, bound_worst_lsb);
-    if (bound_worst_lsb > 4) $error("dilation bound: a channel is %0d LSB off", bound_worst_lsb);
-    if (bound_over1 * 1000 > bound_pixels * 3)
+    if (bound_worst_lsb > 4) begin
+      $error("dilation bound: a channel is %0d LSB off", bound_worst_lsb);
+      errors++;
+    end
+    if (bound_over1 * 1000 > bound_pixels * 3) begin
       $error("dilation bound: %0d RGB channels beyond 1 LSB, above 0.1%%", bound_over1);
+      errors++;
+    end
     $display("transmittance worst abs error %g, depth sum worst rel error %g", worst_trans,
              worst_depth);
     for (int d = 0; d < Builds; d++)
