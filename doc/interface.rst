@@ -363,7 +363,9 @@ job posts PARAM at once and accesses no memory. A job is invalid when:
   Every eigenvalue of a projected covariance is at least the dilation, so the
   bound keeps the largest conic coefficient below 2^10. The blend lanes
   evaluate the quadratic in fixed point scaled to that coefficient, and the
-  bound keeps their rounding within the accuracy targets.
+  bound keeps their rounding within the error budget of the specification's
+  accuracy targets, which also says which pixels of a job below the default
+  dilation fall to the targets' allowance.
 
 Each job posts one status word when it ends. STAT_HEAD and STAT_KEYS show the
 oldest unread word and have no read side effect. STAT_HEAD reads 0 when the

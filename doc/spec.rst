@@ -433,30 +433,52 @@ Binary32 planes
 
 We bound the relative error of one splat's alpha against the model and carry
 it through the blend. Since alpha follows exp(-q/2), an error in q moves alpha
-by half that error, relative. The bound holds for a splat with a dilation of at
-least 0.3, a 2D covariance whose eigenvalues differ by a factor of at most
-kappa = 16 and a mean within 2^9 pixels of the view origin, at k = 3.
+by half that error, relative. The bound is given for a splat with a 2D
+covariance (dilation included) whose eigenvalues differ by a factor of at most
+kappa = 16 and a mean within 2^9 pixels of the view origin, at k = 3. The
+first column holds when the smaller eigenvalue lambda_min is at least 0.3, as
+with the default dilation. The second holds down to the least DILATION that
+job validation accepts, lambda_min = 2^-10, where the conic's eigenvalues
+reach 2^10 and the blend array's splat scale K reaches 11.
 
 .. list-table::
    :header-rows: 1
 
    * - Source
-     - Alpha, relative
-   * - lane fixed point, exponential table and alpha rounding, at K = 3 (see
-       the blend array's error budget)
+     - Alpha, relative, lambda_min >= 0.3
+     - Alpha, relative, lambda_min >= 2^-10
+   * - lane fixed point, exponential table and alpha rounding, at K = 3 and
+       K = 11 (see the blend array's error budget)
      - 7.6e-6
+     - 1.9e-3
    * - setup in binary32, q within 2.4e-7 q at q <= k^2
+     - 1.1e-6
      - 1.1e-6
    * - conic a, r and e packed as float24 (2^-16 each), moving q by up to
        k^2 (1 + sqrt(kappa)) 2^-16
      - 3.4e-4
+     - 3.4e-4
    * - opacity packed as ufloat19 (2^-12, exact from FP16 records)
      - 2.4e-4
+     - 2.4e-4
    * - mean u and v in binary32, four roundings each (2^-14 pixel), moving q
-       by up to 2 sqrt(2) k 2^-14 / sqrt(0.3)
+       by up to 2 sqrt(2) k 2^-14 / sqrt(lambda_min)
      - 4.7e-4
+     - 8.3e-3
    * - sum, delta
      - 1.1e-3
+     - 1.1e-2
+
+The setup term is the same in both columns because the blend array expands q
+around the pixel nearest the mean. Every pixel is then at least as far from
+the mean as that pixel, so the terms of the expansion are bounded by a
+multiple of q that depends on kappa and not on lambda_min.
+
+The mean term is the only one that grows as fast as 1/sqrt(lambda_min). It is
+zero on the splat's center and largest where sqrt(q) exp(-q/2) is, at q = 1,
+where alpha is at most 0.61. With the other terms added, one splat's alpha
+moves by at most 3.2e-3 in absolute terms at the bound, which is below one
+RGBA8 step (3.9e-3).
 
 Transmittance. With T_i the transmittance in front of splat i, a relative
 error delta on every alpha moves the final T by at most
@@ -475,8 +497,14 @@ is 3.3e-3 z_far + 2^-16 D, the last term for the binary32 sums and the
 reciprocal. A pixel that no splat reaches
 must read exactly 0.
 
-Pixels whose splats lie outside the conditions above, such as long needles or
-a smaller dilation, fall to the 0.1% allowance of the target.
+The tolerances above use delta from the first column. They do not cover a
+pixel where the model blends a splat whose projected covariance, dilation
+included, has an eigenvalue below 0.3 or a condition above 16, or whose mean
+lies beyond 2^9 pixels. Such pixels fall to the 0.1% allowance of the target.
+They include the pixels of small and thin splats in a job with DILATION below
+0.3, whose delta reaches 1.1e-2 at the bound, and the pixels along needles.
+The same pixels fall to the allowance of the FP16 target, since 1.1e-2 is 11
+to 22 binary16 ulps.
 
 Measured scene
 --------------
