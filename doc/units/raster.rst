@@ -35,9 +35,11 @@ Structure
    * - ``dgs_exp_table``
      - 32-segment quadratic table of 2^-f, written by ``gen_exp_table.py``
    * - ``dgs_raster_out``
-     - chain drain, even and odd sums joined, tile RAMs, tile places, row read
-   * - ``dgs_raster_pkg``, ``dgs_raster_delay``
-     - formats, stage numbers, datapath delay lines
+     - even and odd sums joined, tile places, row read
+   * - ``dgs_raster_drain``
+     - one chain's drain: tiles due, row and place counters, tile RAM
+   * - ``dgs_raster_pkg``
+     - formats, stage numbers
 
 Slots and tile change
 ---------------------
@@ -64,33 +66,59 @@ tag arrives, ``TokEnd`` included.
 Setup
 -----
 
-With pixel offsets ``i, j`` in 0 to 15 and the tile origin
-``X0 = 16*tx + 0.5 - u``, ``Y0 = 16*ty + 0.5 - v``, the lanes evaluate
-``y = L*q`` with ``L = log2(e)/2``, so that ``exp(-q/2) = 2^-y``. The setup
-scales the conic by ``L`` (``aL = L*a``, ``eL = L*e``) and forms, in binary32
-through the shared operators:
+The setup expands each splat's quadratic around a pivot pixel ``(i0, j0)``
+of the tile, the pixel nearest to the mean, clamped to the tile on each axis
+(``i0 = floor(u) - 16*tx`` limited to 0 to 15, and the same for ``j0``). With
+pixel offsets ``i, j`` in 0 to 15 and the pivot's offset from the mean
+``X0 = 16*tx + i0 + 0.5 - u``, ``Y0 = 16*ty + j0 + 0.5 - v``, the lanes
+evaluate ``y = L*q`` with ``L = log2(e)/2``, so that ``exp(-q/2) = 2^-y``.
+The setup scales the conic by ``L`` (``aL = L*a``, ``eL = L*e``) and forms,
+in binary32 through the shared operators:
 
 .. code-block:: none
 
    w   = X0 + r*Y0
-   c20 = aL             c11 = 2*aL*r        c02 = aL*r*r + eL
-   c10 = 2*aL*w         c01 = 2*(aL*r*w + eL*Y0)
-   c00 = aL*w*w + eL*Y0*Y0
+   p20 = aL             p11 = 2*aL*r        p02 = aL*r*r + eL
+   p10 = 2*aL*w         p01 = 2*(aL*r*w + eL*Y0)
+   p00 = aL*w*w + eL*Y0*Y0
 
 The coefficients come from the factored form, so none is the small difference
-of the large terms of the expanded conic, and ``c00`` is a sum of two
-non-negative products. The support level
-``L*k^2`` is a job constant.
+of the large terms of the expanded conic, and ``p00`` is a sum of two
+non-negative products. The pivot's centre is exact in binary32, so each offset
+is rounded once. The support level ``L*k^2`` is a job constant.
+
+After the conversion to fixed point below, the polynomial is shifted from the
+pivot to the tile origin in integers:
+
+.. code-block:: none
+
+   c20 = p20      c11 = p11      c02 = p02
+   c10 = p10 - 2*i0*p20 - j0*p11
+   c01 = p01 - 2*j0*p02 - i0*p11
+   c00 = p00 - i0*(p10 - i0*p20 - j0*p11) - j0*(p01 - j0*p02)
+
+The shift is exact, so every pixel sees the pivot's polynomial at its own
+offset ``(i - i0, j - j0)``. We expand around the pivot because the rounding
+of a binary32 coefficient is relative to that coefficient. Around the tile
+origin, a needle at the dilation bound lying on row 15 of its tile has
+``c00`` and ``c02*225`` near 1.7e5 and ``c01*15`` near -3.3e5, and on its
+own row they cancel to zero, so their roundings left ``y`` off by about 0.02 and the row
+2 LSB dark. Around the pivot the needle's row has ``j = j0``, and the thin
+direction's terms are zero there. The multiplications by ``i0`` and ``j0``
+are by 4-bit values and take three pipeline stages.
 
 The splat scale ``2^K`` bounds the largest eigenvalue of the scaled conic
-(``K`` = larger exponent of ``c20`` and ``c02``, plus 2) and ``L*k^2/512``.
+(``K`` = larger exponent of ``p20`` and ``p02``, plus 2) and ``L*k^2/512``.
 Every coefficient and the support level are then converted to 44-bit integers
-in units of ``2^(K-28)``. For a tile that the splat can reach, ``c00 < 2^(K+11)``
-and ``|c10|, |c01| < 2^(K+7)``. When a converted coefficient is above these
-bounds, every pixel of the tile has ``y`` above ``2^(K+9)``, which is at least
-the support level, so the splat is marked out of range and skipped at every
-pixel of the tile. The same happens for a non-finite coefficient or an invalid
-record. ``K`` below -26 is raised to -26. The setup latency is 17 clocks.
+in units of ``2^(K-28)``. For a tile that the splat can reach,
+``p00 < 2^(K+11)`` and ``|p10|, |p01| < 2^(K+7)``. When a converted
+coefficient is above these bounds, every pixel of the tile has ``y`` above
+``2^(K+9)``, which is at least the support level, so the splat is marked out
+of range and skipped at every pixel of the tile. The same happens for a
+non-finite coefficient or an invalid record. ``K`` below -26 is raised to
+-26. Within these bounds the shifted words stay below ``2^(K+13)``, and the
+lane's sums wrap in two's complement, which leaves ``Q`` exact whenever its
+true value fits its word. The setup latency is 21 clocks.
 
 Range of the splat scale
 ------------------------
@@ -111,7 +139,7 @@ finite record whose conic asks for more than 22.
   rounded by at most 2^-16 relative. All terms of ``a*r^2 + e`` are
   non-negative, so the stored values give at most ``2^10 (1 + 2^-16)^3``.
 - The setup scales by ``L = 0.7213`` and rounds about four times in
-  binary32. ``c20`` and ``c02`` stay below ``0.7214 * 2^10``, which is below
+  binary32. ``p20`` and ``p02`` stay below ``0.7214 * 2^10``, which is below
   2^10, so their binary32 exponent is at most 9.
 - ``K`` is that exponent plus 2, at most 11, against the limit of 22.
 - The coefficient words hold ``QFrac = 28`` fraction bits below 2^K, so each
@@ -128,14 +156,14 @@ and the support level saturates at the largest word, so every pixel of the
 polynomial's range passes the support test.
 
 The far test removes no pixel that could blend. With ``Q`` the scaled
-quadratic and ``d`` the offset of a pixel from the tile origin,
-``Q(origin) <= 2 Q(pixel) + 2 Q(d)``, and ``Q(d) <= 450 * 2^K`` because the
+quadratic and ``d`` the offset of a pixel from the pivot,
+``Q(pivot) <= 2 Q(pixel) + 2 Q(d)``, and ``Q(d) <= 450 * 2^K`` because the
 trace of the scaled conic is below ``2^K`` and ``|d|^2 <= 450``. A tile with
-``c00 >= 2^(K+11)`` therefore has ``y >= 574 * 2^K`` at every pixel, above
+``p00 >= 2^(K+11)`` therefore has ``y >= 574 * 2^K`` at every pixel, above
 the support level (below ``2^(K+9)``) and, for ``K >= -3``, above 64, where
-alpha is below 2^-64. The tests on ``c10`` and ``c01`` follow from the one on
-``c00``, because positive definiteness gives ``c10^2 <= 4 c00 c20`` and
-``c01^2 <= 4 c00 c02``.
+alpha is below 2^-64. The tests on ``p10`` and ``p01`` follow from the one on
+``p00``, because positive definiteness gives ``p10^2 <= 4 p00 p20`` and
+``p01^2 <= 4 p00 p02``.
 
 A tile also never lies 2^13 pixels from a splat that reaches the blend
 array. The OFFSCREEN cull keeps a splat only when the square of half-side
@@ -230,8 +258,8 @@ A pixel is done when a passing splat would take its transmittance below
 when the last pixel group of a slot has passed stage 17, and reduces it in two
 registered steps. When all 256 pixels of the current tile are done it pulses
 ``term_valid_o`` with the tile's tag, stops taking its splats and ends the tile
-in the next slot. The pulse comes about 38 clocks after the slot of the
-completing splat, so about 38 splats of a terminated tile are taken and
+in the next slot. The pulse comes about 42 clocks after the slot of the
+completing splat, so about 42 splats of a terminated tile are taken and
 evaluated without effect at 256 lanes.
 
 Output buffer
@@ -246,13 +274,14 @@ array wires its shift input to the entry of the pixel 16 places on (lane
 transmittance and sum chains are therefore two shift registers in pixel
 order whose bottom row is entry 0 of lanes 0 to 15.
 
-After the last pixel group is captured, ``dgs_raster_out`` shifts each chain
-once per clock for 16 clocks. Each transmittance row goes straight into a
-RAM whose word is one row, and each sum row goes through 64 binary32 adders,
-which join the even and odd chains, into a second RAM. The join is the same single add per
-channel as before, so the output is bit-identical for 64, 128 and 256
-lanes. Both RAMs are ``dgs_ram_1r1w`` wrappers with ``OutTiles`` = 6 tile
-places of 16 rows.
+After the last pixel group is captured, each chain is shifted once per clock
+for 16 clocks by its own ``dgs_raster_drain``, which counts the tiles due,
+the row and the tile place, and writes the rows into its RAM. Each
+transmittance row goes straight into a RAM whose word is one row, and each
+sum row goes through 64 binary32 adders, which join the even and odd chains,
+into a second RAM. The join is the same single add per channel as before, so
+the output is bit-identical for 64, 128 and 256 lanes. Both RAMs are
+``dgs_ram_1r1w`` wrappers with ``OutTiles`` = 8 tile places of 16 rows.
 
 .. list-table::
    :header-rows: 1
@@ -260,12 +289,21 @@ places of 16 rows.
    * - RAM
      - Words x bits
      - Bits
+     - Macros
    * - transmittance
-     - 96 x 512
-     - 49,152
+     - 128 x 512
+     - 65,536
+     - 8 of ``fakeregfile_128x64``
    * - joined sums (red, green, blue, depth sum)
-     - 96 x 2,048
-     - 196,608
+     - 128 x 2,048
+     - 262,144
+     - 32 of ``fakeregfile_128x64``
+
+Eight places fill the 128 words of the register files, so no macro bit is
+unused. The 40 macros are also the fewest that take a row per clock, because
+each register file writes 64 bits per clock and a drain writes a row of 512
+or 2,048 bits. With six places (96 words) the same 40 macros left a quarter
+of their words empty.
 
 A tile is readable once its last sum row is written. Rows are read in order,
 and the RAM's read register holds the row until ``pix_ready_i``, so it serves
@@ -286,10 +324,10 @@ The controller ends a tile only when it can guarantee both drains:
 Tiles of any length, empty ones included, therefore follow each other at one
 tile per 16 clocks at 256 lanes (18 at 128 and 20 at 64 lanes), which is the
 rate at which the writer takes the rows of RGBA8 colour. At 256 lanes a tile
-end reaches ``StAcc`` 41 clocks later, its sums are in the RAM 19 clocks after
+end reaches ``StAcc`` 45 clocks later, its sums are in the RAM 19 clocks after
 that, and its last row is read 16 clocks later if the writer never waits. A
-place is thus held for 76 clocks, and six places cover that at one tile per
-16 clocks. A writer that takes fewer rows per clock fills the places and
+place is thus held for 80 clocks, and eight places cover that at one tile per
+16 clocks with three tiles to spare for a writer that waits. A writer that takes fewer rows per clock fills the places and
 then holds the tile ends back. On the measured scene the tiles are long
 enough that the hand-off does not set the pace: ``make test-top-throughput``
 gave an accept rate of 0.882 and 194,824 job cycles with it.
@@ -321,7 +359,7 @@ that wait for the writer in RAM wrappers, for these reasons:
      - none
    * - RAM bits in wrappers
      - none
-     - 245,760
+     - 327,680
 
 Fixed-point formats
 -------------------
@@ -364,20 +402,25 @@ of RGBA8 (3.9e-3 absolute) and 2 binary16 ulps (at least 9.8e-4 relative).
      - Bound
    * - coefficient rounding, 6 terms, weights up to 706, at ``K = 3``
      - ``y`` within 1.1e-5, alpha within 7.3e-6
+   * - the same at ``K = 11``, the dilation bound
+     - ``y`` within 2.7e-3, alpha within 1.9e-3
    * - ``y`` truncated to 22 fraction bits
      - alpha within 1.7e-7
    * - exponential table
      - 1.07e-7
    * - alpha rounded to binary32
      - 6.0e-8
-   * - setup in binary32, about four roundings on terms up to ``q`` at the tile corner
-     - ``q`` within 2.4e-7 times that value, 2.4e-5 for a corner at ``q = 100``
+   * - setup in binary32, about four roundings on terms up to ``q`` at the pivot and the quadratic terms of the pixel's offset from it
+     - ``q`` within 2.4e-7 times the largest term
    * - blend in binary32, six roundings per splat
      - 3.6e-7 per splat, 3.6e-5 after 100 splats
 
 ``K = 3`` covers every splat with the usual 0.3 pixel dilation, whose conic
-eigenvalues stay below 3.4. The sum of these terms is below 1e-4 relative,
-which is more than ten times inside both targets. Errors beyond 1 LSB can only
+eigenvalues stay below 3.4. The sum of these terms is then below 1e-4
+relative, which is more than ten times inside both targets. At the dilation
+bound the coefficient rounding grows to 1.9e-3, which is half an RGBA8 step
+at full alpha and about two binary16 ulps. The specification's accuracy
+section says which pixels fall outside its tolerances there. Errors beyond 1 LSB can only
 come from a decision that flips near a threshold: the support edge (alpha at
 most ``opacity*exp(-k^2/2)``, 0.011 at ``k = 3``), the minimum alpha (one step
 of ``alpha_min``) or termination (a change of at most ``t_term`` in
@@ -429,10 +472,14 @@ it only as the ``trans_next_i`` and ``sum_next_i`` arrays.
 Known limits
 ------------
 
-- The setup rounds in binary32. A long, thin splat evaluated far from its
-  centre has ``w`` as the small difference of large terms, with an error of
-  up to 2^-24 times ``|X0|``.
-- Termination is seen about 38 clocks after the completing splat enters, and
+- The setup rounds in binary32. The pivot removes the cancellation between
+  the constant, linear and quadratic terms along a needle's own row or
+  column, but not the one inside the quadratic terms of a needle at an
+  angle. There ``p20*i^2``, ``p11*i*j`` and ``p02*j^2`` nearly cancel along
+  the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
+  ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
+  dilation bound 15 rows from the pivot.
+- Termination is seen about 42 clocks after the completing splat enters, and
   those splats count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles
@@ -463,6 +510,10 @@ The unit targets of ``syn/syn.mk`` synthesize at the slow corner with the
      - 33,808 (6,973)
      - 4,857
      - met by 8 ps in the layout estimate, worst register path inside a binary32 adder
+   * - ``synth-raster_shell`` (256 lanes as black boxes, with the setup, controller and output buffer)
+     - 134,971 (18,210), 40 macros
+     - 28,224
+     - met by 29 ps in the layout estimate (worst path in the setup's ``u_c01h`` adder), netlist -190 ps setup and -22 ps hold before repair
 
 Only ``synth-raster_lane`` was run with the current lane. Against its
 earlier run (22,198 cells, 2,308 registers, lane 0), most of the 552 extra
@@ -472,9 +523,16 @@ with a 600 ps input delay, so its stage-1 products become general 44 x 8
 multiplies, and the worst netlist path runs from ``col_i`` into ``t11_q``. In
 the array these ports are constants. The other worst paths start at input
 ports, whose input delay stands for logic that is a register inside the
-array. The two older rows are from the lane with its position as a parameter.
-Hold is not fixed before layout. The whole array, the output buffer and its
-join adders have not been synthesized.
+array. The two older rows are from the lane with its position as a parameter,
+and the ``synth-raster_setup`` row is from the setup before the pivot was
+added. ``synth-raster_shell`` was run with the pivot and the eight-place
+output RAMs. Its worst netlist path before repair runs from the pivot's delay
+line into the rebase product ``j_c02_q``, because each pivot bit fans out to
+the partial products of six multipliers, and the layout estimate buffers it.
+The same run before these changes gave 134,601 cells, 16,082 registers, the
+same 40 macros with six places, and a 33 ps margin in the estimate. Hold is
+not fixed before layout. The whole array with its lanes has not been
+synthesized.
 
 Verification
 ------------
@@ -509,11 +567,14 @@ pass without a row. The array with two output banks, run on a copy, took 30.5
 clocks per tile at 256 lanes in run 2 and fails both checks.
 
 The dilation-bound tiles hold round splats of variance 2^-10 within 0.06
-pixel of a pixel centre and thin splats of variance 9 by 2^-10. They are
-scored apart: the testbench reports the pixels that only the reference
-blends, those that only the design blends and the RGB channels beyond 1 LSB,
-and a channel beyond 4 LSB fails the run. ``make test-raster`` (seed 1) gives
-512 pixels, none blended by one side only, and a worst channel of 1 LSB.
+pixel of a pixel centre, thin splats of variance 9 by 2^-10, and two needles
+of variance 36 by 2^-10 lying exactly on the tile's last row and last column.
+They are scored apart: the testbench reports the pixels that only the
+reference blends, those that only the design blends and the RGB channels
+beyond 1 LSB. A channel beyond 4 LSB, or more than 0.1% of the bound tiles'
+channels beyond 1 LSB, fails the run. The needles check the expansion around
+the pivot. With the setup expanded around the tile origin, run on a copy, run
+1 gave 3 channels beyond 1 LSB with a worst of 2 LSB, and fails.
 
 .. list-table::
    :header-rows: 1
@@ -526,18 +587,18 @@ and a channel beyond 4 LSB fails the run. ``make test-raster`` (seed 1) gives
    * - 1, 80%, 70%
      - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 779 / 982
-     - 24.63, 23.47, 21.63
+     - 729 / 934
+     - 22.83, 23.23, 23.23
    * - 2, 100%, 100%
      - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 831 / 857
+     - 753 / 775
      - 16.00, 18.00, 20.00
    * - 3, 50%, 25%, random register start
      - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 791 / 1,644
-     - 64.23, 61.83, 63.27
+     - 755 / 1,499
+     - 66.03, 63.17, 61.03
 
 .. list-table:: Dilation-bound tiles (512 pixels)
    :header-rows: 1
@@ -547,20 +608,20 @@ and a channel beyond 4 LSB fails the run. ``make test-raster`` (seed 1) gives
      - blended by the design only
      - RGB channels beyond 1 LSB, worst
    * - 1
-     - 2
-     - 4
-     - 275, 164 LSB
+     - 0
+     - 0
+     - 0, 0 LSB
    * - 2
-     - 4
-     - 2
-     - 284, 159 LSB
+     - 0
+     - 0
+     - 0, 1 LSB
    * - 3
-     - 3
-     - 4
-     - 265, 111 LSB
+     - 0
+     - 0
+     - 0, 0 LSB
 
 Worst transmittance error against the reference, outside the bound tiles,
-was 7.4e-7, and worst relative depth-sum error 7.8e-6. In run 2 no clock of
+was 3.6e-7, and worst relative depth-sum error 3.1e-6. In run 2 no clock of
 the short run at 256 lanes passed without a row. Every run passed with no
 assertion failure. The three array builds together have 448 lanes, which
 makes this the slowest unit test to compile.
