@@ -8,12 +8,7 @@ and is reported there, and its failure does not fail the target.
 Failing tests
 -------------
 
-- ``test-top-dilation``: at DILATION = 2^-10, needles of zero thickness lying
-  on rows of pixel centers give 99.88% of RGBA8 channels within 1 LSB against
-  99.9% (worst 2 LSB, a steady -2 LSB along the needle's row) and 89.1% of
-  transmittance pixels within the tolerance of the specification (seed 47,
-  job 0, tile (1, 2) pixel (0, 15) blue: expected 0x6b, seen 0x69). The
-  tolerance is derived for a dilation of at least 0.3.
+No test fails at present.
 
 Missed targets
 --------------
@@ -94,20 +89,23 @@ Weaknesses
   the same clock, an assertion of that would let its two-port wrappers drop
   both the write and the forward register, but no unit has been checked for
   it.
-- The default build takes 801 macros and leaves about 1.3 Mbit of them
+- The default build takes 801 macros and leaves about 1.2 Mbit of them
   unused. The worst shapes left are the binner's combining-buffer state
-  (69 x 540) and counters (20 x 2,160) and the blend array's output RAMs
-  (96 bits deep). ``doc/timing.rst`` gives the restructuring proposed for
-  each.
+  (69 x 540) and counters (20 x 2,160). ``doc/timing.rst`` gives the
+  restructuring proposed for each.
 - The job queue writes an entry in three beats, which relies on the register
   port taking at least three clocks per write. Only assertions guard this,
   and its head register keeps a second copy of the job beside the
   sequencer's.
 - Fetch alone reaches 0.975 beats per clock with its 256-beat read share
   against 0.981 with 192 (``make test-mem``), for a reason not found.
-- Splats whose conic is large relative to the tile lose precision in the
-  binary32 setup: a long, thin splat evaluated far from its center has its
-  quadratic as the small difference of large terms.
+- The blend array's setup expands the quadratic around the pixel nearest the
+  mean, which keeps a needle's thin-direction terms out of its own row or
+  column. For a needle at an angle the quadratic terms still nearly cancel
+  along the needle, and their binary32 rounding can move ``y`` by up to 0.03
+  at the dilation bound, 15 pixels from the pivot. ``test-top-dilation`` and
+  ``test-top-needles-det``, which hold such needles at the bound, give no
+  RGBA8 channel beyond 1 LSB.
 - The second output bank is 73,728 bits of registers spread over the lanes,
   at most 1,152 bits per lane, outside the RAM wrappers.
 - With 128 and 64 lanes a run of short tiles takes 18 and 20 clocks per tile
@@ -128,9 +126,11 @@ Weaknesses
   the needs of its two list bounds, and a SPILL boundary on a list that needs
   the doubled area is checked only in ``make model-selftest``. Lists above 16S
   are not run at the top level on the default build.
-- The binary32 plane tolerances are derived for a dilation of at least 0.3, a
-  covariance condition of at most 16 and means within 2^9 pixels. Other
-  pixels rely on the 0.1% allowance.
+- The binary32 plane and FP16 tolerances are derived for a covariance
+  eigenvalue of at least 0.3, a condition of at most 16 and means within 2^9
+  pixels. Other pixels rely on the 0.1% allowance. At DILATION = 2^-10 the
+  alpha budget is 1.1e-2 relative, mostly from the binary32 mean, and FP16
+  output at that dilation is not tested.
 - Several RAM wrappers have depths that are not powers of two, so synthesis
   lint warns that a read past the end is undefined. Assertions check every
   address in simulation.

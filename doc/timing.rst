@@ -252,6 +252,16 @@ clock.
      - +54
      - +8
      - ``u_d_p1`` delay line to ``u_p1w.part_hi_q``, multiplier stage 1
+   * - ``synth-raster_shell``
+     - ``dgs_raster``, 256 lanes as black boxes
+     - 134,971
+     - 18,210
+     - 28,224
+     - +29
+     - -22
+     - ``u_setup.u_p1w`` to ``u_setup.u_c01h``, binary32 adder, in the layout
+       estimate. The netlist before repair misses by 190 ps from the pivot's
+       fan-out into the rebase products, and hold is not repaired.
    * - ``synth-raster64_shell``
      - ``dgs_raster``, 64 lanes as black boxes
      - 649,641
@@ -773,16 +783,16 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 62 x 256
      - 2 of ``fakeregfile_128x64``
      - 512
-   * - ``rtl/raster/dgs_raster_out.sv``
-     - ``u_raster.u_out.u_trans_ram``
-     - 512 x 96
+   * - ``rtl/raster/dgs_raster_drain.sv``
+     - ``u_raster.u_out.u_trans.u_ram``
+     - 512 x 128
      - 8 of ``fakeregfile_128x64``
-     - 16,384
-   * - ``rtl/raster/dgs_raster_out.sv``
-     - ``u_raster.u_out.u_sum_ram``
-     - 2,048 x 96
+     - 0
+   * - ``rtl/raster/dgs_raster_drain.sv``
+     - ``u_raster.u_out.u_sum.u_ram``
+     - 2,048 x 128
      - 32 of ``fakeregfile_128x64``
-     - 65,536
+     - 0
    * - ``rtl/writer/dgs_tile_writer.sv``
      - ``u_tile_writer.u_beats``
      - 577 x 32
@@ -790,11 +800,12 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 672
 
 The default build takes 801 macros (645 of ``fakeregfile_128x64``, 45 of ``fakeregfile_64x64``, 103 of ``fakeregfile_32x46`` and 8 of ``fakeram7_256x256``), which waste
-1,329,632 bits in all. A few shapes map badly. The job queue, the read
+1,247,712 bits in all. A few shapes map badly. The job queue, the read
 buffer shares, the write addresses of the memory port and the projection
 output buffer were restructured in their units, which took the count down
-from 858 (see their unit notes). We propose the following changes for the
-others, none of which is made yet.
+from 858 (see their unit notes). The blend array's output RAMs went from 96
+to 128 words, eight tile places, in the same 40 macros. We propose the
+following changes for the others, none of which is made yet.
 
 - ``dgs_binner_count`` (20 x 2,160, 16 instances): two counters share each
   64-bit row, and 2,160 words take 9 banks. A write mask on the wrapper
@@ -804,8 +815,6 @@ others, none of which is made yet.
   the register file double the columns, and 540 words need a fifth bank. A
   state of 64 bits at 512 words would take 4 macros in place of 10, 96 fewer
   in all.
-- ``dgs_raster_out`` (2,048 and 512 x 96): 96 words leave a quarter of each
-  128-word macro empty. A depth of 128 takes no more macros.
 - ``dgs_binner_readback`` (531 x 256): 19 bits past 512 take a ninth
   column of two macros.
 
