@@ -129,8 +129,8 @@ Weaknesses
 - The binary32 plane and FP16 tolerances are derived for a covariance
   eigenvalue of at least 0.3, a condition of at most 16 and means within 2^9
   pixels. Other pixels rely on the 0.1% allowance. At DILATION = 2^-10 the
-  alpha budget is 1.1e-2 relative, mostly from the binary32 mean, and FP16
-  output at that dilation is not tested.
+  alpha budget is 1.1e-2 relative, mostly from the binary32 mean, and no
+  test of the suite renders FP16 output at that dilation.
 - Several RAM wrappers have depths that are not powers of two, so synthesis
   lint warns that a read past the end is undefined. Assertions check every
   address in simulation.
