@@ -66,6 +66,7 @@ std::unordered_map<uint64_t, std::vector<uint8_t>> AxiMem::snapshot() const {
 void AxiMem::configure(const AxiMemConfig& config) {
   config_ = config;
   rng_.seed(config.seed);
+  aw_hold_ = w_hold_ = ar_hold_ = 0;
 }
 
 bool AxiMem::chance(double p) {
@@ -76,6 +77,17 @@ bool AxiMem::chance(double p) {
 uint32_t AxiMem::latency(uint32_t low, uint32_t high) {
   if (high <= low) return low;
   return std::uniform_int_distribution<uint32_t>(low, high)(rng_);
+}
+
+// With stall_run at 1 this draws exactly as chance(p) does, so older seeds keep their timing
+bool AxiMem::stall(uint32_t& hold, double p) {
+  if (hold > 0) {
+    --hold;
+    return true;
+  }
+  if (!chance(p)) return false;
+  hold = latency(0, config_.stall_run > 0 ? config_.stall_run - 1 : 0);
+  return true;
 }
 
 void AxiMem::fail(const std::string& message) {
@@ -388,9 +400,9 @@ void AxiMem::step(const AxiIn& in, AxiOut& out) {
 
   // NEXT OUTPUTS
   AxiOut next = presented_;
-  next.aw_ready = !chance(config_.aw_stall);
-  next.w_ready = !chance(config_.w_stall);
-  next.ar_ready = !chance(config_.ar_stall);
+  next.aw_ready = !stall(aw_hold_, config_.aw_stall);
+  next.w_ready = !stall(w_hold_, config_.w_stall);
+  next.ar_ready = !stall(ar_hold_, config_.ar_stall);
   if (!presented_.r_valid || r_fire) choose_read(next);
   if (!presented_.b_valid || b_fire) choose_write_resp(next);
   presented_ = next;

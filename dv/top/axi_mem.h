@@ -32,6 +32,7 @@ struct AxiMemConfig {
   double b_gap = 0.0;
   bool reorder = false;     // responses out of order across IDs
   bool interleave = false;  // R beats of different IDs interleaved
+  uint32_t stall_run = 1;   // a ready stall, once begun, lasts 1 to stall_run cycles
 };
 
 // Error response on an address range, optionally armed by a first write to a trigger range
@@ -193,6 +194,7 @@ class AxiMem {
   void fail(const std::string& message);
   bool chance(double p);
   uint32_t latency(uint32_t low, uint32_t high);
+  bool stall(uint32_t& hold, double p);
   bool in_error_range(uint64_t addr, uint64_t bytes, bool write) const;
   bool check_burst(const char* channel, uint32_t id, uint64_t addr, uint32_t len, uint32_t size,
                    uint32_t burst, bool read);
@@ -214,6 +216,9 @@ class AxiMem {
   int active_read_ = -1;               // index into reads_ while a burst is being returned
   uint64_t order_ = 0;
 
+  uint32_t aw_hold_ = 0;  // stall cycles left per channel
+  uint32_t w_hold_ = 0;
+  uint32_t ar_hold_ = 0;
   AxiOut presented_;  // outputs shown to the design in the current cycle
   uint64_t presented_r_addr_ = 0;
   uint64_t presented_b_addr_ = 0;

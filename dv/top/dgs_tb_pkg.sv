@@ -195,6 +195,12 @@ package dgs_tb_pkg;
     output int r_resp,
     output bit r_last
   );
+  import "DPI-C" function void tb_mem_stall_runs(input int run);
+  import "DPI-C" function void tb_mem_clear_stats();
+  import "DPI-C" function void tb_mem_in_flight(
+    output int reads,
+    output int writes
+  );
   import "DPI-C" function int tb_mem_errors();
   import "DPI-C" function void tb_mem_error_log_clear();
   import "DPI-C" function int tb_mem_error_log_size();
@@ -296,6 +302,12 @@ package dgs_tb_pkg;
   import "DPI-C" function void tb_job_region(
     input int id,
     input int which,
+    output longint lo,
+    output longint hi
+  );
+  import "DPI-C" function int tb_job_plane(
+    input int id,
+    input int index,
     output longint lo,
     output longint hi
   );

@@ -335,6 +335,20 @@ void tb_mem_step(svBit reset, svBit aw_valid, int aw_id, int64_t aw_addr, int aw
   *r_last = out.r_last;
 }
 
+// Ready stalls that last up to run cycles once begun, on top of the last configuration
+void tb_mem_stall_runs(int run) {
+  dgs_tb::AxiMemConfig config = mem.config();
+  config.stall_run = uint32_t(std::max(1, run));
+  mem.configure(config);
+}
+
+void tb_mem_clear_stats() { mem.clear_stats(); }
+
+void tb_mem_in_flight(int* reads, int* writes) {
+  *reads = int(mem.stats().max_reads_in_flight);
+  *writes = int(mem.stats().max_writes_in_flight);
+}
+
 int tb_mem_errors() { return int(mem.error_count()); }
 
 void tb_mem_error_log_clear() { mem.clear_error_log(); }
@@ -789,6 +803,16 @@ void tb_job_region(int id, int which, int64_t* lo, int64_t* hi) {
     default:
       break;
   }
+}
+
+// Bytes from the first to the last pixel of plane index of a job; returns -1 past the last plane
+int tb_job_plane(int id, int index, int64_t* lo, int64_t* hi) {
+  Job* job = find_job(id);
+  *lo = *hi = 0;
+  if (!job || index < 0 || size_t(index) >= job->planes.size()) return -1;
+  *lo = int64_t(job->planes[size_t(index)].base);
+  *hi = int64_t(job->planes[size_t(index)].end());
+  return 0;
 }
 
 }  // extern "C"
