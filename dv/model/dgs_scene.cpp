@@ -990,6 +990,90 @@ Scene case_param_error(uint32_t seed, uint32_t variant) {
   return b.finish();
 }
 
+// SH DEGREES
+// The variant is the job's SH degree. Every variant has the same records and layout, and the
+// higher coefficients are as large as the DC term so that each degree changes the color.
+Scene case_sh_degrees(uint32_t seed, uint32_t variant) {
+  Builder b("sh_degrees", seed);
+  b.width = b.height = 40;
+  b.sh_degree = variant & 3;
+  b.tag = 0x500 + (variant & 3);
+  b.background[1] = 0.1;
+  b.background[3] = 1.0;
+  b.rig.rot = rotation_yx(6.0, -4.0);
+  b.add_random(120, 1.5, 6, 2, 12, 0.3, 1.0, 6);
+  for (GenGaussian& g : b.gaussians) b.random_sh(g, 0.4, 0.35);
+  return b.finish();
+}
+
+// OUTPUT FORMATS
+// Variant bit 0 renders one view, bit 1 FP16 color, bit 2 the depth plane and bit 3 the
+// transmittance plane.
+Scene case_formats(uint32_t seed, uint32_t variant) {
+  Builder b("formats", seed);
+  b.width = 40;
+  b.height = 36;
+  b.views = (variant & 1) ? 1 : 2;
+  b.out_fp16 = (variant & 2) != 0;
+  b.depth_en = (variant & 4) != 0;
+  b.trans_en = (variant & 8) != 0;
+  b.tag = 0x600 + variant;
+  b.background[0] = 0.2;
+  b.background[2] = b.out_fp16 ? 1.25 : 0.6;
+  b.background[3] = 0.75;
+  b.plane_pad[0] = 128;
+  b.plane_pad[2] = 64;
+  b.add_random(120, 2, 10, 2, 12, 0.2, 1.0, 6);
+  return b.finish();
+}
+
+// TERMINATION POINTS
+// One view at T_TERM = 0.5. An opaque splat centered on tile (0, 0), (4, 0) or (8, 0)
+// covers that whole tile with alpha of at least 0.6, so every pixel is done at it. Faint
+// fillers inside the tile put it first in the list, in the middle or last. The fillers
+// reach no farther than 5 pixels from the tile center, and the opaque splats reach 32
+// pixels, so no test tile sees another one's opaque splat.
+Scene case_termination_points(uint32_t seed, uint32_t) {
+  Builder b("termination_points", seed);
+  b.width = 144;
+  b.height = 32;
+  b.views = 1;
+  b.rig.baseline = 0;
+  b.t_term = 0.5;
+  b.background[0] = 0.3;
+  b.background[3] = 1.0;
+  auto opaque = [&](uint32_t tx, double z) {
+    GenGaussian g = b.place(16.0 * tx + 8, 8, z, 32, 1);
+    g.opacity = 1.0;
+    b.random_sh(g, 0.4, 0.1);
+    b.gaussians.push_back(g);
+  };
+  opaque(0, 1.5);
+  b.add_tile_splats(0, 0, 12, 2, 9, 0.05, 0.1);
+  b.add_tile_splats(4, 0, 3, 2, 4, 0.05, 0.1);
+  opaque(4, 5);
+  b.add_tile_splats(4, 0, 12, 6, 9, 0.05, 0.1);
+  b.add_tile_splats(8, 0, 6, 2, 9, 0.05, 0.1);
+  opaque(8, 9.8);
+  // tiles of the second row end their lists without terminating
+  for (uint32_t tx = 0; tx < 9; ++tx) b.add_tile_splats(tx, 1, 4, 2, 9, 0.2, 0.6);
+  b.shuffle();
+  return b.finish();
+}
+
+// ABORT
+// Two views of a small scene, one band per view, for aborts at each phase of a job.
+Scene case_abort_phases(uint32_t seed, uint32_t) {
+  Builder b("abort_phases", seed);
+  b.width = b.height = 48;
+  b.tag = 0x700;
+  b.background[2] = 0.25;
+  b.background[3] = 1.0;
+  b.rig.rot = rotation_yx(-2.0, 1.0);
+  b.add_random(160, 2, 10, 2, 12, 0.3, 1.0, 6);
+  return b.finish();
+}
+
 struct CaseEntry {
   const char* name;
   Scene (*make)(uint32_t, uint32_t);
@@ -1019,6 +1103,10 @@ const CaseEntry kCases[] = {
     {"spill_termination", case_spill_termination},
     {"read_ahead", case_read_ahead},
     {"one_tile_all", case_one_tile_all},
+    {"sh_degrees", case_sh_degrees},
+    {"formats", case_formats},
+    {"termination_points", case_termination_points},
+    {"abort_phases", case_abort_phases},
 };
 
 }  // namespace
