@@ -305,6 +305,24 @@ module tb_top;
     #1;
   endtask
 
+  // HOST READY
+  // With host_hold_max above zero the host also holds BREADY or RREADY low for runs of up to
+  // that many cycles, so that a response waits while the other direction goes on.
+  int host_hold_max = 0;
+  int b_hold = 0;
+  int r_hold = 0;
+
+  function automatic bit host_ready(ref int hold);
+    if (host_hold_max == 0) return $urandom_range(0, 3) != 0;
+    if (hold > 0) begin
+      hold--;
+      return 1'b0;
+    end
+    if ($urandom_range(0, 3) != 0) return 1'b1;
+    hold = $urandom_range(0, host_hold_max);
+    return 1'b0;
+  endfunction
+
   // order: 0 AW and W together, 1 AW first, 2 W first, -1 random
   task automatic axil_write_raw(input logic [AxilAddrW-1:0] addr, input logic [31:0] data,
                                 input logic [3:0] strb, input int order, output logic [1:0] resp);
@@ -345,7 +363,7 @@ module tb_top;
       end
       if (++waited > 2000) $fatal(1, "AXI-Lite write to 0x%03h not accepted", addr);
     end
-    axil_bready = $urandom_range(0, 3) != 0;
+    axil_bready = host_ready(b_hold);
     forever begin
       bit b_fire;
       sample_point();
@@ -353,8 +371,9 @@ module tb_top;
       if (b_fire) resp = axil_bresp;
       @(negedge clk);
       if (b_fire) break;
-      axil_bready = $urandom_range(0, 3) != 0;
-      if (++waited > 4000) $fatal(1, "AXI-Lite write to 0x%03h got no response", addr);
+      axil_bready = host_ready(b_hold);
+      if (++waited > 4000 + 2 * host_hold_max)
+        $fatal(1, "AXI-Lite write to 0x%03h got no response", addr);
     end
     axil_bready = 1'b0;
     if (resp == RespOkay) tb_reg_write(int'(addr), int'(data), int'(strb));
@@ -377,7 +396,7 @@ module tb_top;
       end
       if (++waited > 2000) $fatal(1, "AXI-Lite read of 0x%03h not accepted", addr);
     end
-    axil_rready = $urandom_range(0, 3) != 0;
+    axil_rready = host_ready(r_hold);
     forever begin
       bit r_fire;
       sample_point();
@@ -388,8 +407,9 @@ module tb_top;
       end
       @(negedge clk);
       if (r_fire) break;
-      axil_rready = $urandom_range(0, 3) != 0;
-      if (++waited > 4000) $fatal(1, "AXI-Lite read of 0x%03h got no response", addr);
+      axil_rready = host_ready(r_hold);
+      if (++waited > 4000 + 2 * host_hold_max)
+        $fatal(1, "AXI-Lite read of 0x%03h got no response", addr);
     end
     axil_rready = 1'b0;
   endtask
@@ -605,6 +625,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_long.svh"
   `include "tb_top_checks.svh"
+  `include "tb_top_phases.svh"
 
   // MAIN
   initial begin : main
@@ -638,6 +659,12 @@ module tb_top;
       "spill_mem_error": test_spill_mem_error(scene, scene_seed, variant);
       "dilation": test_dilation(scene_seed);
       "memerr_clear": test_memerr_clear(scene_seed);
+      "abort_phase": test_abort_phase(scene, scene_seed, variant);
+      "sh_degrees": test_sh_degrees(scene_seed);
+      "formats": test_formats(scene_seed);
+      "termination_points": test_termination_points(scene_seed);
+      "axi_backpressure": test_axi_backpressure(scene, scene_seed, variant);
+      "axil_backpressure": test_axil_backpressure(scene, scene_seed, variant);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

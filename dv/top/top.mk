@@ -284,3 +284,41 @@ test-top-verilator-smoke: $(TOP_BUILD)/vl_default/Vtb_top
 
 test-top-verilator-smoke-lanes64: $(TOP_BUILD)/vl_lanes64/Vtb_top
 	$(call top_vl_run,lanes64,40,+TEST=smoke)
+
+# ABORT AT EACH PHASE, SH DEGREES, OUTPUT FORMATS, TERMINATION POINTS AND BACKPRESSURE
+TOP_TESTS += test-top-abort-fetch test-top-abort-pass1 test-top-abort-pass2
+TOP_TESTS += test-top-abort-blend test-top-abort-last test-top-sh-degrees test-top-formats
+TOP_TESTS += test-top-term-points test-top-axi-backpressure test-top-axil-backpressure
+.PHONY: test-top-abort-fetch test-top-abort-pass1 test-top-abort-pass2 test-top-abort-blend
+.PHONY: test-top-abort-last test-top-sh-degrees test-top-formats test-top-term-points
+.PHONY: test-top-axi-backpressure test-top-axil-backpressure
+
+test-top-abort-fetch: $(TOP_SO)
+	$(call top_sim,70,+TEST=abort_phase +SCENE=abort_phases +VARIANT=0)
+
+test-top-abort-pass1: $(TOP_SO)
+	$(call top_sim,71,+TEST=abort_phase +SCENE=abort_phases +VARIANT=1)
+
+test-top-abort-pass2: $(TOP_SO)
+	$(call top_sim,72,+TEST=abort_phase +SCENE=abort_phases +VARIANT=2)
+
+test-top-abort-blend: $(TOP_SO)
+	$(call top_sim,73,+TEST=abort_phase +SCENE=abort_phases +VARIANT=3)
+
+test-top-abort-last: $(TOP_SO)
+	$(call top_sim,74,+TEST=abort_phase +SCENE=abort_phases +VARIANT=4)
+
+test-top-sh-degrees: $(TOP_SO)
+	$(call top_sim,75,+TEST=sh_degrees)
+
+test-top-formats: $(TOP_SO)
+	$(call top_sim,76,+TEST=formats)
+
+test-top-term-points: $(TOP_SO)
+	$(call top_sim,77,+TEST=termination_points)
+
+test-top-axi-backpressure: $(TOP_SO)
+	$(call top_sim,78,+TEST=axi_backpressure +SCENE=formats +VARIANT=15)
+
+test-top-axil-backpressure: $(TOP_SO)
+	$(call top_sim,79,+TEST=axil_backpressure +SCENE=smoke)
