@@ -66,6 +66,14 @@ Not built or not run
 Weaknesses
 ----------
 
+- A terminated tile drops its list several splats late. In
+  ``test-top-term-points`` (scene seed 1) the model ends three tiles and
+  skips 24 of 95 pairs, and the design counts 1 terminated tile and skips 8.
+  Alone, the tile that is done at its first splat still evaluates 8 of the
+  12 splats behind it (variant 1 of the ``termination_points`` scene, run as
+  a plain scene test). The output is unchanged, because done pixels take no
+  splats, so only the time of such tiles is lost.
+
 - Netlist timing without buffering fails on nets that fan out to many macro
   pins (the sorter's prefetch ring address, the binner's write masks and
   counter sweep, the control unit's queue), and hold fails by up to 22 ps at

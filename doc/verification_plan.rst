@@ -42,14 +42,16 @@ Register driver
 The driver changes signals at the falling clock edge. A write presents AW and
 W together, AW first or W first, picked at random per write, with a gap of up
 to two cycles before the second channel, and holds BREADY and RREADY low at
-random. Every response code is checked. The driver keeps a copy of every
+random. A test can also make it hold them low in runs of up to a set number of
+cycles. Every response code is checked. The driver keeps a copy of every
 staging register that software wrote, and that copy is what the model gets.
 
 Memory model
 ~~~~~~~~~~~~
 
 The memory is sparse and byte addressed. Each cycle AWREADY, WREADY and
-ARREADY can be low at random, R and B can have gaps, and each burst gets its
+ARREADY can be low at random, optionally for a random run of cycles once a
+stall begins, R and B can have gaps, and each burst gets its
 own latency. Responses leave in any order across IDs and in order within an
 ID. An error can be injected on an address range for reads or for writes,
 optionally armed by the first write to a second range, with SLVERR or DECERR.
@@ -156,6 +158,41 @@ formula and the SPILL boundary.
 Every job is also checked against the spill rules: a job whose lists all fit
 the build's sort entries by the upper bound may not write any byte of the
 spill area.
+
+Abort phases
+~~~~~~~~~~~~
+
+The registers show only whether a job runs, so the abort tests tell the phase
+of a job from its memory traffic. Each phase of the job flow reads and writes
+its own objects, and the testbench counts the accepted bursts and bytes per
+object. A test writes ABORT once the counts reach its point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Abort point
+     - Must still hold when the abort is issued
+   * - fetch and projection
+     - a quarter of the scene bytes read
+     - scene not fully read, no key-buffer write
+   * - binner pass one
+     - half of the 2D record bytes written
+     - no key-buffer write
+   * - binner pass two
+     - two key-buffer write bursts
+     - no plane write
+   * - sort and blend
+     - a quarter of the plane row bursts written
+     - less than half written
+   * - last tiles
+     - all but 32 plane row bursts written
+     - not all written
+
+A point that is passed before the abort is issued fails the test. The
+interface does not say whether an aborted job issues new work after the
+abort, nor what STAT_KEYS holds for it, so the tests print the plane bursts
+written after the abort point and the keys and check neither.
 
 Tests
 -----
@@ -294,6 +331,42 @@ measured scene and the failing tests of ``TOP_KNOWN_ISSUES``, which
      - raw output bytes of 256, 128 and 64 lanes, and of three band splits
        of one scene, compared byte for byte
      -
+   * - ``test-top-abort-fetch``, ``-abort-pass1``, ``-abort-pass2``,
+       ``-abort-blend``, ``-abort-last``
+     - a stereo job aborted while its records are fetched, in binner pass
+       one, in pass two, while tiles are sorted and blended, and while its
+       last two tiles are written, with a second job queued behind it; both
+       post ABORTED with their tags, the interrupt rises, nothing is
+       outstanding or issued after the posts, no byte outside the job's
+       objects or around its planes changes, then a clean job
+     -
+   * - ``test-top-sh-degrees``
+     - one scene with strong higher coefficients at SH degrees 0, 1, 2 and
+       3, four jobs on the default build
+     -
+   * - ``test-top-formats``
+     - one view in FP16, one view in RGBA8 with depth and transmittance, two
+       views and one view in FP16 with both planes, two views in RGBA8 with
+       depth only and one view in RGBA8 with transmittance only
+     -
+   * - ``test-top-term-points``
+     - T_TERM = 0.5 and three tiles that terminate at an opaque splat placed
+       first, in the middle and last in the tile's list; the model must drop
+       exactly the 24 fillers behind the first two
+     - R7 in part
+   * - ``test-top-axi-backpressure``
+     - one view in FP16 with both planes at a fixed latency, then with
+       ARREADY held low in runs of up to 200 cycles and 2,000 to 3,000
+       cycles of read latency, then with AWREADY and WREADY held so and 400
+       to 900 cycles of write latency, compared byte for byte; at most 128
+       reads and 32 writes in flight
+     - R3
+   * - ``test-top-axil-backpressure``
+     - a job during which one host thread reads STATE and PERF_TILES and
+       another writes staging registers, with BREADY and RREADY held low for
+       up to 300 cycles at a time; the staging writes read back and leave
+       the job's output unchanged
+     -
    * - ``test-top-throughput``
      - the measured scene, with the figures below
      - R4, R5, R11, R12, R13
@@ -317,7 +390,13 @@ The log reports these as ``COVER`` lines:
 - a capture cleared while its job runs, and an error taken after that clear
   in the same job (``test-top-memerr-clear``);
 - a memory error taken on a sorter run write and on a run read
-  (``test-top-spill-mem-error``).
+  (``test-top-spill-mem-error``);
+- an abort taken in each phase of a job (``test-top-abort-*``);
+- a job at each SH degree (``test-top-sh-degrees``);
+- 128 reads and 32 writes in flight (``test-top-axi-backpressure``);
+- register traffic in both directions under host stalls while a job runs,
+  and a read or write accepted while a response of the other direction waits
+  on the host (``test-top-axil-backpressure``).
 
 Measurements
 ------------
@@ -386,3 +465,13 @@ Limits
   binner's margin, so the exact boundary is tested on scenes whose lists
   have one length by both bounds.
 - The scatter-rate run of R14 at 1440 x 1440 is not part of these tests.
+- ``test-top-axi-backpressure`` reaches 32 writes in flight but not 128
+  reads, because the design kept at most 66 reads in flight at 2,000 to
+  3,000 cycles of latency. The interface gives 128 as an upper limit only, so
+  the test fails above it and reports the cover point.
+- ``test-top-term-points`` checks termination through the output, which
+  cannot tell a dropped splat from one that reaches only done pixels.
+  PERF_TERMINATED and PERF_PAIRS are printed beside the model's counts and
+  not compared, because the interface calls them measures of the
+  implementation. On seed 1 the design counted 1 terminated tile and 87
+  pairs against the model's 3 and 71.
