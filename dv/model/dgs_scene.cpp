@@ -1032,8 +1032,9 @@ Scene case_formats(uint32_t seed, uint32_t variant) {
 // covers that whole tile with alpha of at least 0.6, so every pixel is done at it. Faint
 // fillers inside the tile put it first in the list, in the middle or last. The fillers
 // reach no farther than 5 pixels from the tile center, and the opaque splats reach 32
-// pixels, so no test tile sees another one's opaque splat.
-Scene case_termination_points(uint32_t seed, uint32_t) {
+// pixels, so no test tile sees another one's opaque splat. Variants 1, 2 and 3 keep only
+// the first, middle or last opaque splat.
+Scene case_termination_points(uint32_t seed, uint32_t variant) {
   Builder b("termination_points", seed);
   b.width = 144;
   b.height = 32;
@@ -1043,6 +1044,7 @@ Scene case_termination_points(uint32_t seed, uint32_t) {
   b.background[0] = 0.3;
   b.background[3] = 1.0;
   auto opaque = [&](uint32_t tx, double z) {
+    if (variant != 0 && 4 * (variant - 1) != tx) return;
     GenGaussian g = b.place(16.0 * tx + 8, 8, z, 32, 1);
     g.opacity = 1.0;
     b.random_sh(g, 0.4, 0.1);
