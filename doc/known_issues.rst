@@ -50,15 +50,6 @@ Not built or not run
   gate-level run from unknown state.
 - The coverage and formal targets (line and branch coverage in Verilator and
   SymbiYosys proofs of sort order and exactly-once delivery).
-- The 1440 x 1440 job with all 524,288 Gaussians in one tile
-  (``make test-top-one-tile-all``, outside CI) stopped after 56 minutes at
-  6.0 million cycles on the 1,024-entry build, with 4,233 of 8,100 tiles
-  written. Splat fetch then counted a tile's items in 13 bits, which stalled
-  any tile above 8,192 keys and probably stopped this job too (not
-  confirmed). The count now covers every Gaussian, and
-  ``test-top-exact-lists-pass`` (16S + 1 keys) passes, but the full-size job
-  has not been run again. The sorter's unit test runs that list on all three
-  builds (``make test-sorter-huge``).
 - The Verilator build of the top-level testbench runs the smoke test on the
   default build in 9 min 24 s (``make test-top-verilator-smoke``) and on the
   64-lane build in 4 min 34 s, so neither is in ``make test``.
