@@ -13,6 +13,7 @@ include dv/model/model.mk
 UNIT_TESTS += model-selftest
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants rtl-parse tool-check clean
 
