@@ -8,4 +8,5 @@
 ../../../rtl/mem/dgs_mem_rd.sv
 ../../../rtl/mem/dgs_mem_wr.sv
 ../../../rtl/mem/dgs_mem_port.sv
+mem_props.sv
 tb_mem.sv
