@@ -15,4 +15,5 @@
 ../../../rtl/sorter/dgs_sorter_spill.sv
 ../../../rtl/sorter/dgs_sorter_load.sv
 ../../../rtl/sorter/dgs_sorter.sv
+sorter_props.sv
 tb_sorter.sv

@@ -1,0 +1,103 @@
+// Simulation copies of the sorter's formal properties, bound into the merge core and node.
+`include "dgs_assert.svh"
+
+module dgs_sorter_merge_core_props
+  import dgs_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 clear_i,
+    input logic                 pair_end,
+    input logic                 fire,
+    input logic                 stage_ready,
+    input logic                 out_valid_o,
+    input logic                 out_ready_i,
+    input logic [3:0][KeyW-1:0] out_group_o
+);
+
+  // Last group of a pair, following the output stage
+  logic stage_last_q, have_last_q;
+  logic [KeyW-1:0] last_q;
+  logic out_fire;
+
+  assign out_fire = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_last_q <= 1'b0;
+      have_last_q  <= 1'b0;
+    end else if (clear_i) begin
+      stage_last_q <= 1'b0;
+      have_last_q  <= 1'b0;
+    end else begin
+      if (stage_ready) stage_last_q <= fire && pair_end;
+      if (out_fire) have_last_q <= !stage_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_fire) last_q <= out_group_o[3];
+  end
+
+  `DGS_ASSERT(
+      group_sorted,
+      out_valid_o |-> ((out_group_o[0] <= out_group_o[1]) && (out_group_o[1] <= out_group_o[2]) && (out_group_o[2] <= out_group_o[3])),
+      clk_i, rst_ni)
+  `DGS_ASSERT(pair_sorted, (out_valid_o && have_last_q && !clear_i) |-> (last_q <= out_group_o[0]),
+              clk_i, rst_ni)
+
+endmodule
+
+module dgs_sorter_merge_node_props
+  import dgs_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            clear_i,
+    input logic            a_pop_o,
+    input logic            b_pop_o,
+    input logic            out_valid_o,
+    input logic            out_pop_i,
+    input logic [KeyW-1:0] out_key_o,
+    input logic [     1:0] count_unused
+);
+
+  localparam int unsigned CountW = 32;
+
+  logic have_last_q;
+  logic [KeyW-1:0] last_q;
+  logic [CountW-1:0] taken_q, given_q;
+  logic out_fire;
+
+  assign out_fire = out_valid_o && out_pop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      have_last_q <= 1'b0;
+      taken_q <= '0;
+      given_q <= '0;
+    end else if (clear_i) begin
+      have_last_q <= 1'b0;
+      taken_q <= '0;
+      given_q <= '0;
+    end else begin
+      if (out_fire) have_last_q <= 1'b1;
+      taken_q <= taken_q + CountW'(a_pop_o || b_pop_o);
+      given_q <= given_q + CountW'(out_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_fire) last_q <= out_key_o;
+  end
+
+  `DGS_ASSERT(out_order, (out_fire && have_last_q && !clear_i) |-> (last_q <= out_key_o), clk_i,
+              rst_ni)
+  `DGS_ASSERT(keys_conserved, !clear_i |-> (taken_q == given_q + CountW'(count_unused)), clk_i,
+              rst_ni)
+  `DGS_ASSERT_NEVER(both_popped, a_pop_o && b_pop_o, clk_i, rst_ni)
+
+endmodule
+
+bind dgs_sorter_merge_core dgs_sorter_merge_core_props u_props (.*);
+bind dgs_sorter_merge_node dgs_sorter_merge_node_props u_props (.*);
