@@ -14,7 +14,8 @@ root=$PWD
 run_one() {
   local sby=$1 out=$2 limit=$3 root=$4
   local name task dir start rc status mode depth seconds
-  name=$(basename "$(dirname "$sby")")_$(basename "$sby" .sby)
+  name=$(basename "$(dirname "$sby")")
+  [ "$(basename "$sby" .sby)" = "$name" ] || name=${name}_$(basename "$sby" .sby)
   dir=$out/$name
   rm -rf "$dir"
   start=$(date +%s)
@@ -34,7 +35,7 @@ run_one() {
   elif [ -z "$status" ]; then
     status=NOSTATUS
   fi
-  printf '%-28s %-9s %-28s %5d s\n' "$name" "$status" "$mode" "$seconds"
+  printf '%-24s %-9s %-26s %5d s\n' "$name" "$status" "$mode" "$seconds"
 }
 export -f run_one
 
