@@ -124,4 +124,9 @@ module sorter_merge_core_formal
     end
   end
 
+  // Reach check for the cover run, a pair of the largest runs merged out
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && started_q) cover (pair_out && (groups == CntW'(MaxGroups)));
+  end
+
 endmodule

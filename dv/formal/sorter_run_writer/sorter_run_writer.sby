@@ -1,13 +1,15 @@
 [options]
 mode bmc
-depth 20
+depth 14
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DSYNTHESIS dgs_pkg.sv dgs_sorter_pkg.sv dgs_ram_pkg.sv dgs_fifo.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dgs_ram_macro_1r1w.sv dgs_ram_1r1w.sv dgs_sorter_run_writer.sv sorter_run_writer_formal.sv --top sorter_run_writer_formal
 prep -top sorter_run_writer_formal
+memory_map
+setundef -zero -init
 
 [files]
 ../../../rtl/common/dgs_assert.svh

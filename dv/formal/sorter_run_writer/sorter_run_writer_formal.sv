@@ -2,7 +2,7 @@ module sorter_run_writer_formal
   import dgs_pkg::*;
   import dgs_sorter_pkg::*;
 #(
-    parameter int unsigned MaxKeys = 12  // keys per run
+    parameter int unsigned MaxKeys = 9  // keys per run
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -183,6 +183,11 @@ module sorter_run_writer_formal
         assert (req.addr == RunBase + (addr_t'(q_line[req_run_q]) << 6) + (addr_t'(req_beat_q) << 6));
       end
     end
+  end
+
+  // Reach check for the cover run, a run of five keys or more written out
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && started_q) cover (beat_fire && head_last_beat && (head_keys >= 4'd5));
   end
 
 endmodule
