@@ -99,5 +99,63 @@ module dgs_sorter_merge_node_props
 
 endmodule
 
+module dgs_sorter_merger_props
+  import dgs_pkg::*;
+  import dgs_sorter_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      accept,
+    input logic                      abort,
+    input logic                      out_push,
+    input tok_e                      push_kind,
+    input logic                      push_run_last,
+    input logic                      root_pop,
+    input logic     [LongCountW-1:0] count,
+    input logic                      to_runs,
+    input logic     [      KeyW-1:0] run_key_o,
+    input key_tok_t                  key_tok_o,
+    input logic                      key_valid_o,
+    input logic                      run_valid_o
+);
+
+  // Items of a tile counted where they enter the output FIFO
+  logic [LongCountW-1:0] items_q;
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      items_q   <= '0;
+      started_q <= 1'b0;
+    end else if (accept) begin
+      items_q   <= '0;
+      started_q <= 1'b1;
+    end else if (root_pop) begin
+      items_q <= items_q + 1'b1;
+    end
+  end
+
+  `DGS_ASSERT(
+      end_after_count,
+      (out_push && !abort && !to_runs && (push_kind == TokEnd)) |-> (started_q && (items_q == count)),
+      clk_i, rst_ni)
+  `DGS_ASSERT(
+      run_last_at_count,
+      (out_push && !abort && to_runs && push_run_last) |-> (started_q && (items_q + 1'b1 == count)),
+      clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(pad_streamed,
+                    key_valid_o && (key_tok_o.kind == TokItem) && (key_tok_o.key == PadKey), clk_i,
+                    rst_ni)
+  `DGS_ASSERT_NEVER(pad_to_run, run_valid_o && (run_key_o == PadKey), clk_i, rst_ni)
+
+endmodule
+
 bind dgs_sorter_merge_core dgs_sorter_merge_core_props u_props (.*);
 bind dgs_sorter_merge_node dgs_sorter_merge_node_props u_props (.*);
+bind dgs_sorter_merger dgs_sorter_merger_props u_props (
+    .push_kind(out_in.tok.kind),
+    .push_run_last(out_in.run_last),
+    .count(cur_q.count),
+    .to_runs(cur_q.to_runs),
+    .*
+);
