@@ -48,8 +48,14 @@ Not built or not run
   (+15 ps), so paths across a lane's boundary are not timed end to end.
 - Layout of the whole block, equivalence of any netlist with the RTL, and the
   gate-level run from unknown state.
-- The coverage and formal targets (line and branch coverage in Verilator and
-  SymbiYosys proofs of sort order and exactly-once delivery).
+- The coverage target (line and branch coverage in Verilator).
+- Formal proofs of sort order and exactly-once delivery for scratch tiles,
+  terminations and the spill unit, of exactly-once delivery through the
+  binner's combining buffer, and of the memory port's ID pool and per-client
+  order across IDs. ``make formal`` covers the merge node, the merge core,
+  the merger on memory jobs of up to two one-word runs, the run writer, the
+  reorder buffer share and the arbiter, at the sizes and depths in the
+  verification plan.
 - The Verilator build of the top-level testbench runs the smoke test on the
   default build in 9 min 24 s (``make test-top-verilator-smoke``) and on the
   64-lane build in 4 min 34 s, so neither is in ``make test``.
@@ -130,6 +136,13 @@ Weaknesses
   pixels. Other pixels rely on the 0.1% allowance. At DILATION = 2^-10 the
   alpha budget is 1.1e-2 relative, mostly from the binary32 mean, and no
   test of the suite renders FP16 output at that dilation.
+- The formal proofs run at small sizes, and those of the reorder buffer, the
+  merge core, the merger and the run writer are bounded (depths 10 to 19).
+  The merger and run writer proofs start every register and RAM word at
+  zero, and the merge core proof its data registers, so a fault that reads
+  a word before it was written is outside them. The reorder buffer proof
+  assumes the ID table's fill rule. See the formal section of the
+  verification plan for what each proof leaves out.
 - Several RAM wrappers have depths that are not powers of two, so synthesis
   lint warns that a read past the end is undefined. Assertions check every
   address in simulation.
@@ -151,7 +164,8 @@ Mutants waived as equivalent
 
 Two rows of the deliberate test bugs in ``dv/mutants/table.tsv`` survive their
 tests and are waived, because no test can tell them from the design. Neither
-has been proved equivalent by an equivalence tool.
+has been proved equivalent by an equivalence tool, and only ``M34`` has a
+formal proof.
 
 - ``M26``: the raster's tile-parity register resets to 1 instead of 0. Every
   job start sets it to 0 before the first splat, so the reset value is never
@@ -159,3 +173,8 @@ has been proved equivalent by an equivalence tool.
 - ``M34``: the sorter run writer's fault flag resets to 1 instead of 0. It
   only gates run reads and run beats, no band can arrive before the first job
   start, and every job start clears it, so it reaches no output.
+  ``dv/mutants/equiv.sh M34`` proves this on the mutated spill unit by
+  induction, under the assumption that nothing but readies, terms and
+  flushes reaches the unit before the first job start. The proof and a
+  reading of the flags' fanout give the argument, and no equivalence tool
+  compared the two netlists.

@@ -440,6 +440,193 @@ clocks, so ``accept_rate`` cannot exceed 0.25 there and the lines of that
 build are measurements only. One run took 392 s on the shared 8-core machine,
 which is why the target is outside ``TOP_TESTS``.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof under ``dv/formal``, one folder
+per proof with a harness and its ``.sby`` file, two at a time with a limit
+of 900 s each (``FORMAL_JOBS``, ``FORMAL_SECONDS``). It prints one line per
+proof with its status, its mode and its run time, and fails unless every
+proof ends in PASS. A failed, undecided or timed-out proof fails the target,
+and so does a proof that leaves no status. The splat fetch proofs
+(``dv/formal/splat_*``) run in the same target.
+
+Each harness instantiates the unit's own RTL with ``SYNTHESIS`` defined, so
+the concurrent assertions of the RTL are left out, and restates what it
+proves as immediate assertions. The same properties run as concurrent
+assertions in the unit tests, from bind modules in ``dv/unit/sorter`` and
+``dv/unit/mem`` that ``test-sorter`` and ``test-mem`` load through their
+file lists. Reset is asserted in the first clock of every trace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Mode
+   * - ``mem_arb``
+     - ``dgs_mem_arb``, five clients, 2-bit weights
+     - one-hot grant to a requester, a grant in every clock with a request,
+       and a client that stays eligible is granted after at most the sum of
+       the other clients' weights (a weight of 0 counts 1)
+     - prove, k-induction depth 3
+   * - ``mem_rob``
+     - ``dgs_mem_rob``, a share of 4 beats
+     - a slot is reserved again only after its beat has left the RAM, only a
+       filled slot is drained, free count and reserved slots never exceed
+       the share, and the client receives the beats in request order
+     - bmc depth 16
+   * - ``sorter_merge_node``
+     - ``dgs_sorter_merge_node``
+     - with sorted input streams the output is nondecreasing between clears,
+       and a watched key value is counted out exactly as often as it was
+       taken in, less the copies still in the node's FIFO
+     - prove, k-induction depth 4
+   * - ``sorter_merge_core``
+     - ``dgs_sorter_merge_core``, runs of up to 2 groups (8 keys), key
+       values 0 to 3
+     - each output group is sorted, and each group of a pair starts at or
+       above the end of the previous one
+     - bmc depth 10
+   * - ``sorter_merger``
+     - ``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two
+       runs of one word (up to 8 keys), key values 0 to 7
+     - TokStart, exactly the job's count of items and TokEnd, items
+       strictly increasing, no pad key among them, and a watched key of the
+       job delivered exactly once, also after a flush
+     - bmc depth 19
+   * - ``sorter_run_writer``
+     - ``dgs_sorter_run_writer``, runs of 1 to 9 keys
+     - bursts are aligned to their size, cover the beats of each run in
+       order at the run's addresses, and the W beats carry every key of the
+       run once in merge order, then pad keys
+     - bmc depth 14
+
+The environment of each harness is its assumptions:
+
+- ``mem_arb``: weights are constant during the proof and requests are free.
+  The bound holds while the client stays eligible. In the port a client
+  can lose eligibility (share, IDs or AR queue full), and the wait then
+  starts again.
+- ``mem_rob``: reservations of 1, 2 or 4 beats are made only when they fit
+  the free count, as ``dgs_mem_rd`` does, and fills go to reserved slots
+  that are not yet filled, in any order. That rule is the ID table's and is
+  not proved here.
+- ``sorter_merge_node``: each input key holds until it is popped, and the
+  next key of a stream is not smaller. A clear starts new streams.
+- ``sorter_merge_core``: the groups count is constant and both runs of a
+  pair are sorted. The next pair is offered only once the current pair has
+  left the output stage. The core's data registers without reset start at
+  zero in this proof, which keeps the solver on the low key bits. The key
+  width stays 64 bits.
+- ``sorter_merger``: one memory job at a time, held until taken, every
+  prefetch word available, the word of a read one clock after its grant,
+  distinct keys sorted within each run and pad keys after the last key of
+  the last run. The solver picks the watched key, the runs, the keys, the
+  grants, the stream's ready and the clock of a flush. Scratch tiles, run
+  write-back jobs and terminations are not driven. Every register and RAM
+  word starts at zero in this proof, including the leaf buffers, which
+  keeps the solver on the low key bits. Reset still clears what it clears
+  in the RTL.
+- ``sorter_run_writer``: one run descriptor at a time, keys numbered in
+  order, write responses only for bursts already sent, no flush and no job
+  start. Every register and the beat ring start at zero, as in the merger
+  proof.
+
+Each bounded sorter proof has a second file, ``<proof>_reach.sby``, that
+runs the same harness in cover mode to the same depth. It must reach a pair
+of two-group runs merged out (``sorter_merge_core``), the end of a job of two
+runs (``sorter_merger``) and a run of five or more keys written out
+(``sorter_run_writer``). This shows that the assumptions leave such traces
+within the bounded depth. The depths are short of the largest cases. A full
+job of 8 keys first ends at step 21 in the merger harness, so at depth 19
+the item count and the watched key are checked at TokEnd only for smaller
+jobs, while order and the pad check apply to every item. A run of 9 keys is
+first written out at step 15, so at depth 14 no run of two beats is written
+out whole.
+
+Results of one ``make formal`` run on the shared 8-core machine, with other
+jobs running:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Mode
+     - Time
+   * - ``mem_arb``
+     - PASS
+     - prove, k-induction depth 3
+     - 5 s
+   * - ``mem_rob``
+     - PASS
+     - bmc depth 16
+     - 58 s
+   * - ``sorter_merge_node``
+     - PASS
+     - prove, k-induction depth 4
+     - 10 s
+   * - ``sorter_merge_core``
+     - PASS
+     - bmc depth 10
+     - 60 s
+   * - ``sorter_merge_core_reach``
+     - PASS
+     - cover depth 10
+     - 4 s
+   * - ``sorter_merger``
+     - PASS
+     - bmc depth 19
+     - 133 s
+   * - ``sorter_merger_reach``
+     - PASS
+     - cover depth 19
+     - 47 s
+   * - ``sorter_run_writer``
+     - PASS
+     - bmc depth 14
+     - 99 s
+   * - ``sorter_run_writer_reach``
+     - PASS
+     - cover depth 14
+     - 10 s
+
+The whole target took 219 s with two proofs at a time. The proofs are
+small, and most of that time goes to the two bounded merger and run writer
+proofs, whose cost grows about twofold with each further clock of depth.
+
+What the proofs do not cover:
+
+- The merger on scratch tiles (a scratch run is 64 keys, beyond the depth
+  that could be run), its termination, and jobs larger than two runs of one
+  word. The loader, the pass engine and the spill unit have no proof. Sort
+  order of a list sorted in the scratch rests on the node and core proofs
+  and on ``test-sorter``, and exactly-once delivery through the whole key
+  path (load, passes, write-back, prefetch, merge) is not proved end to end.
+- The binner's combining buffer (``dgs_binner_wcb``). Its state RAM has 540
+  entries at any bank size, and no harness was written.
+- The ID pool, ID table and per-client order across IDs of ``dgs_mem_rd``,
+  and the write side. The proof of the reorder buffer assumes the ID
+  table's fill rule.
+- Weights of 3 and 4 bits in the arbiter proof were not run to completion.
+
+Mutant M34
+~~~~~~~~~~
+
+``dv/mutants/equiv.sh M34 <dir>`` applies the row to a copy of ``rtl`` and
+proves ``dv/mutants/equiv_m34.sv`` on the mutated spill unit (k-induction
+depth 3, 1,024 sort entries). Until the first job start no long tile, run
+beat, merged key, job done, leaf read or write response reaches the unit.
+Under that assumption the harness proves that the run fetch stays closed, no
+run beat lands, the sequence stays idle with no run descriptor and no read in
+flight, and that both fault flags are 0 in the clock after a job start. The
+fault flags have no other fanout in the RTL, so the mutant and the design
+hold the same state from the first job start on. This is a proof on the
+mutant and a reading of the flags' fanout, not an equivalence check of the
+two netlists. It ran in 9 s.
+
 Limits
 ------
 

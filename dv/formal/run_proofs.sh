@@ -14,8 +14,8 @@ root=$PWD
 run_one() {
   local sby=$1 out=$2 limit=$3 root=$4
   local name task dir start rc status mode depth seconds
-  name=$(basename "$(dirname "$sby")")
-  [ "$(basename "$sby" .sby)" = "$name" ] || name=${name}_$(basename "$sby" .sby)
+  name=$(basename "$sby" .sby)
+  case $name in "$(basename "$(dirname "$sby")")"*) ;; *) name=$(basename "$(dirname "$sby")")_$name ;; esac
   dir=$out/$name
   rm -rf "$dir"
   start=$(date +%s)
@@ -27,6 +27,7 @@ run_one() {
   mode=$(sed -n 's/^mode[[:space:]]\+\([a-z]*\).*/\1/p' "$sby" | head -1)
   depth=$(sed -n 's/^depth[[:space:]]\+\([0-9]*\).*/\1/p' "$sby" | head -1)
   [ "$mode" = bmc ] && mode="bmc depth ${depth:-20}"
+  [ "$mode" = cover ] && mode="cover depth ${depth:-20}"
   [ "$mode" = prove ] && [ -n "$depth" ] && mode="prove (induction depth $depth)"
 
   status=$(awk 'NR == 1 { print $1 }' "$dir/status" 2> /dev/null)
@@ -35,7 +36,7 @@ run_one() {
   elif [ -z "$status" ]; then
     status=NOSTATUS
   fi
-  printf '%-24s %-9s %-26s %5d s\n' "$name" "$status" "$mode" "$seconds"
+  printf '%-26s %-9s %-26s %5d s\n' "$name" "$status" "$mode" "$seconds"
 }
 export -f run_one
 

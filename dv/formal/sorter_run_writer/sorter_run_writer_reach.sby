@@ -1,5 +1,6 @@
 [options]
 mode cover
+vcd off
 depth 14
 
 [engines]
