@@ -713,5 +713,9 @@ Known weaknesses
   strip change do not share an edge (see the tile order).
 - The testbench also builds and passes in Verilator 5 with ``--binary --assert
   --timing`` for the S = 1,024 build (405,741 keys checked, no error). The
-  other two builds were not run there, and no make target runs it. A formal
-  proof of the sort order and of exactly-once delivery was not run.
+  other two builds were not run there, and no make target runs it.
+- ``make formal`` proves the sort order of the merge node, the merge core and
+  the merger on memory jobs, and exactly-once delivery through the merge node,
+  the merger and the run writer, at small sizes and partly bounded (see the
+  verification plan). The loader, the pass engine, the spill unit and
+  terminations of scratch tiles are not covered by a proof.
