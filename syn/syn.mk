@@ -134,8 +134,15 @@ $(eval $(call syn_unit,top,dgs_top,$(SYN_ALL_FOLDERS),,))
 # Whole block with black-box lanes, which are timed alone (synth-raster_lane)
 $(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,dgs_raster_lane))
 
+# Whole block for gate-level simulation
+# The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
+# degree 3, because the smoke scene is lit at degree 3 and a build without SH refuses it.
+SYN_GL_PARAMETERS := Lanes=64 SortEntries=1024 ShDegreeMax=3
+synth-top_gl_shell: SYN_MEMORY_MAX_BITS := 262144
+$(eval $(call syn_unit,top_gl_shell,dgs_top,$(SYN_ALL_FOLDERS),$(SYN_GL_PARAMETERS),dgs_raster_lane))
+
 # Every unit run, without the whole block and the full 64-lane array
 .PHONY: synth-units synth
-synth-units: $(filter-out synth-top synth-top_shell synth-raster64,$(SYN_UNITS))
+synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-raster64,$(SYN_UNITS))
 
 synth: synth-top
