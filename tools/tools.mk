@@ -18,6 +18,10 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 # $(call sim_dpi_lib,LIB): load a shared object holding DPI-C functions
 sim_dpi_lib = -sv_lib $(1)
 
+# $(call sim_netlist,NETLIST,CELL_MODELS): a gate-level netlist over the cell models, which
+# are libraries and never tops, with their delays and timing checks off
+sim_netlist = --timescale 1ns/1ps -nospecify $(1) $(addprefix -v ,$(2))
+
 # $(call sim_also_top,MODULE): elaborate MODULE as a further top, beside the testbench
 sim_also_top = --top $(1)
 
