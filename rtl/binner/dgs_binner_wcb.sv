@@ -55,17 +55,21 @@ module dgs_binner_wcb
   localparam int unsigned PosW = $clog2(SlotKeys);
   localparam int unsigned BlockW = KeyIdxW - PosW;
   localparam int unsigned ColsPerBank = (MaxTilesDim + Banks - 1) / Banks;
-  localparam int unsigned StateDepth = MaxTilesDim * ColsPerBank;
+  localparam int unsigned LastCol = ColsPerBank - 1;
+  localparam int unsigned LastColTiles = MaxTilesDim - LastCol * Banks;  // tx of the last column
+  localparam int unsigned Periods = (MaxTilesDim + Banks - 1) / Banks;
+  localparam int unsigned StateDepth = LastCol * MaxTilesDim + LastColTiles * Periods;
   localparam int unsigned StateAddrW = $clog2(StateDepth);
+  localparam int unsigned RankW = $clog2(Banks + 1);
   localparam int unsigned KeyDepth = Sets * SlotKeys;  // per RAM: two buffers, half the positions
   localparam int unsigned KeyAddrW = $clog2(KeyDepth);
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned LineKeys = 8;
 
+  // Next key position and keys still to come, so that a state fits one macro word
   typedef struct packed {
-    logic [KeyIdxW-1:0] base;
-    logic [CountW-1:0]  count;
-    logic [CountW-1:0]  emitted;
+    logic [KeyIdxW-1:0] next;
+    logic [CountW-1:0]  left;
   } state_t;
 
   typedef struct packed {
@@ -84,10 +88,35 @@ module dgs_binner_wcb
     logic [SetW-1:0]   set;
   } flush_t;
 
-  // Tile columns of the bank are kept by tx / Banks
+  // STATE ADDRESS
+  // Columns below the last are kept row by row. The last column has a tile in
+  // this bank only where (Bank - 3 ty) mod 16 < 10, which holds for ten rows of
+  // every sixteen, so those tiles are packed after the others by their rank in
+  // the sixteen-row period. The bank's 506 or 507 tiles then take 510 words.
+  typedef logic [Banks-1:0][RankW-1:0] rank_table_t;
+
+  function automatic rank_table_t last_col_ranks();
+    rank_table_t ranks;
+    int unsigned rank;
+    rank = 0;
+    for (int unsigned row = 0; row < Banks; row++) begin
+      ranks[row] = RankW'(rank);
+      if ((Bank + 3 * Banks - 3 * row) % Banks < LastColTiles) rank++;
+    end
+    return ranks;
+  endfunction
+
+  localparam rank_table_t LastColRank = last_col_ranks();
+
   function automatic logic [StateAddrW-1:0] state_addr(input tile_coord_t ty,
                                                        input logic [ColW-1:0] col);
-    return StateAddrW'(ty) * StateAddrW'(ColsPerBank) + StateAddrW'(col);
+    logic [StateAddrW-1:0] period;
+    period = StateAddrW'(ty >> BankW);
+    if (col == ColW'(LastCol)) begin
+      return StateAddrW'(LastCol * MaxTilesDim) + period * StateAddrW'(LastColTiles) +
+          StateAddrW'(LastColRank[ty[BankW-1:0]]);
+    end
+    return StateAddrW'(ty) * StateAddrW'(LastCol) + StateAddrW'(col);
   endfunction
 
   // Tile rows take the low index bits, so a window of Sets rows and Banks columns never aliases
@@ -140,10 +169,10 @@ module dgs_binner_wcb
     if (fwd_valid_q[1] && fwd_addr_q[1] == s1r_addr_q) s1_state = fwd_q[1];
     if (fwd_valid_q[0] && fwd_addr_q[0] == s1r_addr_q) s1_state = fwd_q[0];
   end
-  assign s1_over = (s1_state.emitted >= s1_state.count);
+  assign s1_over = (s1_state.left == '0);
   always_comb begin
-    s1_next = s1_state;
-    s1_next.emitted = s1_state.emitted + 1'b1;
+    s1_next.next = s1_state.next + 1'b1;
+    s1_next.left = s1_state.left - 1'b1;
   end
 
   logic state_update;
@@ -156,7 +185,7 @@ module dgs_binner_wcb
     if (init_valid_i) begin
       state_we = 1'b1;
       state_waddr = state_addr(init_ty_i, init_col_i);
-      state_wdata = '{base: init_base_i, count: init_count_i, emitted: '0};
+      state_wdata = '{next: init_base_i, left: init_count_i};
     end else if (state_update) begin
       state_we = 1'b1;
     end
@@ -224,10 +253,10 @@ module dgs_binner_wcb
 
   always_ff @(posedge clk_i) begin
     if (en) begin
-      s2_pos_q  <= s1_state.base + KeyIdxW'(s1_state.emitted);
+      s2_pos_q  <= s1_state.next;
       s2_set_q  <= s1r_set_q;
       s2_key_q  <= s1r_key_q;
-      s2_last_q <= (s1_next.emitted == s1_state.count);
+      s2_last_q <= (s1_state.left == CountW'(1));
     end
   end
 
@@ -549,7 +578,7 @@ module dgs_binner_wcb
           check_col_q <= check_col_q + 1'b1;
         end
       end
-      if (check_rd_q && (check_tx_d1_q < tiles_x_i) && (state_rdata.emitted != state_rdata.count)) begin
+      if (check_rd_q && (check_tx_d1_q < tiles_x_i) && (state_rdata.left != '0)) begin
         check_bad_q <= 1'b1;
       end
     end
