@@ -52,6 +52,16 @@ module dgs_binner_count
     return slot;
   endfunction
 
+  // Slot 3 does not exist and reads as zero
+  function automatic logic [CountW-1:0] word_count(input word_t word, input logic [SlotW-1:0] slot);
+    logic [CountW-1:0] count;
+    count = '0;
+    for (int unsigned s = 0; s < WordCounts; s++) begin
+      if (slot == SlotW'(s)) count = word[s];
+    end
+    return count;
+  endfunction
+
   function automatic logic [WordAddrW-1:0] tile_word(input logic view, input tile_coord_t ty,
                                                      input tile_coord_t tx);
     logic [WordAddrW-1:0] pair;
@@ -227,8 +237,10 @@ module dgs_binner_count
     always_comb begin
       s_new = s_old;
       e_new = e_old;
-      s_new[s2_slot_q] = s_old[s2_slot_q] + 1'b1;
-      e_new[e2_slot_q] = e_old[e2_slot_q] + 1'b1;
+      for (int unsigned slot = 0; slot < WordCounts; slot++) begin
+        if (s2_slot_q == SlotW'(slot)) s_new[slot] = s_old[slot] + 1'b1;
+        if (e2_slot_q == SlotW'(slot)) e_new[slot] = e_old[slot] + 1'b1;
+      end
     end
 
     // Port sharing: sweep, span updates and conversion never overlap
@@ -292,15 +304,14 @@ module dgs_binner_count
     `DGS_ASSERT_NEVER(update_during_sweep, sweeping_q && s_hit, clk_i, rst_ni)
     `DGS_ASSERT_NEVER(update_during_scan, s_hit && scan_valid_i, clk_i, rst_ni)
     `DGS_ASSERT_NEVER(convert_during_update, s2_valid_q && scan2_write_q, clk_i, rst_ni)
-    `DGS_ASSERT_NEVER(count_wrap,
-                      s2_valid_q && ((s_new[s2_slot_q] == '0) || (e_new[e2_slot_q] == '0)), clk_i,
-                      rst_ni)
+    `DGS_ASSERT_NEVER(count_wrap, s2_valid_q && ((word_count(s_new, s2_slot_q
+                      ) == '0) || (word_count(e_new, e2_slot_q) == '0)), clk_i, rst_ni)
   end
 
   // RUNNING SUM along the row
   logic [CountW-1:0] start_word, end_word, run_base;
-  assign start_word = start_rdata[scan1_bank_q][scan1_slot_q];
-  assign end_word   = end_rdata[scan1_bank_q][scan1_slot_q];
+  assign start_word = word_count(start_rdata[scan1_bank_q], scan1_slot_q);
+  assign end_word   = word_count(end_rdata[scan1_bank_q], scan1_slot_q);
   assign run_base   = scan1_first_q ? '0 : run_q;
   assign scan_count = scan1_convert_q ? run_base + start_word : start_word;
 
@@ -323,11 +334,13 @@ module dgs_binner_count
   end
 
   always_ff @(posedge clk_i) begin
-    scan2_bank_q <= scan1_bank_q;
-    scan2_addr_q <= scan1_addr_q;
+    scan2_bank_q  <= scan1_bank_q;
+    scan2_addr_q  <= scan1_addr_q;
     scan2_count_q <= scan_count;
-    scan2_word_q <= start_rdata[scan1_bank_q];
-    scan2_word_q[scan1_slot_q] <= scan_count;
+    scan2_word_q  <= start_rdata[scan1_bank_q];
+    for (int unsigned slot = 0; slot < WordCounts; slot++) begin
+      if (scan1_slot_q == SlotW'(slot)) scan2_word_q[slot] <= scan_count;
+    end
   end
 
   assign scan_valid_o = scan2_valid_q;
