@@ -94,10 +94,14 @@ Weaknesses
   the same clock, an assertion of that would let its two-port wrappers drop
   both the write and the forward register, but no unit has been checked for
   it.
-- The default build takes 801 macros and leaves about 1.2 Mbit of them
-  unused. The worst shapes left are the binner's combining-buffer state
-  (69 x 540) and counters (20 x 2,160). ``doc/timing.rst`` gives the
-  restructuring proposed for each.
+- The default build took 801 macros and left about 1.3 Mbit of them unused
+  before two restructurings. The blend array's output RAMs went from 96 to
+  128 words in the same 40 macros, and the binner's counters and fill states
+  took the binner from 485 to 341 macros and from 1,218,304 to 234,976 unused
+  bits (``make synth-binner``). The whole block has not been synthesized
+  again, so its expected 657 macros are arithmetic, not a run. The worst
+  shape left is the binner's read-back buffer (531 words).
+  ``doc/timing.rst`` gives the restructuring proposed for it.
 - The job queue writes an entry in three beats, which relies on the register
   port taking at least three clocks per write. Only assertions guard this,
   and its head register keeps a second copy of the job beside the

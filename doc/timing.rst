@@ -360,13 +360,14 @@ critical.
      - ``g_lane[0].u_row.c12_q`` to ``g_lane[3].u_row.s_r_part_q``
    * - ``synth-binner``
      - ``dgs_binner``
-     - 655,701
-     - 148,923
-     - 227,198
+     - 659,302
+     - 149,758
+     - 188,015
      - +14
      - -21
-     - ``u_cover.g_lane[3].u_row.c8_q`` to ``u_cover.g_lane[0].u_row.t_r_part_q``;
-       RAMs as macros, netlist setup fails on unbuffered write-mask nets
+     - ``u_cover.g_lane[3].u_row.side_inner_r_q`` to
+       ``u_cover.g_lane[3].u_row.xa_r_q``, a 36-bit add of a row lane; RAMs as
+       341 macros, netlist setup +76
    * - ``synth-splat_lookup``
      - ``dgs_splat_lookup``
      - 1,453
@@ -730,14 +731,14 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 1,984
    * - ``rtl/binner/dgs_binner_count.sv``
      - ``u_binner.u_count.g_bank[*].u_start``, 8 of them
-     - 20 x 2,160
-     - 9 of ``fakeregfile_128x64``
-     - 30,528
+     - 60 x 720
+     - 6 of ``fakeregfile_128x64``
+     - 5,952
    * - ``rtl/binner/dgs_binner_count.sv``
      - ``u_binner.u_count.g_bank[*].u_end``, 8 of them
-     - 20 x 2,160
-     - 9 of ``fakeregfile_128x64``
-     - 30,528
+     - 60 x 720
+     - 6 of ``fakeregfile_128x64``
+     - 5,952
    * - ``rtl/binner/dgs_binner_readback.sv``
      - ``u_binner.u_readback.u_buf``
      - 531 x 256
@@ -745,9 +746,9 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 11,520
    * - ``rtl/binner/dgs_binner_wcb.sv``
      - ``u_binner.u_scatter.g_bank[*].u_wcb.u_state``, 16 of them
-     - 69 x 540
-     - 10 of ``fakeregfile_128x64``
-     - 44,660
+     - 49 x 510
+     - 4 of ``fakeregfile_128x64``
+     - 7,778
    * - ``rtl/binner/dgs_binner_wcb.sv``
      - ``u_binner.u_scatter.g_bank[*].u_wcb.g_keys[*].u_keys``, 32 of them
      - 64 x 512
@@ -799,26 +800,25 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 13 of ``fakeregfile_32x46``
      - 672
 
-The default build takes 801 macros (645 of ``fakeregfile_128x64``, 45 of ``fakeregfile_64x64``, 103 of ``fakeregfile_32x46`` and 8 of ``fakeram7_256x256``), which waste
-1,247,712 bits in all. A few shapes map badly. The job queue, the read
-buffer shares, the write addresses of the memory port and the projection
-output buffer were restructured in their units, which took the count down
-from 858 (see their unit notes). The blend array's output RAMs went from 96
-to 128 words, eight tile places, in the same 40 macros. We propose the
-following changes for the others, none of which is made yet.
+The default build took 801 macros (645 of ``fakeregfile_128x64``, 45 of
+``fakeregfile_64x64``, 103 of ``fakeregfile_32x46`` and 8 of
+``fakeram7_256x256``), which wasted 1,329,632 bits in all before the last two
+restructurings. The job queue, the read buffer shares, the write addresses of
+the memory port and the projection output buffer were restructured in their
+units, which took the count down from 858 (see their unit notes). The blend
+array's output RAMs then went from 96 to 128 words, eight tile places, in the
+same 40 macros. The binner now keeps three counts in each counter word and a
+fill state of 49 bits in 510 words, which takes it from 485 to 341 macros and
+from 1,218,304 to 234,976 unused bits (``make synth-binner``), so the default
+build should come to 657 macros. The whole block has not been synthesized
+again since. We propose the following change for the shape left, which is
+not made yet.
 
-- ``dgs_binner_count`` (20 x 2,160, 16 instances): two counters share each
-  64-bit row, and 2,160 words take 9 banks. A write mask on the wrapper
-  would let three counters share a row at 720 rows, in 6 macros, which saves
-  48 in all.
-- ``dgs_binner_wcb`` state (69 x 540, 16 instances): 5 bits past the 64 of
-  the register file double the columns, and 540 words need a fifth bank. A
-  state of 64 bits at 512 words would take 4 macros in place of 10, 96 fewer
-  in all.
 - ``dgs_binner_readback`` (531 x 256): 19 bits past 512 take a ninth
   column of two macros.
 
-No wrapper takes a partial write, so no shape needs a read-modify-write.
+No wrapper takes a partial write. The binner's counters write whole words,
+because every update and conversion has read its word two clocks before.
 
 Layout
 ------

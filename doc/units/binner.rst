@@ -130,20 +130,25 @@ record's spans do not depend on the half that it lands in.
 Counters
 --------
 
-Each bank has a start RAM and an end RAM (20 bits, 2 x 12 x 90 words, address
-``((ty / 8) * 2 + view) * 90 + tx``). A span adds one to ``start[tx_lo]`` and
-one to ``end[tx_hi]``. Each RAM takes one read-modify-write per clock. The
-read data is registered and the incremented count is written two clocks after
-the read, so the reads of the next two updates miss that write, and the last
-two writes are forwarded. The count of a tile is the running sum ``sum
+Each bank has a start RAM and an end RAM of 720 words. A word holds three
+20-bit counts, those of tiles ``tx``, ``tx + 30`` and ``tx + 60`` of one row
+pair, at word ``((ty / 8) * 2 + view) * 30 + tx mod 30`` and slot
+``tx / 30`` (both found by comparing ``tx`` with 30 and 60). A span adds one
+to ``start[tx_lo]`` and one to ``end[tx_hi]``. Each RAM takes one
+read-modify-write of a word per clock. The read data is registered and the
+word is written back with one count incremented two clocks after the read, so
+the reads of the next two updates miss that write, and the last two written
+words are forwarded by word address. The count of a tile is the running sum ``sum
 start[<= tx] - sum end[< tx]`` along its row. Two RAMs per bank were chosen
 over one RAM with two updates per clock because the wrappers have one write
 port. Counts leave the block through a register, and a conversion writes its
-count back one clock after the read, so no path runs from a RAM's read data
-into a RAM.
+word back one clock after the read, with the other two counts as read, so no
+path runs from a RAM's read data into a RAM. A conversion walks a row, so the
+next tile of a word comes 30 clocks later and never meets the pending write
+(``convert_reread`` assertion).
 
 At job start a sweep zeroes the rows in use, ``ceil(TY/8) * 2`` row pairs of
-TX words, in all banks at once. ``proj_ready_o`` and ``color_ready_o`` stay low
+``min(TX, 30)`` words, in all banks at once. ``proj_ready_o`` and ``color_ready_o`` stay low
 until the sweep ends.
 
 Band planning
@@ -175,8 +180,9 @@ Pass two
 
 A band waits until its half is free. The first two bands use halves 0 and 1,
 and band b + 2 starts only after the release of band b. The table builder
-reads the band's counts, writes the table and sets the fill state (list base
-in keys, count, keys emitted) of every tile. The record read-back starts after
+reads the band's counts, writes the table and sets the fill state of every
+tile: the position of its next key (the list base in keys at first) and the
+number of keys still to come (the count at first). The record read-back starts after
 the table writes have their responses. Pass one has already waited for every
 record write response, which fences the read-back.
 
@@ -226,15 +232,25 @@ A bank is a four-stage pipeline:
 
 1. Read the tile's fill state.
 2. Register the read data.
-3. Form the key's position (list base plus keys emitted) and write the state
-   back. The reads of the next two keys miss that write, so the last two
-   writes are forwarded. A key past the tile's count is dropped and raises
-   ``err_internal_o``.
+3. Take the key's position from the state, and write the state back with the
+   position advanced and one key fewer to come. The reads of the next two
+   keys miss that write, so the last two writes are forwarded. A key that
+   finds no keys to come is dropped and raises ``err_internal_o``.
 4. Place the key in the slot of its set. The bank has 16 sets, indexed by
    ``ty mod 16``, of one slot each (256 slots in all). A band holds one view,
    so the view needs no place in the index. A slot covers one
    256-byte-aligned block of one tile's list and keeps the range of key
    positions written.
+
+The fill states of a bank sit in one RAM of 510 words of 49 bits, the 29-bit
+next position over the 20-bit count of keys to come. A bank holds the tiles
+with ``(tx + 3 ty) mod 16`` equal to its number, in columns ``tx / 16``.
+Columns 0 to 4 are kept row by row at word ``5 ty + tx / 16``. Column 5
+(``tx`` 80 to 89) has a tile in the bank in only ten rows of every sixteen,
+so those tiles follow at word ``450 + 10 (ty / 16) + rank``, where ``rank``
+is the place of ``ty mod 16`` among those ten rows, from a constant table of
+sixteen entries per bank. The 506 or 507 tiles of a bank then fit four
+register-file macros.
 
 A slot is pushed to the bank's 8-entry flush queue when its last key position
 (31) is written or the tile's last key arrives. A key for another block of the
@@ -250,7 +266,7 @@ register, and only that register faces the binner's write port. Granted banks
 queue up for their beats.
 
 At band end every valid slot is flushed, and a sweep of the fill states
-compares keys emitted with the counts. A mismatch raises ``err_internal_o``
+checks that no tile has keys still to come. A mismatch raises ``err_internal_o``
 with an assertion unless a memory error has been seen in the job.
 
 Up to sixteen keys are placed per clock, while ``perf_keys_o`` has four bits.
@@ -457,6 +473,60 @@ We therefore keep 16 sets per bank (256 slots, 64 KB of slots and 64 KB of
 second buffers), and the specification asks for spatially coherent storage
 order.
 
+Macros
+------
+
+The RAM wrappers build every array of more than 4,096 bits from the
+platform's register-file macros. The counters and the fill states were the
+two shapes that mapped worst: a counter RAM of 20 x 2,160 took nine macros
+for two counts per row, and a fill state of 69 bits took two macro columns
+for 5 bits. Three counts per word and a 49-bit fill state in 510 words
+(sections above) keep the data and the output of the binner as before.
+Unused bits are the bits of the macros that hold no word of the wrapper.
+The figures after the change are counted in the netlist of
+``make synth-binner``. Those before are the wrapper shapes of the last
+``make synth-top_shell`` run, counted per instance, because the run of
+``make synth-binner`` on the earlier RTL was stopped to free memory.
+
+.. list-table:: Macros of the binner
+   :header-rows: 1
+
+   * - Arrays
+     - Bits x words, before / after
+     - Macros, before / after
+     - Unused bits, before / after
+   * - counters, 16
+     - 20 x 2,160 / 60 x 720
+     - 144 / 96
+     - 488,448 / 95,232
+   * - fill states, 16
+     - 69 x 540 / 49 x 510
+     - 160 / 64
+     - 714,560 / 124,448
+   * - key buffers, 32
+     - 64 x 512
+     - 128
+     - 0
+   * - read-back buffer
+     - 256 x 531
+     - 18
+     - 11,520
+   * - record write buffers, 2
+     - 64 x 256
+     - 8
+     - 0
+   * - delay lines in RAMs, 5
+     - 32 x 226 (2), 32 x 298 (2), 64 x 161
+     - 27
+     - 3,776
+   * - binner
+     -
+     - 485 / 341
+     - 1,218,304 / 234,976
+
+The counters keep 48 of the 768 rows of their six macros and 4 bits of each
+row unused, and the fill states 2 of 512 words and 15 bits of each word.
+
 Verification
 ------------
 
@@ -582,28 +652,26 @@ Known limits
   leaves it free, and the sorter sorts it.
 - The two deliberate test bugs above were run by hand, before the pass-two
   changes. No make target runs them.
-- The RAM depths of the counters (2,160) and fill states (540) are not
+- The RAM depths of the counters (720) and fill states (510) are not
   powers of two. Synthesis lint warns that the wrapper's read can pass the end
   of the array.
 - The delay lines in RAMs round their depth up to a power of two (23 and 24
   words in each set-up and 42 in the group line, to 32, 32 and 64), and the
   words past the line's length are never used.
 - The binner meets the 2,080 ps clock by the synthesis estimate of the
-  layout, with 14 ps to spare (``make synth-binner``: 655,701 cells, area
-  227,198 um^2, with the RAMs built from the platform's macros rather than
-  left as black boxes, so the figures do not compare with earlier runs). The
-  estimate had missed by 57 ps. For it the counters register the RAM read
-  data before the increment, counts leave the counter block through a
-  register, the fill states of the banks take a register stage after the RAM
-  read, the burst address of every bank and the scatter's request are
-  registered, the half base and the record base are registered per band, and
-  every row lane has two more stages. The worst path of the estimate now runs
-  through a partial product of the row lanes.
-- Netlist timing of the same run fails setup by 18,850 ps and hold by 21 ps
-  (``make synth-binner``). Every failing setup endpoint among the worst 3,000
-  is a write-mask pin of a RAM macro, which one unbuffered net drives in the
-  RAM wrapper, and the hold failures run from registers into the data pins of
-  the delay lines' macros with ideal clocks. Both are left to layout.
+  layout, with 14 ps to spare (``make synth-binner``: 659,302 cells, area
+  188,015 um^2 with 341 macros). The estimate had missed by 57 ps. For it the
+  counters register the RAM read data before the increment, counts leave the
+  counter block through a register, the fill states of the banks take a
+  register stage after the RAM read, the burst address of every bank and the
+  scatter's request are registered, the half base and the record base are
+  registered per band, and every row lane has two more stages. The worst path
+  of the estimate runs through a 36-bit add of a row lane.
+- Netlist timing of the same run passes setup with 76 ps and fails hold by
+  21 ps (``make synth-binner``). The hold failures run from registers into the
+  data pins of macros with ideal clocks and are left to layout. Before the
+  counters and fill states were restructured, setup failed on write-mask
+  nets of the macros that one unbuffered net drove in the RAM wrapper.
 - Lint of the binner alone reports ``SYNCASYNCNET`` on ``rst_ni``. The shared
   FIFO shows the same warning, so it comes from the common assertion macros.
   The Verilator build of the testbench shows it too, together with the
