@@ -141,6 +141,25 @@ SYN_GL_PARAMETERS := Lanes=64 SortEntries=1024 ShDegreeMax=3
 synth-top_gl_shell: SYN_MEMORY_MAX_BITS := 262144
 $(eval $(call syn_unit,top_gl_shell,dgs_top,$(SYN_ALL_FOLDERS),$(SYN_GL_PARAMETERS),dgs_raster_lane))
 
+# The lane netlist of synth-raster_lane64 joins the shell under the name that synthesis
+# gave the black box, and the block is renamed so that a wrapper of dgs_top's shape holds it
+SYN_GL_NETLIST := $(SYN_DIR)/top_gl/netlist.v
+.PHONY: synth-top_gl synth-top_gl-join
+synth-top_gl: synth-top_gl_shell synth-raster_lane64
+	@$(MAKE) --no-print-directory synth-top_gl-join
+
+synth-top_gl-join:
+	@mkdir -p $(SYN_DIR)/top_gl
+	@shell=$(SYN_DIR)/top_gl_shell/netlist.v; lane=$(SYN_DIR)/raster_lane64/netlist.v; \
+	box=$$(grep -o -m1 'dgs_raster_lane__[0-9a-f]*' $$shell); \
+	if [ -z "$$box" ]; then echo "synth-top_gl: no black-box lane in $$shell"; exit 1; fi; \
+	sed 's/^module dgs_top(/module dgs_top_gl(/' $$shell > $(SYN_GL_NETLIST).part && \
+	sed "s/^module dgs_raster_lane(/module $$box(/" $$lane >> $(SYN_GL_NETLIST).part && \
+	if [ $$(grep -c -e '^module dgs_top_gl(' -e "^module $$box(" $(SYN_GL_NETLIST).part) -ne 2 ]; then \
+	  echo "synth-top_gl: the block or the lane module was not found"; exit 1; fi; \
+	mv $(SYN_GL_NETLIST).part $(SYN_GL_NETLIST); \
+	echo "synth-top_gl: $(SYN_GL_NETLIST), the shell with the lane as $$box"
+
 # Every unit run, without the whole block and the full 64-lane array
 .PHONY: synth-units synth
 synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-raster64,$(SYN_UNITS))
