@@ -322,3 +322,23 @@ test-top-axi-backpressure: $(TOP_SO)
 
 test-top-axil-backpressure: $(TOP_SO)
 	$(call top_sim,79,+TEST=axil_backpressure +SCENE=smoke)
+
+# GATE LEVEL
+# The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
+# cell models and the macro models, outside the test run. The smoke test starts the block from
+# random two-state values like test-top-smoke, and the reset test starts it from unknown values.
+GL_NETLIST = $(BUILD_DIR)/syn/top_gl/netlist.v
+GL_CELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
+GL_CELLS = $(wildcard $(GL_CELL_DIR)/*_RVT_*.v) $(GL_CELL_DIR)/empty.v
+GL_SIM = $(call sim_netlist,$(GL_NETLIST),$(GL_CELLS))
+
+.PHONY: test-gl-smoke test-gl-reset-x gl-netlist-check
+gl-netlist-check:
+	@test -s $(GL_NETLIST) || { echo "no netlist $(GL_NETLIST): run make synth-top_gl"; exit 1; }
+	@test -n "$(findstring _SEQ_RVT_,$(GL_CELLS))" || { echo "no cell models in $(GL_CELL_DIR)"; exit 1; }
+
+test-gl-smoke: $(TOP_SO) gl-netlist-check
+	$(call sim_run,dv/top/tb_gl.f,tb_top,1,$(GL_SIM) $(call sim_dpi_lib,$(TOP_SO)) $(call sim_random_init,1,dgs_top) +TEST=smoke)
+
+test-gl-reset-x: gl-netlist-check
+	$(call sim_run,dv/top/tb_gl_reset.f,tb_gl_reset,1,$(GL_SIM))
