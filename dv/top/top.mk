@@ -325,8 +325,8 @@ test-top-axil-backpressure: $(TOP_SO)
 
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
-# cell models and the macro models, outside the test run. The smoke test starts the block from
-# random two-state values like test-top-smoke, and the reset test starts it from unknown values.
+# cell models and the macro models, outside the test run. Both start the block from unknown
+# values. A start from random two-state values, as in test-top-smoke, took over 12 GB.
 GL_NETLIST = $(BUILD_DIR)/syn/top_gl/netlist.v
 GL_CELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
 GL_CELLS = $(wildcard $(GL_CELL_DIR)/*_RVT_*.v) $(GL_CELL_DIR)/empty.v
@@ -338,7 +338,7 @@ gl-netlist-check:
 	@test -n "$(findstring _SEQ_RVT_,$(GL_CELLS))" || { echo "no cell models in $(GL_CELL_DIR)"; exit 1; }
 
 test-gl-smoke: $(TOP_SO) gl-netlist-check
-	$(call sim_run,dv/top/tb_gl.f,tb_top,1,$(GL_SIM) $(call sim_dpi_lib,$(TOP_SO)) $(call sim_random_init,1,dgs_top) +TEST=smoke)
+	$(call sim_run,dv/top/tb_gl.f,tb_top,1,$(GL_SIM) $(call sim_dpi_lib,$(TOP_SO)) +TEST=smoke)
 
 test-gl-reset-x: gl-netlist-check
 	$(call sim_run,dv/top/tb_gl_reset.f,tb_gl_reset,1,$(GL_SIM))
