@@ -46,8 +46,13 @@ Not built or not run
   needs about 28 GB. Timing comes from ``make synth-top_shell`` (the block
   with black-box lanes, estimate +0.4 ps) and ``make synth-raster_lane``
   (+15 ps), so paths across a lane's boundary are not timed end to end.
-- Layout of the whole block, equivalence of any netlist with the RTL, and the
-  gate-level run from unknown state.
+- Layout of the whole block and equivalence of any netlist with the RTL.
+- The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
+  pass on a netlist of the 64-lane, 1,024-entry build joined from two
+  synthesis runs, made from the RTL before the binner's counters and fill
+  states were restructured. Both start from unknown values. A start from
+  random two-state values took over 12 GB of memory and was stopped, and the
+  netlist timing of the joined runs was not made.
 - The coverage target (line and branch coverage in Verilator).
 - Formal proofs of sort order and exactly-once delivery for scratch tiles,
   terminations and the spill unit, of exactly-once delivery through the
@@ -80,6 +85,11 @@ Weaknesses
   includes repair, meets the clock in those runs but the tile writer's.
   Layout with the macros has not been run, so the hold repair at those pins
   is untried.
+- After reset the netlist drives ``m_axi_wlast_o`` unknown while
+  ``m_axi_wvalid_o`` is low, because the flag comes from the storage of a
+  write-beat FIFO that is not reset (``make test-gl-reset-x``). The port
+  gives it no meaning then, but a manager that checks for unknown values
+  on every pin would object.
 - The RAM wrappers give the same result whatever a register file returns on
   a read of the row being written and whatever a single-port RAM's read data
   does during a write (``make test-ram`` runs old, new and unknown data). They

@@ -862,6 +862,83 @@ routed with no DRC violation and closed setup and hold at both corners.
      - 5,780
      - ``read_pending_q`` to ``read_addr_o`` (port)
 
+Gate-level simulation
+---------------------
+
+We simulate the synthesized netlist of a reduced build of the whole block:
+64 lanes, 1,024 sort entries and SH degree 3. It is the smallest build that
+the tests cover and that still runs the smoke scene, which is lit at SH
+degree 3 (a build without SH posts PARAM for it). The smoke scene needs
+nothing more of the build: 64 x 64 pixels per view, 200 Gaussians and
+lists of at most 29 keys.
+
+The netlist is joined from two runs, because a flat run of the block would
+hold about 4.2 million cells. ``make synth-top_gl`` runs the block around
+black-box lanes (``synth-top_gl_shell``) and the 64-lane lane
+(``synth-raster_lane64``), gives the lane module the name that synthesis gave
+the black box, and renames the block to ``dgs_top_gl``. Every lane is the
+same module, because its position reaches it through ports. A wrapper of
+``dgs_top``'s shape (``dv/top/tb_gl_top.sv``) holds the netlist, so the
+top-level testbench runs on it unchanged. The simulator takes the platform's
+cell models where they lie (``verilog/stdcell`` of the ASAP7 platform, with
+delays and timing checks off) and the macro models of ``rtl/macros``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Cells
+     - Registers
+     - Area
+     - Setup slack (ps)
+   * - ``synth-top_gl_shell``, 64 lanes as black boxes
+     - 2,021,152
+     - 375,642
+     - 491,119
+     - +10
+   * - ``synth-raster_lane64``
+     - 33,335
+     - 4,879
+     - 4,615
+     - +15
+   * - ``synth-top_gl``, the two joined
+     - 4,154,592
+     -
+     -
+     -
+
+``synth-top_gl_shell`` took 4,867 s on 3 threads with a peak of about 6.8 GB,
+and its netlist timing was stopped to free memory. The netlist was built
+from the RTL as it stood before the binner's counters and fill states were
+restructured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Start
+     - Checks
+     - Result
+   * - ``test-gl-reset-x``
+     - unknown values, reset held 8 clocks
+     - valid and ready of every channel of both ports, both response codes
+       and the interrupt, at each of the 200 clocks after reset, and the
+       write last flag wherever write valid is high
+     - pass, 13 outputs known from the first clock
+   * - ``test-gl-smoke``
+     - unknown values
+     - ``test-top-smoke``'s scene and checks against the model
+     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 5,835
+       clocks, 6,481 clocks in all, 6 min 14 s
+
+The write last flag is unknown for all 200 clocks while write valid is low,
+because it comes from the storage of the write-beat FIFO, which is not reset. 592
+bits of the data outputs (read data, addresses and write data) are unknown
+too. The ports give no meaning to them while valid is low. A start from
+random two-state values, as in ``test-top-smoke``, took over 12 GB of memory
+before the scene was loaded and was stopped, so both runs start from
+unknown values. The reset run needs about 5 GB.
+
 Not run
 -------
 
