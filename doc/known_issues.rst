@@ -88,8 +88,8 @@ Weaknesses
 - After reset the netlist drives ``m_axi_wlast_o`` unknown while
   ``m_axi_wvalid_o`` is low, because the flag comes from the storage of a
   write-beat FIFO that is not reset (``make test-gl-reset-x``). The port
-  gives it no meaning then, but a manager that checks for unknown values
-  on every pin would object.
+  gives it no meaning then, but a checker at the port that flags unknown
+  values on every pin would report it.
 - The RAM wrappers give the same result whatever a register file returns on
   a read of the row being written and whatever a single-port RAM's read data
   does during a write (``make test-ram`` runs old, new and unknown data). They
