@@ -483,10 +483,10 @@ for two counts per row, and a fill state of 69 bits took two macro columns
 for 5 bits. Three counts per word and a 49-bit fill state in 510 words
 (sections above) keep the data and the output of the binner as before.
 Unused bits are the bits of the macros that hold no word of the wrapper.
-The figures after the change are counted in the netlist of
-``make synth-binner``. Those before are the wrapper shapes of the last
-``make synth-top_shell`` run, counted per instance, because the run of
-``make synth-binner`` on the earlier RTL was stopped to free memory.
+Both columns are counted in the netlists of ``make synth-binner``, on the RTL
+before and after the change. Before it the binner had 659,703 cells and an
+area of 227,540 um^2, met the estimate with 23 ps to spare and failed netlist
+setup by 23,024 ps on the write-mask nets of the macros.
 
 .. list-table:: Macros of the binner
    :header-rows: 1
@@ -671,7 +671,8 @@ Known limits
   21 ps (``make synth-binner``). The hold failures run from registers into the
   data pins of macros with ideal clocks and are left to layout. Before the
   counters and fill states were restructured, setup failed on write-mask
-  nets of the macros that one unbuffered net drove in the RAM wrapper.
+  nets of the macros that one unbuffered net drove in the RAM wrapper, and
+  the estimate had 23 ps to spare instead of 14.
 - Lint of the binner alone reports ``SYNCASYNCNET`` on ``rst_ni``. The shared
   FIFO shows the same warning, so it comes from the common assertion macros.
   The Verilator build of the testbench shows it too, together with the
