@@ -666,7 +666,9 @@ Known limits
   register stage after the RAM read, the burst address of every bank and the
   scatter's request are registered, the half base and the record base are
   registered per band, and every row lane has two more stages. The worst path
-  of the estimate runs through a 36-bit add of a row lane.
+  of the estimate runs through a 36-bit add of a row lane. This run was made
+  before the counters selected their slot by compare instead of by index,
+  which leaves the macros as they are, and has not been repeated since.
 - Netlist timing of the same run passes setup with 76 ps and fails hold by
   21 ps (``make synth-binner``). The hold failures run from registers into the
   data pins of macros with ideal clocks and are left to layout. Before the
