@@ -34,14 +34,13 @@ module dgs_splat_fetch (
   localparam int unsigned RegionW = $clog2(Regions);
   localparam int unsigned RegionEntries = 256;
   localparam int unsigned RegionCountW = $clog2(RegionEntries + 1);
-  localparam int unsigned MissDepth = 8;
+  localparam int unsigned MissDepth = 8;  // per fill-number parity
   localparam int unsigned FillDepth = 128;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned TagBanks = 8;
   localparam int unsigned TagBankW = $clog2(TagBanks);
   localparam int unsigned BankSets = Sets / TagBanks;
   localparam int unsigned BankSetW = SetW - TagBankW;
-  localparam int unsigned LeadMargin = 64;
 
   typedef struct packed {
     addr_t            addr;
@@ -166,8 +165,8 @@ module dgs_splat_fetch (
   end
 
   // REGION OCCUPANCY AND RUN-AHEAD
-  logic [Regions-1:0][RegionCountW-1:0] used_q;
-  logic [Regions-1:0] issue_region, take_region, ended_q;
+  logic [Regions-1:0][RegionCountW-1:0] used_q, used;
+  logic [Regions-1:0] issue_region, issue_region_q, take_region, ended_q;
   logic [1:0][Regions-1:0] issue_to;
   logic [9:0] cap;
 
@@ -178,13 +177,19 @@ module dgs_splat_fetch (
     assign issue_region[r] = issue_to[0][r] || issue_to[1][r];
     assign take_region[r]  = (take[0] && serve_q[0][r]) || (take[1] && serve_q[1][r]);
 
+    // An issue is counted a clock late, which keeps the count adder off the lookup path
+    assign used[r] = used_q[r] + RegionCountW'(issue_region_q[r]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         used_q[r] <= '0;
+        issue_region_q[r] <= 1'b0;
       end else if (clear || drop_region[r]) begin
         used_q[r] <= '0;
+        issue_region_q[r] <= 1'b0;
       end else begin
-        used_q[r] <= used_q[r] + RegionCountW'(issue_region[r]) - RegionCountW'(take_region[r]);
+        used_q[r] <= used_q[r] + RegionCountW'(issue_region_q[r]) - RegionCountW'(take_region[r]);
+        issue_region_q[r] <= issue_region[r];
       end
     end
   end
@@ -208,10 +213,10 @@ module dgs_splat_fetch (
     end
   end
 
-  // LOOKUP ISSUE, one slot per stream, two lookups per clock when the sets sit in different banks
+  // LOOKUP ISSUE, one slot per stream and a tag store copy per stream
   logic [1:0] slot_valid_q, slot_fresh_q, slot_fwd_q, slot_go, slot_bounce, slot_dropped;
   logic [1:0] slot_item, slot_head, slot_hit, slot_pin_ok, slot_victim, slot_can, slot_write;
-  logic [1:0] slot_miss, slot_lose;
+  logic [1:0] slot_miss, slot_lose, slot_yield, miss_go;
   lookup_t [1:0] slot_q;
   logic [1:0][SetW-1:0] slot_set_q;
   set_t [1:0] slot_tags_q, slot_tags, slot_fwd_data_q, slot_next;
@@ -220,37 +225,27 @@ module dgs_splat_fetch (
   lookup_t [1:0] held_q, source;
   logic [1:0][ItemW-1:0] item_count_q;
   logic [1:0][SetW-1:0] source_set;
-  logic first;
+  logic [1:0][FillW-1:0] slot_fill;
+  logic lead, cur_done;
   logic [WayW-1:0] rot_q;
   logic miss_space;
   logic [1:0] queue_push;
 
-  // tag banks
-  logic [TagBanks-1:0] tag_we, tag_re;
-  logic [TagBanks-1:0][BankSetW-1:0] tag_waddr, tag_raddr;
-  set_t [TagBanks-1:0] tag_wdata, tag_rdata;
+  // tag banks, one copy per reading stream
+  logic [TagBanks-1:0] tag_we;
+  logic [1:0][TagBanks-1:0] tag_re;
+  logic [TagBanks-1:0][BankSetW-1:0] tag_waddr;
+  logic [1:0][TagBanks-1:0][BankSetW-1:0] tag_raddr;
+  set_t [TagBanks-1:0] tag_wdata;
+  set_t [1:0][TagBanks-1:0] tag_rdata;
 
-  // The next tile's stream goes first while the current region is within LeadMargin of its cap
-  // or holds its whole tile, so that the next tile starts with a deep run-ahead and the tile
-  // after next never delays it. The choice is a clock old, which is harmless because it only
-  // orders the two streams.
-  logic next_first_q;
-  logic [RegionW-1:0] next_region;
-
-  assign next_region = region_step(cur_region_q, 2'd1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_first_q <= 1'b0;
-    end else begin
-      next_first_q <= (10'(used_q[next_region]) < cap) &&
-          (((10'(used_q[cur_region_q]) + 10'(LeadMargin)) >= cap) || ended_q[cur_region_q]);
-    end
-  end
-
-  // A held retry of the next tile goes second, so that it cannot shut out the tile after next
-  assign first = (cur_seq_q[0] ^ next_first_q) ^
-      (held_valid_q[cur_seq_q[0] ^ next_first_q] && !held_valid_q[!(cur_seq_q[0] ^ next_first_q)]);
+  // The current tile's stream leads until it has passed its TokEnd, and then carries the tile
+  // after next, so the next tile's stream leads. A stream that leads is never held back by the
+  // other one. A held retry of the next tile lets the tile after next lead, so that it cannot
+  // shut it out.
+  assign cur_done = ended_q[cur_region_q];
+  assign lead = cur_seq_q[0] ^
+      (cur_done && !(held_valid_q[!cur_seq_q[0]] && !held_valid_q[cur_seq_q[0]]));
 
   for (genvar p = 0; p < 2; p++) begin : g_source
     tile_seq_t seq;
@@ -268,7 +263,7 @@ module dgs_splat_fetch (
     assign region = region_step(cur_region_q, offset);
     // A held token already has its place in the region
     assign room = held_valid_q[p] || ((source[p].tok.kind == TokItem) ?
-        (10'(used_q[region]) < cap) : (used_q[region] < RegionCountW'(RegionEntries)));
+        (10'(used[region]) < cap) : (used[region] < RegionCountW'(RegionEntries)));
     for (genvar r = 0; r < Regions; r++) begin : g_to
       assign issue_to[p][r] = issue[p] && !held_valid_q[p] && (region == RegionW'(r));
     end
@@ -276,15 +271,11 @@ module dgs_splat_fetch (
         !drop_half[p] && !sweep_q && !clear;
     // A bounced lookup goes back through the held register before the next token of its stream
     assign slot_free[p] = !slot_valid_q[p] || slot_go[p];
-    // The other slot must not hold the same set, or one of the two updates would be lost
-    assign clash[p] = slot_valid_q[!p] && (slot_set_q[!p] == source_set[p]);
-  end
-
-  // Both streams may issue in one clock unless they read the same bank
-  always_comb begin
-    issue[first] = want[first] && slot_free[first] && !clash[first];
-    issue[!first] = want[!first] && slot_free[!first] && !clash[!first] &&
-        !(issue[first] && (source_set[first][TagBankW-1:0] == source_set[!first][TagBankW-1:0]));
+    // Two slots must not hold the same set, or one of the two updates would be lost. The
+    // stream that leads takes the set, and a slot of the other stream that holds it yields.
+    assign clash[p] = (1'(p) != lead) && ((slot_valid_q[!p] && (slot_set_q[!p] == source_set[p])) ||
+        (want[!p] && (source_set[!p] == source_set[p])));
+    assign issue[p] = want[p] && slot_free[p] && !clash[p];
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_pop
@@ -342,47 +333,55 @@ module dgs_splat_fetch (
     end
   end
 
-  // TAG STORE, banked by the low set bits
+  // TAG STORE, banked by the low set bits, both copies take every write
   for (genvar b = 0; b < TagBanks; b++) begin : g_tags
-    logic [1:0] reader, writer;
+    logic [1:0] writer;
+    logic select;
 
-    assign reader[0] = issue[0] && (source_set[0][TagBankW-1:0] == TagBankW'(b));
-    assign reader[1] = issue[1] && (source_set[1][TagBankW-1:0] == TagBankW'(b));
-    assign tag_re[b] = (reader != '0);
-    assign tag_raddr[b] = reader[1] ? source_set[1][SetW-1:TagBankW] :
-        source_set[0][SetW-1:TagBankW];
     assign writer[0] = slot_write[0] && (slot_set_q[0][TagBankW-1:0] == TagBankW'(b));
     assign writer[1] = slot_write[1] && (slot_set_q[1][TagBankW-1:0] == TagBankW'(b));
     assign tag_we[b] = sweep_q || (writer != '0);
-    assign tag_waddr[b] = sweep_q ? sweep_set_q : writer[1] ? slot_set_q[1][SetW-1:TagBankW] :
+    assign select = slot_claim[1] && (slot_set_q[1][TagBankW-1:0] == TagBankW'(b)) &&
+        !(slot_claim[0] && (slot_set_q[0][TagBankW-1:0] == TagBankW'(b)) && !lead);
+    assign tag_waddr[b] = sweep_q ? sweep_set_q : select ? slot_set_q[1][SetW-1:TagBankW] :
         slot_set_q[0][SetW-1:TagBankW];
-    assign tag_wdata[b] = sweep_q ? '0 : writer[1] ? slot_next[1] : slot_next[0];
+    assign tag_wdata[b] = sweep_q ? '0 : select ? slot_next[1] : slot_next[0];
 
-    dgs_ram_1r1w #(
-        .Width($bits(set_t)),
-        .Depth(BankSets)
-    ) u_tags (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (tag_we[b]),
-        .waddr_i(tag_waddr[b]),
-        .wdata_i(tag_wdata[b]),
-        .re_i   (tag_re[b]),
-        .raddr_i(tag_raddr[b]),
-        .rdata_o(tag_rdata[b])
-    );
+    for (genvar c = 0; c < 2; c++) begin : g_copy
+      // A stream reads whenever it has a token, so the read does not wait for the lookup result
+      assign tag_re[c][b] = want[c] && (source_set[c][TagBankW-1:0] == TagBankW'(b));
+      assign tag_raddr[c][b] = source_set[c][SetW-1:TagBankW];
 
-    `DGS_ASSERT_NEVER(two_readers, reader == 2'b11, clk_i, rst_ni)
+      dgs_ram_1r1w #(
+          .Width($bits(set_t)),
+          .Depth(BankSets)
+      ) u_tags (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .we_i   (tag_we[b]),
+          .waddr_i(tag_waddr[b]),
+          .wdata_i(tag_wdata[b]),
+          .re_i   (tag_re[c][b]),
+          .raddr_i(tag_raddr[c][b]),
+          .rdata_o(tag_rdata[c][b])
+      );
+    end
+
     `DGS_ASSERT_NEVER(two_writers, writer == 2'b11, clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(write_select, !sweep_q && (writer != '0) && (select != writer[1]), clk_i,
+                      rst_ni)
   end
 
   // LOOKUP SLOTS
+  logic [1:0][1:0] slot_match;  // slot holds the set that a stream reads
+  logic [1:0] slot_claim;  // slot may write its tag bank in this clock
+
   for (genvar p = 0; p < 2; p++) begin : g_slot
     logic [TagBankW-1:0] bank;
 
     assign bank = slot_set_q[p][TagBankW-1:0];
     assign slot_tags[p] = !slot_fresh_q[p] ? slot_tags_q[p] :
-        slot_fwd_q[p] ? slot_fwd_data_q[p] : tag_rdata[bank];
+        slot_fwd_q[p] ? slot_fwd_data_q[p] : tag_rdata[p][bank];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -397,10 +396,10 @@ module dgs_splat_fetch (
         slot_fresh_q[p] <= issue[p];
         if (issue[p]) begin
           slot_valid_q[p] <= 1'b1;
-          // A write to the same set in this clock is not seen by the read. The match is taken
-          // from the slots rather than the bank ports to keep it off the tag write path.
-          slot_fwd_q[p] <= (slot_write[0] && (slot_set_q[0] == source_set[p])) ||
-              (slot_write[1] && (slot_set_q[1] == source_set[p]));
+          // A write to the same set in this clock is not seen by the read. The write data is
+          // chosen by the set match alone, because two valid slots never hold one set.
+          slot_fwd_q[p] <= (slot_write[0] && slot_match[0][p]) ||
+              (slot_write[1] && slot_match[1][p]);
         end else if (slot_go[p] || slot_bounce[p]) begin
           slot_valid_q[p] <= 1'b0;
         end
@@ -412,8 +411,7 @@ module dgs_splat_fetch (
       if (issue[p]) begin
         slot_q[p] <= source[p];
         slot_set_q[p] <= source_set[p];
-        slot_fwd_data_q[p] <= (slot_write[1] && (slot_set_q[1] == source_set[p])) ? slot_next[1] :
-            slot_next[0];
+        slot_fwd_data_q[p] <= slot_match[1][p] ? slot_next[1] : slot_next[0];
       end
     end
 
@@ -431,6 +429,7 @@ module dgs_splat_fetch (
         .consumed_i    (consumed_q),
         .issued_i      (issued_q),
         .returned_i    (returned_q),
+        .fill_i        (slot_fill[p]),
         .head_o        (slot_head[p]),
         .hit_o         (slot_hit[p]),
         .pin_ok_o      (slot_pin_ok[p]),
@@ -440,45 +439,94 @@ module dgs_splat_fetch (
     );
 
     assign slot_item[p] = (slot_q[p].tok.kind == TokItem);
+    assign slot_claim[p] = slot_valid_q[p] && slot_item[p] && !slot_dropped[p];
+    assign slot_match[p][0] = slot_valid_q[p] && (slot_set_q[p] == source_set[0]);
+    assign slot_match[p][1] = slot_valid_q[p] && (slot_set_q[p] == source_set[1]);
     assign slot_dropped[p] = (drop_active_q[p] && (slot_q[p].tok.tile.seq == drop_seq_q[p])) ||
         (drop_half[p] && (slot_q[p].tok.tile.seq == term_seq_i));
+    // A lookup of the other stream yields its set to the stream that leads and retries
+    assign slot_yield[p] = (1'(p) != lead) && want[!p] && (source_set[!p] == slot_set_q[p]);
     assign slot_can[p] = slot_valid_q[p] && (slot_dropped[p] || !slot_item[p] ||
-        (slot_pin_ok[p] && (slot_hit[p] || (slot_victim[p] && miss_space))));
+        (!slot_yield[p] && slot_pin_ok[p] && (slot_hit[p] || (slot_victim[p] && miss_space))));
     assign slot_miss[p] = slot_can[p] && !slot_dropped[p] && slot_item[p] && !slot_hit[p];
     assign slot_bounce[p] = slot_valid_q[p] && !slot_can[p] && slot_head[p];
   end
 
-  // One tag write per bank and one miss per clock, the first stream wins
-  always_comb begin
-    slot_lose = '0;
-    if (slot_can[0] && slot_can[1] && slot_item[0] && slot_item[1] && !slot_dropped[0] &&
-        !slot_dropped[1] && ((slot_set_q[0][TagBankW-1:0] == slot_set_q[1][TagBankW-1:0]) ||
-        (slot_miss[0] && slot_miss[1]))) begin
-      slot_lose[!first] = 1'b1;
-    end
-  end
+  // One tag write per bank and clock, the stream that leads wins. The other slot waits even
+  // if the leading one cannot go, which keeps the lookup result out of the write select.
+  logic bank_clash;
+
+  assign bank_clash = (slot_claim == 2'b11) &&
+      (slot_set_q[0][TagBankW-1:0] == slot_set_q[1][TagBankW-1:0]);
+  assign slot_lose[0] = bank_clash && lead;
+  assign slot_lose[1] = bank_clash && !lead;
 
   for (genvar p = 0; p < 2; p++) begin : g_go
     assign slot_go[p] = slot_can[p] && !slot_lose[p];
     assign slot_write[p] = slot_go[p] && slot_item[p] && !slot_dropped[p];
     assign queue_push[p] = slot_go[p] && !slot_dropped[p];
+    assign miss_go[p] = slot_miss[p] && slot_go[p];
   end
 
-  // MISS ALLOCATION
-  logic miss_push;
-  logic miss_port;
-  miss_t miss_in;
-  addr_t rec_base;
-  logic miss_view;
-  gauss_idx_t miss_index;
+  // Fill numbers in lookup order, the stream that leads first
+  assign slot_fill[0] = issued_q + FillW'(lead && miss_go[1]);
+  assign slot_fill[1] = issued_q + FillW'(!lead && miss_go[0]);
 
-  assign miss_push = (slot_miss & slot_go) != '0;
-  assign miss_port = slot_miss[1] && slot_go[1];
-  assign miss_view = slot_q[miss_port].tok.tile.view;
-  assign miss_index = slot_q[miss_port].tok.key[GaussIdxW-1:0];
-  assign rec_base = job_i.view[miss_view].rec2d_base;
-  assign miss_in.addr = rec_base + addr_t'({miss_index, 5'b0});
-  assign miss_in.line = slot_entry[miss_port].line;
+  // MISS ALLOCATION, up to two per clock into a queue per fill-number parity
+  logic [1:0] miss_push, miss_valid, miss_ready, miss_pop;
+  miss_t [1:0] slot_miss_req, miss_in, miss_out;
+  logic req_parity_q;
+  miss_t miss_head;
+
+  addr_t [1:0] rec_base_q;
+
+  // The job is stable long before the sweep ends
+  always_ff @(posedge clk_i) begin
+    rec_base_q[0] <= job_i.view[0].rec2d_base;
+    rec_base_q[1] <= job_i.view[1].rec2d_base;
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_miss_req
+    logic view;
+    gauss_idx_t index;
+
+    assign view = slot_q[p].tok.tile.view;
+    assign index = slot_q[p].tok.key[GaussIdxW-1:0];
+    assign slot_miss_req[p].addr = rec_base_q[view] + addr_t'({index, 5'b0});
+    assign slot_miss_req[p].line = slot_entry[p].line;
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_miss
+    logic [1:0] to;
+    logic [$clog2(MissDepth+1)-1:0] count_unused;
+
+    assign to[0] = miss_go[0] && (slot_fill[0][0] == 1'(k));
+    assign to[1] = miss_go[1] && (slot_fill[1][0] == 1'(k));
+    assign miss_push[k] = (to != '0);
+    assign miss_in[k] = to[1] ? slot_miss_req[1] : slot_miss_req[0];
+    assign miss_pop[k] = req_fire && (req_parity_q == 1'(k));
+
+    dgs_fifo #(
+        .Width($bits(miss_t)),
+        .Depth(MissDepth)
+    ) u_miss (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (clear),
+        .in_valid_i (miss_push[k]),
+        .in_ready_o (miss_ready[k]),
+        .in_data_i  (miss_in[k]),
+        .out_valid_o(miss_valid[k]),
+        .out_ready_i(miss_pop[k]),
+        .out_data_o (miss_out[k]),
+        .count_o    (count_unused)
+    );
+
+    `DGS_ASSERT_NEVER(miss_two_pushes, to == 2'b11, clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(miss_overflow, miss_push[k] && !miss_ready[k], clk_i, rst_ni)
+  end
+
+  assign miss_space = (miss_ready == 2'b11);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,36 +535,29 @@ module dgs_splat_fetch (
     end else if (job_start_i) begin
       rot_q <= '0;
       issued_q <= '0;
-    end else if (miss_push) begin
+    end else if (miss_go != '0) begin
       rot_q <= rot_q + 1'b1;
-      issued_q <= issued_q + 1'b1;
+      issued_q <= issued_q + FillW'(miss_go[0]) + FillW'(miss_go[1]);
     end
   end
 
-  // MISS READS
-  logic miss_valid, fill_space, fill_valid, req_fire, beat_fire;
-  logic [$clog2(MissDepth+1)-1:0] miss_count_unused;
+  // MISS READS, in fill order
+  logic fill_space, fill_valid, req_fire, beat_fire;
   logic [$clog2(FillDepth+1)-1:0] fill_count;
-  miss_t miss_head;
   fill_t fill_head, fill_in;
 
-  dgs_fifo #(
-      .Width($bits(miss_t)),
-      .Depth(MissDepth)
-  ) u_miss (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear),
-      .in_valid_i (miss_push),
-      .in_ready_o (miss_space),
-      .in_data_i  (miss_in),
-      .out_valid_o(miss_valid),
-      .out_ready_i(req_fire),
-      .out_data_o (miss_head),
-      .count_o    (miss_count_unused)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_parity_q <= 1'b0;
+    end else if (clear) begin
+      req_parity_q <= 1'b0;
+    end else if (req_fire) begin
+      req_parity_q <= !req_parity_q;
+    end
+  end
 
-  assign mem_rd_req_valid_o = miss_valid && fill_space && !job_flush_i;
+  assign miss_head = miss_out[req_parity_q];
+  assign mem_rd_req_valid_o = miss_valid[req_parity_q] && fill_space && !job_flush_i;
   assign mem_rd_req_o.addr = miss_head.addr;
   assign mem_rd_req_o.len = '0;
   assign mem_rd_req_o.narrow = 1'b1;
@@ -655,8 +696,8 @@ module dgs_splat_fetch (
     `DGS_ASSERT_NEVER(region_two_pushes, slot_to[0][r] && slot_to[1][r], clk_i, rst_ni)
     `DGS_ASSERT_NEVER(region_two_halves, serve_q[0][r] && serve_q[1][r], clk_i, rst_ni)
     `DGS_ASSERT_NEVER(region_pop_empty, region_pop[r] && !region_valid[r], clk_i, rst_ni)
-    `DGS_ASSERT(region_in_range, used_q[r] <= RegionCountW'(RegionEntries), clk_i, rst_ni)
-    `DGS_ASSERT_NEVER(region_used_underflow, take_region[r] && (used_q[r] == '0) && !clear, clk_i,
+    `DGS_ASSERT(region_in_range, used[r] <= RegionCountW'(RegionEntries), clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(region_used_underflow, take_region[r] && (used[r] == '0) && !clear, clk_i,
                       rst_ni)
   end
 
@@ -769,11 +810,10 @@ module dgs_splat_fetch (
 
   // IDLE
   assign idle_o = !sweep_q && (in_valid == '0) && (held_valid_q == '0) && (slot_valid_q == '0) &&
-      (used_q == '0) && !miss_valid && !fill_valid && (fill_count == '0);
+      (used == '0) && (miss_valid == '0) && !fill_valid && (fill_count == '0);
 
   logic unused_inputs;
-  assign unused_inputs = ^{job_i, mem_rd_beat_i.last, miss_count_unused, in_count_unused,
-                          out_space_unused};
+  assign unused_inputs = ^{job_i, mem_rd_beat_i.last, in_count_unused, out_space_unused};
 
   // ASSERTIONS
   logic req_stall;
@@ -781,7 +821,7 @@ module dgs_splat_fetch (
   `DGS_ASSERT(req_hold, req_stall |=> (job_flush_i || (mem_rd_req_valid_o && $stable(mem_rd_req_o)
                         )), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(beat_unexpected, mem_rd_valid_i && !fill_valid, clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(fill_overrun, FillW'(issued_q - returned_q) > FillW'(MissDepth + FillDepth + 1),
+  `DGS_ASSERT_NEVER(fill_overrun, FillW'(issued_q - returned_q) > FillW'(2 * MissDepth + FillDepth + 2),
                     clk_i, rst_ni)
   `DGS_ASSERT_NEVER(issue_during_sweep, (issue != '0) && sweep_q, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(same_set_in_slots, (slot_valid_q == 2'b11) && (slot_set_q[0] == slot_set_q[1]),

@@ -18,6 +18,7 @@ module dgs_splat_lookup
     input  logic      [ItemW-1:0] consumed_i,
     input  logic      [FillW-1:0] issued_i,
     input  logic      [FillW-1:0] returned_i,
+    input  logic      [FillW-1:0] fill_i,          // number of a fill issued by this lookup
     output logic                  head_o,          // lookup of a later tile, not the current one
     output logic                  hit_o,
     output logic                  pin_ok_o,
@@ -112,7 +113,7 @@ module dgs_splat_lookup
       tags_next_o[victim].valid = 1'b1;
       tags_next_o[victim].pend = 1'b1;
       tags_next_o[victim].tag = tag;
-      tags_next_o[victim].fill = issued_i;
+      tags_next_o[victim].fill = fill_i;
       tags_next_o[victim].user_seq = tok.tile.seq;
       tags_next_o[victim].user_idx = look_i.idx;
     end
@@ -123,7 +124,7 @@ module dgs_splat_lookup
     entry_o.tile = tok.tile;
     entry_o.line = hit_o ? {set_i, hit_way} : {set_i, victim};
     entry_o.wait_fill = (tok.kind != TokItem) ? 1'b0 : hit_o ? busy[hit_way] : 1'b1;
-    entry_o.fill = hit_o ? tags_i[hit_way].fill : issued_i;
+    entry_o.fill = hit_o ? tags_i[hit_way].fill : fill_i;
   end
 
   logic unused_key;

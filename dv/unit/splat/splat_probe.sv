@@ -54,7 +54,7 @@ module dgs_splat_probe;
                                      tb_top.u_dut.u_splat_fetch.returned_q));
         automatic
         int
-        used = int'(tb_top.u_dut.u_splat_fetch.used_q[tb_top.u_dut.u_splat_fetch.cur_region_q]);
+        used = int'(tb_top.u_dut.u_splat_fetch.used[tb_top.u_dut.u_splat_fetch.cur_region_q]);
         lost_fill++;
         if (!waiting_q) episodes++;
         if (cur == 0) first_tile_fill++;
@@ -84,7 +84,7 @@ module dgs_splat_probe;
     end else if (tb_top.u_dut.u_splat_fetch.in_valid[h] &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[h].tile.seq == cur) &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[h].kind == TokItem) &&
-                 (10'(tb_top.u_dut.u_splat_fetch.used_q[tb_top.u_dut.u_splat_fetch.cur_region_q])
+                 (10'(tb_top.u_dut.u_splat_fetch.used[tb_top.u_dut.u_splat_fetch.cur_region_q])
                   >= tb_top.u_dut.u_splat_fetch.cap)) begin
       cur_capped++;
     end
@@ -99,8 +99,8 @@ module dgs_splat_probe;
     end else if (tb_top.u_dut.u_splat_fetch.in_valid[q] &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[q].tile.seq == cur + 1'b1) &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[q].kind == TokItem) &&
-                 (10'(tb_top.u_dut.u_splat_fetch.used_q[
-                  tb_top.u_dut.u_splat_fetch.next_region]) >= tb_top.u_dut.u_splat_fetch.cap)) begin
+                 (10'(tb_top.u_dut.u_splat_fetch.used[
+                  tb_top.u_dut.u_splat_fetch.cur_region_q == 2 ? 0 : tb_top.u_dut.u_splat_fetch.cur_region_q + 1]) >= tb_top.u_dut.u_splat_fetch.cap)) begin
       next_capped++;
     end else if (!tb_top.u_dut.u_splat_fetch.in_valid[q] && (cur != 0 || tb_top.u_dut.perf_work)) begin
       next_no_key++;
