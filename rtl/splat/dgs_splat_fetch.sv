@@ -213,19 +213,28 @@ module dgs_splat_fetch (
     end
   end
 
-  // LOOKUP ISSUE, one slot per stream and a tag store copy per stream
-  logic [1:0] slot_valid_q, slot_fresh_q, slot_fwd_q, slot_go, slot_bounce, slot_dropped;
-  logic [1:0] slot_item, slot_head, slot_hit, slot_pin_ok, slot_victim, slot_can, slot_write;
-  logic [1:0] slot_miss, slot_lose, slot_yield, miss_go;
+  // LOOKUP ISSUE
+  // Each stream has a read stage and a slot behind it, and a tag store copy of its own. The
+  // read stage takes the set from the tag RAM and the slot resolves the lookup from the way
+  // state that was taken as the lookup entered it.
+  logic [1:0] read_valid_q, read_fresh_q, read_fwd_q, read_move, read_free;
+  lookup_t [1:0] read_q;
+  logic [1:0][SetW-1:0] read_set_q;
+  set_t [1:0] read_tags_q, read_fwd_data_q, read_tags;
+  logic [1:0] slot_valid_q, slot_go, slot_free, slot_dropped, slot_item, slot_head, slot_hit;
+  logic [1:0] slot_pin_ok, slot_victim, slot_can, slot_write, slot_miss, slot_lose, slot_claim;
+  logic [1:0] miss_go;
   lookup_t [1:0] slot_q;
   logic [1:0][SetW-1:0] slot_set_q;
-  set_t [1:0] slot_tags_q, slot_tags, slot_fwd_data_q, slot_next;
+  set_t [1:0] slot_tags_q, slot_next;
+  way_state_t [1:0] slot_state_q;
   entry_t [1:0] slot_entry;
-  logic [1:0] held_valid_q, want, issue, slot_free, clash;
-  lookup_t [1:0] held_q, source;
+  logic [1:0] want, issue;
+  lookup_t [1:0] source;
   logic [1:0][ItemW-1:0] item_count_q;
   logic [1:0][SetW-1:0] source_set;
   logic [1:0][FillW-1:0] slot_fill;
+  logic [FillW-1:0] issued_bound;
   logic lead, cur_done;
   logic [WayW-1:0] rot_q;
   logic miss_space;
@@ -240,12 +249,10 @@ module dgs_splat_fetch (
   set_t [1:0][TagBanks-1:0] tag_rdata;
 
   // The current tile's stream leads until it has passed its TokEnd, and then carries the tile
-  // after next, so the next tile's stream leads. A stream that leads is never held back by the
-  // other one. A held retry of the next tile lets the tile after next lead, so that it cannot
-  // shut it out.
+  // after next, so the next tile's stream leads. The stream that leads is never held back by
+  // the other one.
   assign cur_done = ended_q[cur_region_q];
-  assign lead = cur_seq_q[0] ^
-      (cur_done && !(held_valid_q[!cur_seq_q[0]] && !held_valid_q[cur_seq_q[0]]));
+  assign lead = cur_seq_q[0] ^ cur_done;
 
   for (genvar p = 0; p < 2; p++) begin : g_source
     tile_seq_t seq;
@@ -253,82 +260,41 @@ module dgs_splat_fetch (
     logic [1:0] offset;
     logic [RegionW-1:0] region;
 
-    assign source[p].tok = held_valid_q[p] ? held_q[p].tok : in_tok[p];
-    assign source[p].idx = held_valid_q[p] ? held_q[p].idx :
-        ((in_tok[p].kind == TokItem) ? item_count_q[p] : '0);
+    assign source[p].tok = in_tok[p];
+    assign source[p].idx = (in_tok[p].kind == TokItem) ? item_count_q[p] : '0;
     assign source_set[p] = set_of(source[p].tok.tile.view, source[p].tok.key[SetW-1:0]);
     assign seq = source[p].tok.tile.seq;
     assign in_window = (seq == cur_seq_q) || (seq == next_seq_q) || (seq == after_seq_q);
     assign offset = (seq == cur_seq_q) ? 2'd0 : (seq == next_seq_q) ? 2'd1 : 2'd2;
     assign region = region_step(cur_region_q, offset);
-    // A held token already has its place in the region
-    assign room = held_valid_q[p] || ((source[p].tok.kind == TokItem) ?
-        (10'(used[region]) < cap) : (used[region] < RegionCountW'(RegionEntries)));
+    assign room = (source[p].tok.kind == TokItem) ? (10'(used[region]) < cap) :
+        (used[region] < RegionCountW'(RegionEntries));
     for (genvar r = 0; r < Regions; r++) begin : g_to
-      assign issue_to[p][r] = issue[p] && !held_valid_q[p] && (region == RegionW'(r));
+      assign issue_to[p][r] = issue[p] && (region == RegionW'(r));
     end
-    assign want[p] = (held_valid_q[p] || (in_valid[p] && !in_discard[p])) && in_window && room &&
-        !drop_half[p] && !sweep_q && !clear;
-    // A bounced lookup goes back through the held register before the next token of its stream
+    assign want[p] = in_valid[p] && !in_discard[p] && in_window && room && !drop_half[p] &&
+        !sweep_q && !clear;
     assign slot_free[p] = !slot_valid_q[p] || slot_go[p];
-    // Two slots must not hold the same set, or one of the two updates would be lost. The
-    // stream that leads takes the set, and a slot of the other stream that holds it yields.
-    assign clash[p] = (1'(p) != lead) && ((slot_valid_q[!p] && (slot_set_q[!p] == source_set[p])) ||
-        (want[!p] && (source_set[!p] == source_set[p])));
-    assign issue[p] = want[p] && slot_free[p] && !clash[p];
-  end
-
-  for (genvar p = 0; p < 2; p++) begin : g_pop
-    assign in_pop[p] = in_discard[p] || (issue[p] && !held_valid_q[p]);
-  end
-
-  // The region's tile has handed its last token to the lookup
-  for (genvar r = 0; r < Regions; r++) begin : g_ended
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ended_q[r] <= 1'b0;
-      end else if (clear || (advance && (cur_region_q == RegionW'(r)))) begin
-        ended_q[r] <= 1'b0;
-      end else if ((issue_to[0][r] && (in_tok[0].kind == TokEnd)) ||
-                   (issue_to[1][r] && (in_tok[1].kind == TokEnd))) begin
-        ended_q[r] <= 1'b1;
-      end
-    end
+    assign read_move[p] = read_valid_q[p] && slot_free[p];
+    assign read_free[p] = !read_valid_q[p] || read_move[p];
+    assign issue[p] = want[p] && read_free[p];
+    assign in_pop[p] = in_discard[p] || issue[p];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       item_count_q <= '0;
-      held_valid_q <= '0;
     end else if (clear) begin
       item_count_q <= '0;
-      held_valid_q <= '0;
     end else begin
       for (int p = 0; p < 2; p++) begin
-        if (issue[p] && !held_valid_q[p]) begin
+        if (issue[p]) begin
           if (in_tok[p].kind == TokStart) begin
             item_count_q[p] <= '0;
           end else if (in_tok[p].kind == TokItem) begin
             item_count_q[p] <= item_count_q[p] + 1'b1;
           end
         end
-        if (issue[p]) begin
-          held_valid_q[p] <= 1'b0;
-        end
-        if (drop_half[p] && held_valid_q[p] && (held_q[p].tok.tile.seq == term_seq_i)) begin
-          held_valid_q[p] <= 1'b0;
-        end
-        if (slot_bounce[p]) begin
-          held_valid_q[p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < 2; p++) begin
-      if (slot_bounce[p]) begin
-        held_q[p] <= slot_q[p];
       end
     end
   end
@@ -372,46 +338,83 @@ module dgs_splat_fetch (
                       rst_ni)
   end
 
-  // LOOKUP SLOTS
-  logic [1:0][1:0] slot_match;  // slot holds the set that a stream reads
-  logic [1:0] slot_claim;  // slot may write its tag bank in this clock
+  // Every copy of a set that a stage holds takes the writes of both slots, so two streams can
+  // look up one set at once. Two slots never write one set in a clock, as they share its bank.
+  function automatic set_t snoop(set_t tags, logic [SetW-1:0] set, logic [1:0] write,
+                                 logic [1:0][SetW-1:0] write_set, set_t [1:0] write_data);
+    set_t result;
+    result = tags;
+    for (int k = 0; k < 2; k++) begin
+      if (write[k] && (write_set[k] == set)) begin
+        result = write_data[k];
+      end
+    end
+    return result;
+  endfunction
 
+  assign issued_bound = issued_q + FillW'(2);
+
+  // READ STAGES AND SLOTS
   for (genvar p = 0; p < 2; p++) begin : g_slot
     logic [TagBankW-1:0] bank;
+    set_t read_now, slot_now;
+    way_state_t read_state, slot_state;
 
-    assign bank = slot_set_q[p][TagBankW-1:0];
-    assign slot_tags[p] = !slot_fresh_q[p] ? slot_tags_q[p] :
-        slot_fwd_q[p] ? slot_fwd_data_q[p] : tag_rdata[p][bank];
+    assign bank = read_set_q[p][TagBankW-1:0];
+    assign read_tags[p] = !read_fresh_q[p] ? read_tags_q[p] :
+        read_fwd_q[p] ? read_fwd_data_q[p] : tag_rdata[p][bank];
+    assign read_now = snoop(read_tags[p], read_set_q[p], slot_write, slot_set_q, slot_next);
+    assign slot_now = snoop(slot_tags_q[p], slot_set_q[p], slot_write, slot_set_q, slot_next);
+    assign read_state = state_of(read_now, tag_of(read_q[p].tok), cur_seq_q, consumed_q,
+                                 issued_bound, returned_q);
+    assign slot_state = state_of(slot_now, tag_of(slot_q[p].tok), cur_seq_q, consumed_q,
+                                 issued_bound, returned_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        read_valid_q[p] <= 1'b0;
+        read_fresh_q[p] <= 1'b0;
+        read_fwd_q[p] <= 1'b0;
         slot_valid_q[p] <= 1'b0;
-        slot_fresh_q[p] <= 1'b0;
-        slot_fwd_q[p]   <= 1'b0;
       end else if (clear) begin
+        read_valid_q[p] <= 1'b0;
+        read_fresh_q[p] <= 1'b0;
+        read_fwd_q[p] <= 1'b0;
         slot_valid_q[p] <= 1'b0;
-        slot_fresh_q[p] <= 1'b0;
-        slot_fwd_q[p]   <= 1'b0;
       end else begin
-        slot_fresh_q[p] <= issue[p];
+        read_fresh_q[p] <= issue[p];
         if (issue[p]) begin
+          read_valid_q[p] <= 1'b1;
+          // A write to the same set in this clock is not seen by the read
+          read_fwd_q[p] <= (slot_write[0] && (slot_set_q[0] == source_set[p])) ||
+              (slot_write[1] && (slot_set_q[1] == source_set[p]));
+        end else if (read_move[p]) begin
+          read_valid_q[p] <= 1'b0;
+        end
+        if (read_move[p]) begin
           slot_valid_q[p] <= 1'b1;
-          // A write to the same set in this clock is not seen by the read. The write data is
-          // chosen by the set match alone, because two valid slots never hold one set.
-          slot_fwd_q[p] <= (slot_write[0] && slot_match[0][p]) ||
-              (slot_write[1] && slot_match[1][p]);
-        end else if (slot_go[p] || slot_bounce[p]) begin
+        end else if (slot_go[p]) begin
           slot_valid_q[p] <= 1'b0;
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      slot_tags_q[p] <= slot_tags[p];
+      read_tags_q[p] <= read_now;
       if (issue[p]) begin
-        slot_q[p] <= source[p];
-        slot_set_q[p] <= source_set[p];
-        slot_fwd_data_q[p] <= slot_match[1][p] ? slot_next[1] : slot_next[0];
+        read_q[p] <= source[p];
+        read_set_q[p] <= source_set[p];
+        read_fwd_data_q[p] <= (slot_write[1] && (slot_set_q[1] == source_set[p])) ? slot_next[1] :
+            slot_next[0];
+      end
+      if (read_move[p]) begin
+        slot_q[p] <= read_q[p];
+        slot_set_q[p] <= read_set_q[p];
+        slot_tags_q[p] <= read_now;
+        slot_state_q[p] <= read_state;
+      end else begin
+        slot_tags_q[p] <= slot_now;
+        slot_state_q[p] <= slot_state;
       end
     end
 
@@ -419,16 +422,13 @@ module dgs_splat_fetch (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .valid_i       (slot_valid_q[p]),
-        .tags_i        (slot_tags[p]),
+        .tags_i        (slot_tags_q[p]),
+        .state_i       (slot_state_q[p]),
         .look_i        (slot_q[p]),
         .set_i         (slot_set_q[p]),
         .rotate_i      (rot_q),
         .cur_seq_i     (cur_seq_q),
-        .next_seq_i    (next_seq_q),
         .after_seq_i   (after_seq_q),
-        .consumed_i    (consumed_q),
-        .issued_i      (issued_q),
-        .returned_i    (returned_q),
         .fill_i        (slot_fill[p]),
         .head_o        (slot_head[p]),
         .hit_o         (slot_hit[p]),
@@ -440,16 +440,20 @@ module dgs_splat_fetch (
 
     assign slot_item[p] = (slot_q[p].tok.kind == TokItem);
     assign slot_claim[p] = slot_valid_q[p] && slot_item[p] && !slot_dropped[p];
-    assign slot_match[p][0] = slot_valid_q[p] && (slot_set_q[p] == source_set[0]);
-    assign slot_match[p][1] = slot_valid_q[p] && (slot_set_q[p] == source_set[1]);
     assign slot_dropped[p] = (drop_active_q[p] && (slot_q[p].tok.tile.seq == drop_seq_q[p])) ||
         (drop_half[p] && (slot_q[p].tok.tile.seq == term_seq_i));
-    // A lookup of the other stream yields its set to the stream that leads and retries
-    assign slot_yield[p] = (1'(p) != lead) && want[!p] && (source_set[!p] == slot_set_q[p]);
     assign slot_can[p] = slot_valid_q[p] && (slot_dropped[p] || !slot_item[p] ||
-        (!slot_yield[p] && slot_pin_ok[p] && (slot_hit[p] || (slot_victim[p] && miss_space))));
+        (slot_pin_ok[p] && (slot_hit[p] || (slot_victim[p] && miss_space))));
     assign slot_miss[p] = slot_can[p] && !slot_dropped[p] && slot_item[p] && !slot_hit[p];
-    assign slot_bounce[p] = slot_valid_q[p] && !slot_can[p] && slot_head[p];
+
+    // The way state is a clock old, so the victim is checked against the live fill counters
+    way_t victim_way;
+
+    assign victim_way = slot_tags_q[p][slot_entry[p].line[WayW-1:0]];
+    `DGS_ASSERT_NEVER(victim_in_flight,
+                      slot_write[p] && !slot_hit[p] && victim_way.valid && victim_way.pend &&
+                      fill_busy(victim_way.fill, issued_q, returned_q),
+                      clk_i, rst_ni)
   end
 
   // One tag write per bank and clock, the stream that leads wins. The other slot waits even
@@ -659,6 +663,20 @@ module dgs_splat_fetch (
     end
   end
 
+  // The region's tile has passed its last token through the lookup
+  for (genvar r = 0; r < Regions; r++) begin : g_ended
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ended_q[r] <= 1'b0;
+      end else if (clear || (advance && (cur_region_q == RegionW'(r)))) begin
+        ended_q[r] <= 1'b0;
+      end else if ((slot_to[0][r] && (slot_q[0].tok.kind == TokEnd)) ||
+                   (slot_to[1][r] && (slot_q[1].tok.kind == TokEnd))) begin
+        ended_q[r] <= 1'b1;
+      end
+    end
+  end
+
   for (genvar r = 0; r < Regions; r++) begin : g_region
     assign region_flush[r] = clear || drop_region[r];
 
@@ -809,7 +827,7 @@ module dgs_splat_fetch (
   end
 
   // IDLE
-  assign idle_o = !sweep_q && (in_valid == '0) && (held_valid_q == '0) && (slot_valid_q == '0) &&
+  assign idle_o = !sweep_q && (in_valid == '0) && (read_valid_q == '0) && (slot_valid_q == '0) &&
       (used == '0) && (miss_valid == '0) && !fill_valid && (fill_count == '0);
 
   logic unused_inputs;
@@ -824,15 +842,18 @@ module dgs_splat_fetch (
   `DGS_ASSERT_NEVER(fill_overrun, FillW'(issued_q - returned_q) > FillW'(2 * MissDepth + FillDepth + 2),
                     clk_i, rst_ni)
   `DGS_ASSERT_NEVER(issue_during_sweep, (issue != '0) && sweep_q, clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(same_set_in_slots, (slot_valid_q == 2'b11) && (slot_set_q[0] == slot_set_q[1]),
-                    clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(same_set_written_twice,
+                    (slot_write == 2'b11) && (slot_set_q[0] == slot_set_q[1]), clk_i, rst_ni)
 
   // Later tiles hold at most Ways - 1 ways of a written set, the tile after next Ways - 2
-  function automatic logic [2:0] held_from(set_t set, tile_seq_t first_seq, tile_seq_t last_seq);
-    logic [2:0] count;
+  localparam int unsigned PinW = $clog2(Ways + 1);
+
+  function automatic logic [PinW-1:0] held_from(set_t set, tile_seq_t first_seq,
+                                                tile_seq_t last_seq);
+    logic [PinW-1:0] count;
     count = '0;
     for (int w = 0; w < Ways; w++) begin
-      count = count + 3'(set[w].valid && ((set[w].user_seq == first_seq) ||
+      count = count + PinW'(set[w].valid && ((set[w].user_seq == first_seq) ||
                                           (set[w].user_seq == last_seq)));
     end
     return count;
@@ -840,9 +861,9 @@ module dgs_splat_fetch (
 
   for (genvar p = 0; p < 2; p++) begin : g_pin_check
     `DGS_ASSERT_NEVER(later_pins, slot_write[p] && (held_from(slot_next[p], next_seq_q, after_seq_q
-                      ) > 3'(Ways - 1)), clk_i, rst_ni)
+                      ) > PinW'(Ways - 1)), clk_i, rst_ni)
     `DGS_ASSERT_NEVER(after_pins, slot_write[p] && (held_from(slot_next[p], after_seq_q, after_seq_q
-                      ) > 3'(Ways - 2)), clk_i, rst_ni)
+                      ) > PinW'(Ways - 2)), clk_i, rst_ni)
     `DGS_ASSERT_NEVER(push_out_of_window,
                       queue_push[p] && (slot_q[p].tok.tile.seq != cur_seq_q) &&
                       (slot_q[p].tok.tile.seq != next_seq_q) &&

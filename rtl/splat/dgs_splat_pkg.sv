@@ -24,6 +24,16 @@ package dgs_splat_pkg;
 
   typedef way_t [Ways-1:0] set_t;
 
+  // State of the ways of a set for one lookup, taken a clock before it is used
+  typedef struct packed {
+    logic [Ways-1:0] valid;
+    logic [Ways-1:0] match;
+    logic [Ways-1:0] busy;        // fill outstanding
+    logic [Ways-1:0] free;
+    logic [Ways-1:0] held_later;  // last reader is the next tile or the one after
+    logic [Ways-1:0] held_after;  // last reader is the tile after next
+  } way_state_t;
+
   typedef struct packed {
     tok_e             kind;
     tile_t            tile;
@@ -42,6 +52,35 @@ package dgs_splat_pkg;
   function automatic logic fill_busy(logic [FillW-1:0] id, logic [FillW-1:0] issued,
                                      logic [FillW-1:0] returned);
     return (FillW'(id - returned) < FillW'(issued - returned));
+  endfunction
+
+  // A way state that is a clock old errs on the safe side. Fills only return and the raster
+  // only moves on, so an old state shows more busy, held and unconsumed ways. The fills of the
+  // current clock are covered by the issued bound, which is two ahead of the fill counter.
+  function automatic way_state_t state_of(set_t set, logic [TagW-1:0] tag, tile_seq_t cur_seq,
+                                          logic [ItemW-1:0] consumed,
+                                          logic [FillW-1:0] issued_bound,
+                                          logic [FillW-1:0] returned);
+    way_state_t state;
+    tile_seq_t next_seq, after_seq;
+    next_seq  = cur_seq + 1'b1;
+    after_seq = cur_seq + 2'd2;
+    for (int w = 0; w < Ways; w++) begin
+      logic taken;
+      state.valid[w] = set[w].valid;
+      state.match[w] = set[w].valid && (set[w].tag == tag);
+      state.busy[w] = set[w].valid && set[w].pend && fill_busy(set[w].fill, issued_bound, returned);
+      taken = (set[w].user_seq < cur_seq) ||
+          ((set[w].user_seq == cur_seq) && (set[w].user_idx < consumed));
+      state.free[w] = !set[w].valid || (!state.busy[w] && taken);
+      state.held_after[w] = set[w].valid && (set[w].user_seq == after_seq);
+      state.held_later[w] = state.held_after[w] || (set[w].valid && (set[w].user_seq == next_seq));
+    end
+    return state;
+  endfunction
+
+  function automatic logic [TagW-1:0] tag_of(key_tok_t tok);
+    return {tok.tile.view, tok.key[GaussIdxW-1:SetW]};
   endfunction
 
   // Set from the low index bits, the tag keeps the view and the high bits

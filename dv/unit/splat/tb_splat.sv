@@ -280,9 +280,10 @@ module tb_splat;
       terms_three++;
     end
     for (int p = 0; p < 2; p++) begin
-      if (u_dut.slot_bounce[p] && (u_dut.slot_q[p].tok.tile.seq == u_dut.after_seq_q)) begin
+      if (u_dut.slot_valid_q[p] && !u_dut.slot_pin_ok[p] &&
+          (u_dut.slot_q[p].tok.tile.seq == u_dut.after_seq_q)) begin
         bounce_after++;
-      end else if (u_dut.slot_bounce[p]) begin
+      end else if (u_dut.slot_valid_q[p] && !u_dut.slot_pin_ok[p]) begin
         bounce_next++;
       end
     end
@@ -384,10 +385,16 @@ module tb_splat;
         $error("%s: watchdog after %0d cycles, raster at tile %0d of %0d", name, Watchdog, cur,
                n_tiles);
         $display(
-            "state: mem %0d used %0d %0d %0d in %b held %b slots %b miss %b fill %0d cur %0d send %0d/%0d %0d/%0d",
+            "state: mem %0d used %0d %0d %0d in %b read %b slots %b miss %b fill %0d cur %0d send %0d/%0d %0d/%0d",
             q_addr.size(), u_dut.used_q[0], u_dut.used_q[1], u_dut.used_q[2], u_dut.in_valid,
-            u_dut.held_valid_q, u_dut.slot_valid_q, u_dut.miss_valid, u_dut.fill_count,
+            u_dut.read_valid_q, u_dut.slot_valid_q, u_dut.miss_valid, u_dut.fill_count,
             u_dut.cur_seq_q, send_tile[0], send_pos[0], send_tile[1], send_pos[1]);
+        for (int p = 0; p < 2; p++) begin
+          $display("DBG slot %0d seq %0d kind %0d hit %b victim %b pin %b can %b lose %b state %h tags %h issued %0d ret %0d consumed %0d",
+                   p, u_dut.slot_q[p].tok.tile.seq, u_dut.slot_q[p].tok.kind, u_dut.slot_hit[p],
+                   u_dut.slot_victim[p], u_dut.slot_pin_ok[p], u_dut.slot_can[p], u_dut.slot_lose[p],
+                   u_dut.slot_state_q[p], u_dut.slot_tags_q[p], u_dut.issued_q, u_dut.returned_q, u_dut.consumed_q);
+        end
         errors++;
         break;
       end
