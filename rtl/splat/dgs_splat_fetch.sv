@@ -365,10 +365,31 @@ module dgs_splat_fetch (
         read_fwd_q[p] ? read_fwd_data_q[p] : tag_rdata[p][bank];
     assign read_now = snoop(read_tags[p], read_set_q[p], slot_write, slot_set_q, slot_next);
     assign slot_now = snoop(slot_tags_q[p], slot_set_q[p], slot_write, slot_set_q, slot_next);
-    assign read_state = state_of(read_now, tag_of(read_q[p].tok), cur_seq_q, consumed_q,
-                                 issued_bound, returned_q);
-    assign slot_state = state_of(slot_now, tag_of(slot_q[p].tok), cur_seq_q, consumed_q,
-                                 issued_bound, returned_q);
+
+    // The way states are taken from the stage's own copy, and a write of the other slot in
+    // this clock is patched in afterwards, which keeps the full state logic off the write path
+    way_state_t read_own, slot_own;
+    way_state_t [1:0] read_patched, slot_patched;
+    logic [1:0] read_snooped, slot_snooped;
+
+    assign read_own = state_of(read_tags[p], tag_of(read_q[p].tok), cur_seq_q, consumed_q,
+                               issued_bound, returned_q);
+    assign slot_own = state_of(slot_tags_q[p], tag_of(slot_q[p].tok), cur_seq_q, consumed_q,
+                               issued_bound, returned_q);
+    for (genvar k = 0; k < 2; k++) begin : g_patch
+      assign read_snooped[k] = slot_write[k] && (slot_set_q[k] == read_set_q[p]);
+      assign slot_snooped[k] = slot_write[k] && (slot_set_q[k] == slot_set_q[p]);
+      assign read_patched[k] = state_written(
+          read_own, slot_entry[k].line[WayW-1:0], !slot_hit[k],
+          tag_of(slot_q[k].tok) == tag_of(read_q[p].tok), slot_q[k].tok.tile.seq, cur_seq_q);
+      assign slot_patched[k] = state_written(
+          slot_own, slot_entry[k].line[WayW-1:0], !slot_hit[k],
+          tag_of(slot_q[k].tok) == tag_of(slot_q[p].tok), slot_q[k].tok.tile.seq, cur_seq_q);
+    end
+    assign read_state = read_snooped[0] ? read_patched[0] :
+        read_snooped[1] ? read_patched[1] : read_own;
+    assign slot_state = slot_snooped[0] ? slot_patched[0] :
+        slot_snooped[1] ? slot_patched[1] : slot_own;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -440,8 +461,9 @@ module dgs_splat_fetch (
 
     assign slot_item[p] = (slot_q[p].tok.kind == TokItem);
     assign slot_claim[p] = slot_valid_q[p] && slot_item[p] && !slot_dropped[p];
-    assign slot_dropped[p] = (drop_active_q[p] && (slot_q[p].tok.tile.seq == drop_seq_q[p])) ||
-        (drop_half[p] && (slot_q[p].tok.tile.seq == term_seq_i));
+    // A lookup of a tile that is terminated in this clock still goes, and its entry is lost
+    // with the flush of the region. This keeps the termination input off the tag write path.
+    assign slot_dropped[p] = drop_active_q[p] && (slot_q[p].tok.tile.seq == drop_seq_q[p]);
     assign slot_can[p] = slot_valid_q[p] && (slot_dropped[p] || !slot_item[p] ||
         (slot_pin_ok[p] && (slot_hit[p] || (slot_victim[p] && miss_space))));
     assign slot_miss[p] = slot_can[p] && !slot_dropped[p] && slot_item[p] && !slot_hit[p];

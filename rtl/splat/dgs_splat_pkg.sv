@@ -79,6 +79,30 @@ package dgs_splat_pkg;
     return state;
   endfunction
 
+  // State after another lookup wrote one way of the set. The written way is shown as not free,
+  // which errs on the safe side, and the rest is known from the writer's own lookup.
+  function automatic way_state_t state_written(way_state_t state, logic [WayW-1:0] way,
+                                               logic miss, logic tag_equal,
+                                               tile_seq_t writer_seq, tile_seq_t cur_seq);
+    way_state_t result;
+    logic later, after;
+    later = (writer_seq == cur_seq + 1'b1) || (writer_seq == cur_seq + 2'd2);
+    after = (writer_seq == cur_seq + 2'd2);
+    result = state;
+    result.valid[way] = 1'b1;
+    result.free[way] = 1'b0;
+    if (miss) begin
+      result.match[way] = tag_equal;
+      result.busy[way] = 1'b1;
+      result.held_later[way] = later;
+      result.held_after[way] = after;
+    end else begin
+      result.held_later[way] = state.held_later[way] || later;
+      result.held_after[way] = state.held_after[way] || after;
+    end
+    return result;
+  endfunction
+
   function automatic logic [TagW-1:0] tag_of(key_tok_t tok);
     return {tok.tile.view, tok.key[GaussIdxW-1:SetW]};
   endfunction

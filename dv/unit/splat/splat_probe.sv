@@ -12,7 +12,7 @@ module dgs_splat_probe;
 
   // LOOKUP STREAMS, per clock for the current tile's stream and the next tile's
   longint cur_issued = 0, cur_behind_next = 0, cur_no_way = 0, cur_miss_full = 0, cur_capped = 0;
-  longint next_issued = 0, next_held = 0, next_capped = 0, next_no_key = 0;
+  longint next_issued = 0, next_held = 0, next_lost = 0, next_capped = 0, next_no_key = 0;
 
   // EARLY STARTS, tiles whose first lookup came while they were two tiles ahead
   longint early_tiles = 0;
@@ -68,19 +68,15 @@ module dgs_splat_probe;
     end
     waiting_q = work && !tb_top.u_dut.u_splat_fetch.splat_valid_o[h] && fill_wait;
 
-    // the current tile's stream
+    // the current tile's stream, a clock without an issue is sorted by what holds its slot
     if (tb_top.u_dut.u_splat_fetch.issue[h] &&
         (tb_top.u_dut.u_splat_fetch.source[h].tok.tile.seq == cur)) begin
       cur_issued++;
-    end else if (tb_top.u_dut.u_splat_fetch.slot_valid_q[h] &&
-                 (tb_top.u_dut.u_splat_fetch.slot_q[h].tok.tile.seq == cur) &&
-                 !tb_top.u_dut.u_splat_fetch.slot_go[h]) begin
+    end else if (tb_top.u_dut.u_splat_fetch.want[h] &&
+                 (tb_top.u_dut.u_splat_fetch.source[h].tok.tile.seq == cur)) begin
       if (tb_top.u_dut.u_splat_fetch.slot_lose[h]) cur_behind_next++;
       else if (!tb_top.u_dut.u_splat_fetch.slot_victim[h]) cur_no_way++;
       else cur_miss_full++;
-    end else if (tb_top.u_dut.u_splat_fetch.want[h] && !tb_top.u_dut.u_splat_fetch.issue[h] &&
-                 (tb_top.u_dut.u_splat_fetch.source[h].tok.tile.seq == cur)) begin
-      cur_behind_next++;
     end else if (tb_top.u_dut.u_splat_fetch.in_valid[h] &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[h].tile.seq == cur) &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[h].kind == TokItem) &&
@@ -93,9 +89,11 @@ module dgs_splat_probe;
     if (tb_top.u_dut.u_splat_fetch.issue[q] &&
         (tb_top.u_dut.u_splat_fetch.source[q].tok.tile.seq == cur + 1'b1)) begin
       next_issued++;
-    end else if (tb_top.u_dut.u_splat_fetch.held_valid_q[q] ||
-                 tb_top.u_dut.u_splat_fetch.slot_bounce[q]) begin
+    end else if (tb_top.u_dut.u_splat_fetch.slot_valid_q[q] &&
+                 !tb_top.u_dut.u_splat_fetch.slot_pin_ok[q]) begin
       next_held++;
+    end else if (tb_top.u_dut.u_splat_fetch.slot_lose[q]) begin
+      next_lost++;
     end else if (tb_top.u_dut.u_splat_fetch.in_valid[q] &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[q].tile.seq == cur + 1'b1) &&
                  (tb_top.u_dut.u_splat_fetch.in_tok[q].kind == TokItem) &&
@@ -130,8 +128,8 @@ module dgs_splat_probe;
         "SPLAT current stream clocks: %0d issued, %0d behind the next stream, %0d without a free way, %0d with the miss queue full, %0d at the cap",
         cur_issued, cur_behind_next, cur_no_way, cur_miss_full, cur_capped);
     $display(
-        "SPLAT next stream clocks: %0d issued, %0d held at the pin limit, %0d at the cap, %0d without a key",
-        next_issued, next_held, next_capped, next_no_key);
+        "SPLAT next stream clocks: %0d issued, %0d held at the pin limit, %0d behind the current stream, %0d at the cap, %0d without a key",
+        next_issued, next_held, next_lost, next_capped, next_no_key);
     $display("SPLAT tiles first looked up two tiles ahead: %0d", early_tiles);
   end
 

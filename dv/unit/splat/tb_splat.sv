@@ -389,12 +389,6 @@ module tb_splat;
             q_addr.size(), u_dut.used_q[0], u_dut.used_q[1], u_dut.used_q[2], u_dut.in_valid,
             u_dut.read_valid_q, u_dut.slot_valid_q, u_dut.miss_valid, u_dut.fill_count,
             u_dut.cur_seq_q, send_tile[0], send_pos[0], send_tile[1], send_pos[1]);
-        for (int p = 0; p < 2; p++) begin
-          $display("DBG slot %0d seq %0d kind %0d hit %b victim %b pin %b can %b lose %b state %h tags %h issued %0d ret %0d consumed %0d",
-                   p, u_dut.slot_q[p].tok.tile.seq, u_dut.slot_q[p].tok.kind, u_dut.slot_hit[p],
-                   u_dut.slot_victim[p], u_dut.slot_pin_ok[p], u_dut.slot_can[p], u_dut.slot_lose[p],
-                   u_dut.slot_state_q[p], u_dut.slot_tags_q[p], u_dut.issued_q, u_dut.returned_q, u_dut.consumed_q);
-        end
         errors++;
         break;
       end
