@@ -14,6 +14,11 @@ module dgs_splat_probe;
   longint cur_issued = 0, cur_behind_next = 0, cur_no_way = 0, cur_miss_full = 0, cur_capped = 0;
   longint next_issued = 0, next_held = 0, next_lost = 0, next_capped = 0, next_no_key = 0;
 
+  // FILL LATENCY, lookup to data and request to data, in clocks
+  longint alloc_at[$], request_at[$];
+  longint latency_count = 0, latency_sum = 0, request_sum = 0, clock_count = 0;
+  longint latency_bin[16];
+
   // EARLY STARTS, tiles whose first lookup came while they were two tiles ahead
   longint early_tiles = 0;
   bit [65535:0] looked_early;
@@ -25,6 +30,7 @@ module dgs_splat_probe;
       queued[i]  = 0;
     end
     looked_early = '0;
+    for (int i = 0; i < 16; i++) latency_bin[i] = 0;
   end
 
   always @(posedge tb_top.clk) begin
@@ -104,6 +110,24 @@ module dgs_splat_probe;
       next_no_key++;
     end
 
+    // fills return in issue order
+    for (int p = 0; p < 2; p++) begin
+      if (tb_top.u_dut.u_splat_fetch.miss_go[p]) alloc_at.push_back(clock_count);
+    end
+    if (tb_top.u_dut.u_splat_fetch.req_fire) request_at.push_back(clock_count);
+    if (tb_top.u_dut.u_splat_fetch.beat_fire && alloc_at.size() > 0 && request_at.size() > 0) begin
+      automatic longint total = clock_count - alloc_at.pop_front();
+      request_sum += clock_count - request_at.pop_front();
+      latency_sum += total;
+      latency_count++;
+      latency_bin[(total/32<16)?total/32 : 15]++;
+    end
+    if (tb_top.u_dut.u_splat_fetch.job_start_i) begin
+      alloc_at.delete();
+      request_at.delete();
+    end
+    clock_count++;
+
     for (int p = 0; p < 2; p++) begin
       automatic logic [TileSeqW-1:0] seq = tb_top.u_dut.u_splat_fetch.source[p].tok.tile.seq;
       if (tb_top.u_dut.u_splat_fetch.issue[p] && (seq == cur + 2'd2) && !looked_early[seq]) begin
@@ -131,6 +155,14 @@ module dgs_splat_probe;
         "SPLAT next stream clocks: %0d issued, %0d held at the pin limit, %0d behind the current stream, %0d at the cap, %0d without a key",
         next_issued, next_held, next_lost, next_capped, next_no_key);
     $display("SPLAT tiles first looked up two tiles ahead: %0d", early_tiles);
+    if (latency_count > 0) begin
+      $display("SPLAT fills: %0d, mean %.1f clocks from lookup to data, %.1f from request to data",
+               latency_count, real'(latency_sum) / real'(latency_count),
+               real'(request_sum) / real'(latency_count));
+    end
+    for (int i = 0; i < 16; i++) begin
+      $display("SPLAT fill latency bin %0d: %0d+ clocks from lookup %0d", i, 32 * i, latency_bin[i]);
+    end
   end
 
 endmodule

@@ -224,6 +224,7 @@ module tb_splat;
   int cur;
   bit started;
   int raster_ready_pct = 100;
+  int pause_item = -1, pause_left = 0;  // the raster stops at this item of the first tile
   longint idle_cycles = 0, idle_first = 0;
   longint checked = 0;
   int terms_in_flight = 0;
@@ -266,6 +267,24 @@ module tb_splat;
       if (rd_req_valid && rd_req_ready)
         $display("%0d req %0d", cycle, (rd_req.addr - Rec2dBase0) / 32);
     end
+
+  // LOOKUP CLOCKS OF THE CURRENT TILE, read from the design. A clock is lost to the other
+  // stream when the current tile's stream has a key below the cap and does not issue it
+  // although its own slot is free to move.
+  longint cur_lookups = 0, cur_lost = 0;
+
+  always @(posedge clk) begin
+    int h;
+    h = int'(u_dut.cur_seq_q[0]);
+    if (u_dut.want[h] && (u_dut.source[h].tok.tile.seq == u_dut.cur_seq_q)) begin
+      if (u_dut.issue[h]) begin
+        cur_lookups++;
+      end else if (!(u_dut.slot_valid_q[h] && !u_dut.slot_can[h])) begin
+        cur_lost++;
+        if (trace) $display("%0d current stream lost a lookup clock", cycle);
+      end
+    end
+  end
 
   // COVERAGE OF THREE TILES IN FLIGHT, read from the design
   longint three_cycles = 0;
@@ -347,8 +366,13 @@ module tb_splat;
     end
     term_valid <= term_now;
     // The raster takes only from the half of its current tile
-    splat_ready[0] <= (cur % 2 == 0) && ($urandom_range(99) < raster_ready_pct);
-    splat_ready[1] <= (cur % 2 == 1) && ($urandom_range(99) < raster_ready_pct);
+    if (cur == 0 && started && items_seen[0] == pause_item && pause_left > 0) begin
+      pause_left--;
+      splat_ready <= '0;
+    end else begin
+      splat_ready[0] <= (cur % 2 == 0) && ($urandom_range(99) < raster_ready_pct);
+      splat_ready[1] <= (cur % 2 == 1) && ($urandom_range(99) < raster_ready_pct);
+    end
   end
 
   // JOB CONTROL
@@ -645,6 +669,49 @@ module tb_splat;
     end
     wait_job("current set");
     raster_ready_pct = 90;
+
+    // The raster stops after the first item while fills return quickly. Every later key of the
+    // tile shares one set, so a way may be reused only once the raster has taken the item that
+    // last read it, and a line of an item still queued must keep its record.
+    lat_min = 5;
+    lat_max = 20;
+    beat_gap_pct = 0;
+    req_ready_pct = 100;
+    key_gap_pct = 0;
+    raster_ready_pct = 100;
+    start_job();
+    begin
+      int indices[$];
+      indices.delete();
+      for (int k = 0; k < 24; k++) indices.push_back(37 + 512 * k);
+      add_tile(0, 0, 0, indices, -1);
+    end
+    pause_item = 1;
+    pause_left = 600;
+    wait_job("paused raster");
+    pause_item = -1;
+
+    // Both streams send keys of the same sets in the same order, so every lookup of the next
+    // tile meets the tag bank and the set of the current tile's lookup. The current tile's
+    // stream must not lose a lookup clock to it.
+    lat_min = 150;
+    lat_max = 150;
+    start_job();
+    for (int t = 0; t < 12; t++) begin
+      int indices[$];
+      indices.delete();
+      for (int k = 0; k < 480; k++) indices.push_back((k % 240) * 2 + 512 * (t % 3 + 3 * (k / 240)));
+      add_tile(0, t % 8, t / 8, indices, 400);
+    end
+    cur_lookups = 0;
+    cur_lost = 0;
+    wait_job("same sets");
+    if (cur_lost != 0) begin
+      $error("same sets: the current tile's stream lost %0d lookup clocks", cur_lost);
+      errors++;
+    end
+    $display("same sets: %0d lookups of the current tile, %0d lookup clocks lost", cur_lookups,
+             cur_lost);
 
     $display("tb_splat: %0d records checked, at most %0d reads in flight, %0d errors", checked,
              max_outstanding, errors);
