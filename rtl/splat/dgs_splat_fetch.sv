@@ -302,16 +302,13 @@ module dgs_splat_fetch (
   // TAG STORE, banked by the low set bits, both copies take every write
   for (genvar b = 0; b < TagBanks; b++) begin : g_tags
     logic [1:0] writer;
-    logic select;
 
     assign writer[0] = slot_write[0] && (slot_set_q[0][TagBankW-1:0] == TagBankW'(b));
     assign writer[1] = slot_write[1] && (slot_set_q[1][TagBankW-1:0] == TagBankW'(b));
     assign tag_we[b] = sweep_q || (writer != '0);
-    assign select = slot_claim[1] && (slot_set_q[1][TagBankW-1:0] == TagBankW'(b)) &&
-        !(slot_claim[0] && (slot_set_q[0][TagBankW-1:0] == TagBankW'(b)) && !lead);
-    assign tag_waddr[b] = sweep_q ? sweep_set_q : select ? slot_set_q[1][SetW-1:TagBankW] :
+    assign tag_waddr[b] = sweep_q ? sweep_set_q : writer[1] ? slot_set_q[1][SetW-1:TagBankW] :
         slot_set_q[0][SetW-1:TagBankW];
-    assign tag_wdata[b] = sweep_q ? '0 : select ? slot_next[1] : slot_next[0];
+    assign tag_wdata[b] = sweep_q ? '0 : writer[1] ? slot_next[1] : slot_next[0];
 
     for (genvar c = 0; c < 2; c++) begin : g_copy
       // A stream reads whenever it has a token, so the read does not wait for the lookup result
@@ -334,8 +331,6 @@ module dgs_splat_fetch (
     end
 
     `DGS_ASSERT_NEVER(two_writers, writer == 2'b11, clk_i, rst_ni)
-    `DGS_ASSERT_NEVER(write_select, !sweep_q && (writer != '0) && (select != writer[1]), clk_i,
-                      rst_ni)
   end
 
   // Every copy of a set that a stage holds takes the writes of both slots, so two streams can
@@ -478,14 +473,13 @@ module dgs_splat_fetch (
                       clk_i, rst_ni)
   end
 
-  // One tag write per bank and clock, the stream that leads wins. The other slot waits even
-  // if the leading one cannot go, which keeps the lookup result out of the write select.
+  // One tag write per bank and clock, the stream that leads wins
   logic bank_clash;
 
   assign bank_clash = (slot_claim == 2'b11) &&
       (slot_set_q[0][TagBankW-1:0] == slot_set_q[1][TagBankW-1:0]);
-  assign slot_lose[0] = bank_clash && lead;
-  assign slot_lose[1] = bank_clash && !lead;
+  assign slot_lose[0] = bank_clash && lead && slot_can[1];
+  assign slot_lose[1] = bank_clash && !lead && slot_can[0];
 
   for (genvar p = 0; p < 2; p++) begin : g_go
     assign slot_go[p] = slot_can[p] && !slot_lose[p];
