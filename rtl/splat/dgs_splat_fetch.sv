@@ -458,7 +458,11 @@ module dgs_splat_fetch (
     assign slot_claim[p] = slot_valid_q[p] && slot_item[p] && !slot_dropped[p];
     // A lookup of a tile that is terminated in this clock still goes, and its entry is lost
     // with the flush of the region. This keeps the termination input off the tag write path.
-    assign slot_dropped[p] = drop_active_q[p] && (slot_q[p].tok.tile.seq == drop_seq_q[p]);
+    // A token of a tile behind the raster can only be left from a termination, and the read
+    // stage may hand one over after the stream has moved on.
+    assign slot_dropped[p] = (drop_active_q[p] && (slot_q[p].tok.tile.seq == drop_seq_q[p])) ||
+        ((slot_q[p].tok.tile.seq != cur_seq_q) && (slot_q[p].tok.tile.seq != next_seq_q) &&
+         (slot_q[p].tok.tile.seq != after_seq_q));
     assign slot_can[p] = slot_valid_q[p] && (slot_dropped[p] || !slot_item[p] ||
         (slot_pin_ok[p] && (slot_hit[p] || (slot_victim[p] && miss_space))));
     assign slot_miss[p] = slot_can[p] && !slot_dropped[p] && slot_item[p] && !slot_hit[p];
