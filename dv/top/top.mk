@@ -234,6 +234,14 @@ TOP_TESTS += test-top-throughput
 test-top-throughput: $(TOP_SO)
 	$(call top_sim,1,+TEST=throughput)
 
+# The measured scene on two more seeds, outside the test run
+.PHONY: test-top-throughput-seed2 test-top-throughput-seed3
+test-top-throughput-seed2: $(TOP_SO)
+	$(call top_sim,1,+TEST=throughput +SCENE_SEED=2)
+
+test-top-throughput-seed3: $(TOP_SO)
+	$(call top_sim,1,+TEST=throughput +SCENE_SEED=3)
+
 # The 64-lane build takes four clocks per splat, so its figures are measured, not targets
 .PHONY: test-top-throughput-lanes64
 test-top-throughput-lanes64: $(TOP_SO)
