@@ -475,6 +475,32 @@ module dgs_splat_fetch (
                       slot_write[p] && !slot_hit[p] && victim_way.valid && victim_way.pend &&
                       fill_busy(victim_way.fill, issued_q, returned_q),
                       clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(victim_unread,
+                      slot_write[p] && !slot_hit[p] && victim_way.valid &&
+                      !((victim_way.user_seq < cur_seq_q) || ((victim_way.user_seq == cur_seq_q) &&
+                                                             (victim_way.user_idx < consumed_q))),
+                      clk_i, rst_ni)
+
+    // The current tile can always allocate. It is never held at the pin limit, and a set with no
+    // victim for it holds a way that a returning fill or the raster will free.
+    logic [Ways-1:0] freeing;
+
+    always_comb begin
+      for (int w = 0; w < Ways; w++) begin
+        freeing[w] = slot_tags_q[p][w].valid && (slot_tags_q[p][w].user_seq != next_seq_q) &&
+            (slot_tags_q[p][w].user_seq != after_seq_q) &&
+            ((slot_tags_q[p][w].pend && fill_busy(slot_tags_q[p][w].fill, issued_q, returned_q)) ||
+             (slot_tags_q[p][w].user_seq <= cur_seq_q));
+      end
+    end
+
+    `DGS_ASSERT_NEVER(current_pinned,
+                      slot_valid_q[p] && slot_item[p] && !slot_head[p] && !slot_pin_ok[p], clk_i,
+                      rst_ni)
+    `DGS_ASSERT_NEVER(current_stuck,
+                      slot_valid_q[p] && slot_item[p] && !slot_dropped[p] && !slot_head[p] &&
+                      !slot_hit[p] && !slot_victim[p] && (freeing == '0),
+                      clk_i, rst_ni)
   end
 
   // One tag write per bank and clock, the stream that leads wins

@@ -8,3 +8,4 @@
 ../../../rtl/splat/dgs_splat_queue.sv
 ../../../rtl/splat/dgs_splat_fetch.sv
 tb_splat.sv
+splat_queue_watch.sv
