@@ -32,7 +32,7 @@ module dgs_splat_fetch (
 
   localparam int unsigned Regions = 3;
   localparam int unsigned RegionW = $clog2(Regions);
-  localparam int unsigned RegionEntries = 256;
+  localparam int unsigned RegionEntries = 512;
   localparam int unsigned RegionCountW = $clog2(RegionEntries + 1);
   localparam int unsigned MissDepth = 8;  // per fill-number parity
   localparam int unsigned FillDepth = 128;

@@ -4,7 +4,7 @@ package dgs_splat_pkg;
   import dgs_pkg::*;
 
   localparam int unsigned Records = 2048;
-  localparam int unsigned Ways = 4;
+  localparam int unsigned Ways = 8;
   localparam int unsigned WayW = $clog2(Ways);
   localparam int unsigned Sets = Records / Ways;
   localparam int unsigned SetW = $clog2(Sets);
