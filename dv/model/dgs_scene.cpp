@@ -174,7 +174,7 @@ class Builder {
   double background[4] = {0, 0, 0, 0};
   double dilation = 0.3, k_sigma = 3.0, alpha_cap = 0.99, alpha_min = 1.0 / 255.0;
   double t_term = 1e-4, near_plane = 0.2, guard_band = 256.0;
-  uint32_t band_cap = 0, strip_height = 4, run_ahead = 192;
+  uint32_t band_cap = 0, strip_height = 4, run_ahead = 320;
   uint32_t keybuf_size = 256 * 1024, spill_size = 16 * 1024;
   uint32_t spill_guard = 0;           // bytes kept free past the spill area
   uint32_t plane_pad[3] = {0, 0, 0};  // extra bytes per row, color, depth, transmittance
