@@ -175,7 +175,7 @@ module dgs_splat_fetch (
 
   for (genvar r = 0; r < Regions; r++) begin : g_used
     assign issue_region[r] = issue_to[0][r] || issue_to[1][r];
-    assign take_region[r]  = (take[0] && serve_q[0][r]) || (take[1] && serve_q[1][r]);
+    assign take_region[r] = (take[0] && serve_q[0][r]) || (take[1] && serve_q[1][r]);
 
     // An issue is counted a clock late, which keeps the count adder off the lookup path
     assign used[r] = used_q[r] + RegionCountW'(issue_region_q[r]);
@@ -367,19 +367,38 @@ module dgs_splat_fetch (
     way_state_t [1:0] read_patched, slot_patched;
     logic [1:0] read_snooped, slot_snooped;
 
-    assign read_own = state_of(read_tags[p], tag_of(read_q[p].tok), cur_seq_q, consumed_q,
-                               issued_bound, returned_q);
-    assign slot_own = state_of(slot_tags_q[p], tag_of(slot_q[p].tok), cur_seq_q, consumed_q,
-                               issued_bound, returned_q);
+    logic [TagW-1:0] read_tag, slot_tag;
+
+    assign read_tag = tag_of(read_q[p].tok.tile.view, read_q[p].tok.key[GaussIdxW-1:SetW]);
+    assign slot_tag = tag_of(slot_q[p].tok.tile.view, slot_q[p].tok.key[GaussIdxW-1:SetW]);
+    assign read_own = state_of(
+        read_tags[p], read_tag, cur_seq_q, consumed_q, issued_bound, returned_q
+    );
+    assign slot_own = state_of(
+        slot_tags_q[p], slot_tag, cur_seq_q, consumed_q, issued_bound, returned_q
+    );
     for (genvar k = 0; k < 2; k++) begin : g_patch
+      logic [TagW-1:0] writer_tag;
+
+      assign writer_tag = tag_of(slot_q[k].tok.tile.view, slot_q[k].tok.key[GaussIdxW-1:SetW]);
       assign read_snooped[k] = slot_write[k] && (slot_set_q[k] == read_set_q[p]);
       assign slot_snooped[k] = slot_write[k] && (slot_set_q[k] == slot_set_q[p]);
       assign read_patched[k] = state_written(
-          read_own, slot_entry[k].line[WayW-1:0], !slot_hit[k],
-          tag_of(slot_q[k].tok) == tag_of(read_q[p].tok), slot_q[k].tok.tile.seq, cur_seq_q);
+          read_own,
+          slot_entry[k].line[WayW-1:0],
+          !slot_hit[k],
+          writer_tag == read_tag,
+          slot_q[k].tok.tile.seq,
+          cur_seq_q
+      );
       assign slot_patched[k] = state_written(
-          slot_own, slot_entry[k].line[WayW-1:0], !slot_hit[k],
-          tag_of(slot_q[k].tok) == tag_of(slot_q[p].tok), slot_q[k].tok.tile.seq, cur_seq_q);
+          slot_own,
+          slot_entry[k].line[WayW-1:0],
+          !slot_hit[k],
+          writer_tag == slot_tag,
+          slot_q[k].tok.tile.seq,
+          cur_seq_q
+      );
     end
     assign read_state = read_snooped[0] ? read_patched[0] :
         read_snooped[1] ? read_patched[1] : read_own;
@@ -390,12 +409,12 @@ module dgs_splat_fetch (
       if (!rst_ni) begin
         read_valid_q[p] <= 1'b0;
         read_fresh_q[p] <= 1'b0;
-        read_fwd_q[p] <= 1'b0;
+        read_fwd_q[p]   <= 1'b0;
         slot_valid_q[p] <= 1'b0;
       end else if (clear) begin
         read_valid_q[p] <= 1'b0;
         read_fresh_q[p] <= 1'b0;
-        read_fwd_q[p] <= 1'b0;
+        read_fwd_q[p]   <= 1'b0;
         slot_valid_q[p] <= 1'b0;
       end else begin
         read_fresh_q[p] <= issue[p];
@@ -429,7 +448,7 @@ module dgs_splat_fetch (
         slot_tags_q[p] <= read_now;
         slot_state_q[p] <= read_state;
       end else begin
-        slot_tags_q[p] <= slot_now;
+        slot_tags_q[p]  <= slot_now;
         slot_state_q[p] <= slot_state;
       end
     end
@@ -469,12 +488,14 @@ module dgs_splat_fetch (
 
     // The way state is a clock old, so the victim is checked against the live fill counters
     way_t victim_way;
+    logic unused_victim_tag;
 
     assign victim_way = slot_tags_q[p][slot_entry[p].line[WayW-1:0]];
-    `DGS_ASSERT_NEVER(victim_in_flight,
-                      slot_write[p] && !slot_hit[p] && victim_way.valid && victim_way.pend &&
-                      fill_busy(victim_way.fill, issued_q, returned_q),
-                      clk_i, rst_ni)
+    assign unused_victim_tag = ^victim_way.tag;
+    `DGS_ASSERT_NEVER(
+        victim_in_flight,
+        slot_write[p] && !slot_hit[p] && victim_way.valid && victim_way.pend && fill_busy(
+        victim_way.fill, issued_q, returned_q), clk_i, rst_ni)
     `DGS_ASSERT_NEVER(victim_unread,
                       slot_write[p] && !slot_hit[p] && victim_way.valid &&
                       !((victim_way.user_seq < cur_seq_q) || ((victim_way.user_seq == cur_seq_q) &&
@@ -490,7 +511,7 @@ module dgs_splat_fetch (
         freeing[w] = slot_tags_q[p][w].valid && (slot_tags_q[p][w].user_seq != next_seq_q) &&
             (slot_tags_q[p][w].user_seq != after_seq_q) &&
             ((slot_tags_q[p][w].pend && fill_busy(slot_tags_q[p][w].fill, issued_q, returned_q)) ||
-             (slot_tags_q[p][w].user_seq <= cur_seq_q));
+            (slot_tags_q[p][w].user_seq <= cur_seq_q));
       end
     end
 
@@ -885,8 +906,9 @@ module dgs_splat_fetch (
   `DGS_ASSERT(req_hold, req_stall |=> (job_flush_i || (mem_rd_req_valid_o && $stable(mem_rd_req_o)
                         )), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(beat_unexpected, mem_rd_valid_i && !fill_valid, clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(fill_overrun, FillW'(issued_q - returned_q) > FillW'(2 * MissDepth + FillDepth + 2),
-                    clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(fill_overrun,
+                    FillW'(issued_q - returned_q) > FillW'(2 * MissDepth + FillDepth + 2), clk_i,
+                    rst_ni)
   `DGS_ASSERT_NEVER(issue_during_sweep, (issue != '0) && sweep_q, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(same_set_written_twice,
                     (slot_write == 2'b11) && (slot_set_q[0] == slot_set_q[1]), clk_i, rst_ni)

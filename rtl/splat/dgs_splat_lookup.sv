@@ -5,23 +5,23 @@ module dgs_splat_lookup
   import dgs_pkg::*;
   import dgs_splat_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  valid_i,
-    input  set_t                  tags_i,
-    input  way_state_t            state_i,
-    input  lookup_t               look_i,
-    input  logic      [ SetW-1:0] set_i,
-    input  logic      [ WayW-1:0] rotate_i,
-    input  tile_seq_t             cur_seq_i,
-    input  tile_seq_t             after_seq_i,     // cur_seq_i + 2
-    input  logic      [FillW-1:0] fill_i,          // number of a fill issued by this lookup
-    output logic                  head_o,          // lookup of a later tile, not the current one
-    output logic                  hit_o,
-    output logic                  pin_ok_o,
-    output logic                  victim_valid_o,
-    output set_t                  tags_next_o,
-    output entry_t                entry_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   valid_i,
+    input  set_t                   tags_i,
+    input  way_state_t             state_i,
+    input  lookup_t                look_i,
+    input  logic       [ SetW-1:0] set_i,
+    input  logic       [ WayW-1:0] rotate_i,
+    input  tile_seq_t              cur_seq_i,
+    input  tile_seq_t              after_seq_i,     // cur_seq_i + 2
+    input  logic       [FillW-1:0] fill_i,          // number of a fill issued by this lookup
+    output logic                   head_o,          // lookup of a later tile, not the current one
+    output logic                   hit_o,
+    output logic                   pin_ok_o,
+    output logic                   victim_valid_o,
+    output set_t                   tags_next_o,
+    output entry_t                 entry_o
 );
 
   localparam int unsigned CountW = $clog2(Ways + 1);
@@ -29,9 +29,10 @@ module dgs_splat_lookup
   key_tok_t tok;
   logic [WayW-1:0] hit_way, victim;
   logic [CountW-1:0] later_pins, after_pins;
-  logic look_after, hit_held, hit_after;
+  logic look_after, hit_held, hit_after, unused_key;
 
   assign tok = look_i.tok;
+  assign unused_key = ^{tok.key[KeyW-1:GaussIdxW], tok.key[SetW-1:0]};
   assign head_o = (tok.tile.seq != cur_seq_i);
   assign look_after = (tok.tile.seq == after_seq_i);
   assign hit_o = (state_i.match != '0);
@@ -93,7 +94,7 @@ module dgs_splat_lookup
     end else begin
       tags_next_o[victim].valid = 1'b1;
       tags_next_o[victim].pend = 1'b1;
-      tags_next_o[victim].tag = tag_of(tok);
+      tags_next_o[victim].tag = tag_of(tok.tile.view, tok.key[GaussIdxW-1:SetW]);
       tags_next_o[victim].fill = fill_i;
       tags_next_o[victim].user_seq = tok.tile.seq;
       tags_next_o[victim].user_idx = look_i.idx;
@@ -108,10 +109,10 @@ module dgs_splat_lookup
     entry_o.fill = hit_o ? tags_i[hit_way].fill : fill_i;
   end
 
-  `DGS_ASSERT_NEVER(victim_busy,
-                    valid_i && (tok.kind == TokItem) && !hit_o && victim_valid_o &&
-                    state_i.busy[victim],
-                    clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(
+      victim_busy,
+      valid_i && (tok.kind == TokItem) && !hit_o && victim_valid_o && state_i.busy[victim], clk_i,
+      rst_ni)
   `DGS_ASSERT_NEVER(two_hits, valid_i && ($countones(state_i.match) > 1), clk_i, rst_ni)
 
 endmodule

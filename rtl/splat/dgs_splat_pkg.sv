@@ -57,14 +57,13 @@ package dgs_splat_pkg;
   // A way state that is a clock old errs on the safe side. Fills only return and the raster
   // only moves on, so an old state shows more busy, held and unconsumed ways. The fills of the
   // current clock are covered by the issued bound, which is two ahead of the fill counter.
-  function automatic way_state_t state_of(set_t set, logic [TagW-1:0] tag, tile_seq_t cur_seq,
-                                          logic [ItemW-1:0] consumed,
-                                          logic [FillW-1:0] issued_bound,
-                                          logic [FillW-1:0] returned);
+  function automatic way_state_t state_of(
+      set_t set, logic [TagW-1:0] tag, tile_seq_t cur_seq, logic [ItemW-1:0] consumed,
+      logic [FillW-1:0] issued_bound, logic [FillW-1:0] returned);
     way_state_t state;
     tile_seq_t next_seq, after_seq;
     next_seq  = cur_seq + 1'b1;
-    after_seq = cur_seq + 2'd2;
+    after_seq = cur_seq + TileSeqW'(2);
     for (int w = 0; w < Ways; w++) begin
       logic taken;
       state.valid[w] = set[w].valid;
@@ -81,13 +80,13 @@ package dgs_splat_pkg;
 
   // State after another lookup wrote one way of the set. The written way is shown as not free,
   // which errs on the safe side, and the rest is known from the writer's own lookup.
-  function automatic way_state_t state_written(way_state_t state, logic [WayW-1:0] way,
-                                               logic miss, logic tag_equal,
-                                               tile_seq_t writer_seq, tile_seq_t cur_seq);
+  function automatic way_state_t state_written(way_state_t state, logic [WayW-1:0] way, logic miss,
+                                               logic tag_equal, tile_seq_t writer_seq,
+                                               tile_seq_t cur_seq);
     way_state_t result;
     logic later, after;
-    later = (writer_seq == cur_seq + 1'b1) || (writer_seq == cur_seq + 2'd2);
-    after = (writer_seq == cur_seq + 2'd2);
+    later = (writer_seq == cur_seq + 1'b1) || (writer_seq == cur_seq + TileSeqW'(2));
+    after = (writer_seq == cur_seq + TileSeqW'(2));
     result = state;
     result.valid[way] = 1'b1;
     result.free[way] = 1'b0;
@@ -103,8 +102,9 @@ package dgs_splat_pkg;
     return result;
   endfunction
 
-  function automatic logic [TagW-1:0] tag_of(key_tok_t tok);
-    return {tok.tile.view, tok.key[GaussIdxW-1:SetW]};
+  // Tag of a key token, the view and the index bits above the set
+  function automatic logic [TagW-1:0] tag_of(logic view, logic [TagW-2:0] index_high);
+    return {view, index_high};
   endfunction
 
   // Set from the low index bits, the tag keeps the view and the high bits

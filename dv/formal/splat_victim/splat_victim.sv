@@ -53,15 +53,19 @@ module splat_victim_harness
   way_state_t old_state, state;
   logic tag_equal;
 
-  assign old_state = state_of(old_tags, tag_of(look.tok), old_cur, old_consumed,
-                              old_issued + FillW'(2), old_returned);
-  assign tag_equal = (other_line.tag == tag_of(look.tok));
+  logic [TagW-1:0] look_tag;
+
+  assign look_tag = tag_of(look.tok.tile.view, look.tok.key[GaussIdxW-1:SetW]);
+  assign old_state = state_of(
+      old_tags, look_tag, old_cur, old_consumed, old_issued + FillW'(2), old_returned
+  );
+  assign tag_equal = (other_line.tag == look_tag);
   assign state = other_write ? state_written(
       old_state, other_way, other_miss, tag_equal, other_line.user_seq, old_cur
   ) : old_state;
 
   logic head, hit, pin_ok, victim_valid;
-  set_t tags_next;
+  set_t   tags_next;
   entry_t entry;
 
   dgs_splat_lookup u_lookup (
@@ -93,8 +97,7 @@ module splat_victim_harness
     return (line.user_seq < cur) || ((line.user_seq == cur) && (line.user_idx < consumed));
   endfunction
 
-  function automatic logic [PinW-1:0] held(set_t lines, tile_seq_t first_seq,
-                                           tile_seq_t last_seq);
+  function automatic logic [PinW-1:0] held(set_t lines, tile_seq_t first_seq, tile_seq_t last_seq);
     logic [PinW-1:0] count;
     count = '0;
     for (int w = 0; w < Ways; w++) begin

@@ -161,7 +161,8 @@ module dgs_splat_probe;
                real'(request_sum) / real'(latency_count));
     end
     for (int i = 0; i < 16; i++) begin
-      $display("SPLAT fill latency bin %0d: %0d+ clocks from lookup %0d", i, 32 * i, latency_bin[i]);
+      $display("SPLAT fill latency bin %0d: %0d+ clocks from lookup %0d", i, 32 * i,
+               latency_bin[i]);
     end
   end
 

@@ -700,7 +700,8 @@ module tb_splat;
     for (int t = 0; t < 12; t++) begin
       int indices[$];
       indices.delete();
-      for (int k = 0; k < 480; k++) indices.push_back((k % 240) * 2 + 512 * (t % 3 + 3 * (k / 240)));
+      for (int k = 0; k < 480; k++)
+      indices.push_back((k % 240) * 2 + 512 * (t % 3 + 3 * (k / 240)));
       add_tile(0, t % 8, t / 8, indices, 400);
     end
     cur_lookups = 0;
