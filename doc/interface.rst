@@ -260,7 +260,7 @@ word and a high word whose bits 7:0 are used.
      - TILING
      - 0x00C00400
      - band-height cap 7:0 (0 is off), strip height 15:8, run-ahead cap
-       24:16
+       24:16 (0 acts as 1, above 510 as 510)
    * - 0x148, 0x14C
      - KEYBUF_BASE
      - 0

@@ -13,17 +13,6 @@ No test fails at present.
 Missed targets
 --------------
 
-- Blend accept rate on the measured scene: 0.884 against at least 0.90
-  (``test-top-throughput``). Splat fetch gained a third queue region and
-  fill forwarding, and the blend array now takes tiles back to back, yet
-  15,162 of 15,930 lost work clocks are waits for record fills, mostly in the
-  middle of tiles, where the current tile's lookups lose arbitration and tag
-  bank reads to the next tile's (``make perf-splat-idle``). The same splat
-  fetch with the earlier blend-array hand-off measured 0.897. After further
-  rounds of changes the miss is kept at the figure of the design as it is.
-- Job cycles on the measured scene: 194,488 against 1.2 x (pairs +
-  projections) = 194,030 (``test-top-throughput``), after pass two of the
-  binner moved to two records per clock.
 - Scatter at full size in random storage order: 0.22 keys per clock, for an
   estimated stereo job of about 33 million cycles against the 6.67 million
   of 72 Hz per eye (``make perf-binner-full``). Morton order gives 5.73 keys
@@ -135,9 +124,11 @@ Weaknesses
   long tile waits for the spill area before its list is read.
 - The memory port's read share for the sorter is 128 beats, below the 512
   beats of leaf prefetch that a merge from memory can ask for at its start.
-- Splat fetch meets the synthesis estimate by 2 ps after its item count was
-  widened to every Gaussian (``make synth-splat_fetch``), and looks up the tile after next only once its stream
-  has passed the current tile (98 of 510 tiles on the measured scene).
+- Splat fetch looks up the tile after next only once its stream has passed the
+  current tile (287 of 510 tiles on the measured scene, ``make
+  perf-splat-idle``). Its netlist has a hold slack of -5.7 ps at the fast
+  corner with ideal clocks, from the queue pointers to the queue RAM address
+  pins (``make synth-splat_fetch``), left to hold repair in layout.
 - In pass two of the binner each pair of records holds the coverage input
   for as many clocks as its taller record needs, and the keys counter lags by
   a short backlog inside a band.
@@ -166,12 +157,7 @@ Weaknesses
 Surviving mutants
 -----------------
 
-- ``M08``: in splat fetch, the lookup index of an item is taken for start and
-  end tokens and an item gets index 0. With three queue regions no case of
-  ``test-splat`` now makes a later lookup of the current tile evict a way
-  that a queued entry still reads. The current-set phase (120 Gaussians of
-  one set in one slowly drained tile) was added for it and does not kill it.
-  It has not been shown to be equivalent, and it is not waived.
+None.
 
 Mutants waived as equivalent
 ----------------------------

@@ -329,6 +329,16 @@ visited once, including tiles with empty lists, and every tile gets its tile
 start and tile end tokens. Tile sequence tags count from zero at job start in
 this order. The tile order has no effect on the output.
 
+Splat fetch run-ahead
+---------------------
+
+Splat fetch looks up a tile's keys ahead of the raster. The entries of a tile
+that are queued and not yet taken by the raster never exceed the run-ahead cap
+of the job for items. A cap of 0 acts as 1, and a cap above 510 acts as 510.
+Start and end tokens count against a limit of 512 entries. A larger cap hides
+a longer fill latency and fetches more records for items that a termination
+then drops. The cap has no effect on the output.
+
 Long lists
 ----------
 
@@ -523,6 +533,10 @@ here before any figure was taken:
 - Opacity is uniform in [0.3, 1.0]. SH coefficients are uniform in [-0.3, 0.3]
   for the DC term and [-0.1, 0.1] for the rest.
 - Memory latency is 150 cycles with no backpressure.
+- The run-ahead cap (TILING bits 24:16) is 320 entries instead of its reset
+  value of 192. The fills of splat fetch take 128 to 191 clocks from lookup to
+  data for 90% of reads on this scene, and the cap adds about 130 clocks of
+  margin to that.
 
 The generator and its seed are in the testbench. Keys K, evaluated pairs P and
 Gaussian-view projections G are read from the performance counters.

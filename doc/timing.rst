@@ -379,13 +379,13 @@ critical.
        port budgets
    * - ``synth-splat_fetch``
      - ``dgs_splat_fetch``
-     - 40,360
-     - 7,479
-     - 34,037
-     - +2
-     - -10.6
-     - RAMs as macros, 20-bit item counts; netlist setup -647 on unbuffered
-       macro nets
+     - 59,043
+     - 10,221
+     - 45,003
+     - +5
+     - -5.7
+     - RAMs as macros, eight ways, 512-entry regions; meets a 1,980 ps clock
+       with 33 ps to spare; hold on the queue pointer to the queue RAM address
    * - ``synth-tile_writer``
      - ``dgs_tile_writer``
      - 372,415
@@ -770,10 +770,10 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 4 of ``fakeram7_256x256``
      - 0
    * - ``rtl/splat/dgs_splat_fetch.sv``
-     - ``u_splat_fetch.g_tags[*].u_tags``, 8 of them
-     - 232 x 64
-     - 4 of ``fakeregfile_64x64``
-     - 1,536
+     - ``u_splat_fetch.g_tags[*].g_copy[*].u_tags``, 16 of them
+     - 528 x 32
+     - 12 of ``fakeregfile_32x46``
+     - 768
    * - ``rtl/splat/dgs_splat_fetch.sv``
      - ``u_splat_fetch.g_data[*].u_data``, 2 of them
      - 256 x 1,024
@@ -781,9 +781,9 @@ macros. Wasted bits are those of the macros that hold no data, per instance.
      - 0
    * - ``rtl/splat/dgs_splat_queue.sv``
      - ``u_splat_fetch.g_region[*].u_queue.u_ram``, 3 of them
-     - 62 x 256
-     - 2 of ``fakeregfile_128x64``
-     - 512
+     - 62 x 512
+     - 4 of ``fakeregfile_128x64``
+     - 1,024
    * - ``rtl/raster/dgs_raster_drain.sv``
      - ``u_raster.u_out.u_trans.u_ram``
      - 512 x 128

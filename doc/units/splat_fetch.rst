@@ -29,15 +29,15 @@ Structure
    * - Module
      - Function
    * - ``dgs_splat_fetch``
-     - stream inputs, lookup slots, tag banks, misses and fills, record store,
-       queue regions, output halves, raster position, termination, sweep, idle
+     - stream inputs, read stages and lookup slots, tag store copies, way
+       states, misses and fills, record store, queue regions, output halves,
+       raster position, termination, sweep, idle
    * - ``dgs_splat_lookup``
-     - tag compare, pending and pin state of the four ways, victim choice and
-       the updated set of one lookup
+     - victim choice, pin limit, updated set and queue entry of one lookup
    * - ``dgs_splat_queue``
-     - one queue region, a 256-entry RAM FIFO with a prefetched head
+     - one queue region, a 512-entry RAM FIFO with a prefetched head
    * - ``dgs_splat_pkg``
-     - cache geometry, tag and entry formats
+     - cache geometry, tag, way state and entry formats, way state functions
 
 .. list-table::
    :header-rows: 1
@@ -49,14 +49,14 @@ Structure
      - two banks of 1,024 x 256 bits, one line per record
      - ``dgs_ram_1r1w``
    * - Tag store
-     - eight banks of 64 sets x 4 ways x 58 bits
+     - two copies, one per stream, of eight banks of 32 sets x 8 ways x 66 bits
      - ``dgs_ram_1r1w``
    * - Queue regions
-     - 3 x 256 entries x 62 bits
+     - 3 x 512 entries x 62 bits
      - ``dgs_ram_1r1w``
 
-The cache is four-way set-associative. The set of Gaussian g in view v is
-g[8:0] XOR (v << 8), and the tag keeps v and g[18:9]. A way holds a valid bit, a
+The cache is eight-way set-associative with 256 sets. The set of Gaussian g in
+view v is g[7:0] XOR (v << 7), and the tag keeps v and g[18:8]. A way holds a valid bit, a
 pending bit with the number of its fill, the tag, and the position of the last
 queued entry that reads the line (its tile's sequence tag and its index in the
 tile). The set's lowest three bits pick the tag bank, and its lowest bit picks
@@ -65,25 +65,37 @@ the record bank.
 Lookup
 ------
 
-Each stream has one lookup slot. A slot reads its set in one clock and resolves
-it in the next, and both streams issue in the same clock when their sets sit in
-different tag banks. On a bank clash the stream of the current tile normally
-goes first. The next tile's stream goes first instead while its region is below
-the run-ahead cap and the current region is within 64 entries of the cap or
-already holds its tile's TokEnd, so that the next tile starts with a deep
-run-ahead. This choice is registered, and being a clock old only changes which
-stream waits. A stream that retries a held lookup goes second, so that a
-retrying next tile cannot shut out the tile after next on the same bank.
-A slot keeps its own copy of the set while it waits, and the other slot may not
-take the same set meanwhile, so neither update is lost. A read of a set that is
-written in the same clock takes the written value.
+Each stream has a read stage, a lookup slot and a tag store copy of its own, so
+the two streams never compete for a tag read. A token enters the read stage
+when the stage is free or moves on in the same clock, and the stage reads the
+set from the stream's copy. In the next clock the set moves into the slot
+together with its way state: valid, tag match, fill outstanding, free, held by
+a later tile and held by the tile after next, one bit each per way. The slot
+resolves the lookup from these bits alone, so the comparisons of fill numbers,
+tile numbers and item counts sit in the clock before the decision. A stream
+therefore looks up one key per clock while its slot can go.
+
+A way state taken a clock before it is used errs on the safe side. Fills only
+return and the raster only moves forward, so an old state shows more ways as
+busy, held or not yet consumed. The fills allocated in the clock of the state
+are covered by testing fill numbers against the issued count plus two. A slot
+that waits takes a new state from its own copy in every clock.
+
+Both slots write both copies of the set they resolve. Every stage that holds
+the set written in a clock takes the new set, so the two streams can hold the
+same set at once and the stage behind a slot sees its write. The way state of
+such a stage is not computed again from the new set but patched from the
+writer's lookup: the written way is valid, not free, matches when the writer's
+tag equals the stage's own, and after a miss it is busy and held as the
+writer's tile. A read of a set that is written in the same clock takes the
+written value in the next clock.
 
 - On a hit on a present line the entry points at the line.
 - On a hit on a pending line the entry waits for the same fill, whose number it
   carries.
 - On a miss the victim is an empty way, else a free way from a rotating start.
-  The line gets the tag, the next fill number and the pending bit, and the
-  narrow read goes to the miss FIFO.
+  The line gets the tag, a new fill number and the pending bit, and the narrow
+  read goes to the miss queues.
 - Every lookup moves the line's last-reader position forward. A line already
   read by a later tile keeps that later position.
 
@@ -96,21 +108,27 @@ outstanding exactly when (f - returned) < (issued - returned) in 16-bit
 arithmetic. No clear is needed when a fill returns, and every write of a set
 refreshes its pending bits.
 
-At most one miss is allocated per clock. If both slots miss, or both write the
-same tag bank, the slot of the stream that goes first wins and the other waits a
-clock.
+The stream of the current tile leads until its TokEnd has left the slot. After
+that it carries the tile after next, and the stream of the next tile leads. The
+two slots can write the same tag bank in a clock, and then the slot of the
+stream that leads goes and the other waits a clock. This is the only point at
+which one stream waits for the other. Up to two misses are allocated per clock,
+the leading slot's first, so nothing else is shared. Within a tile the current
+stream thus looks up a key in every clock in which it has one and its region
+is below the cap, unless its own slot waits for a free way or for room in the
+miss queues.
 
 Pin limit
 ---------
 
 A way is held by tile t when its last reader is t. The ways of a set held by the
-next tile and the tile after next together are at most three, and those held by
-the tile after next at most two. A lookup of a later tile that would break
-either bound, or that finds no free way, leaves its slot for a held register
-and retries from there, so the current tile's stream is never blocked behind
-it. A hit on a way that a later tile already holds adds no pin, except that a
-way of the next tile read by the tile after next counts against the second
-bound.
+next tile and the tile after next together are at most seven, and those held by
+the tile after next at most six. A lookup of a later tile that would break
+either bound, or that finds no free way, waits in its slot and takes a new way
+state every clock. Only its own stream waits behind it, and that stream carries
+no token of the current tile. A hit on a way that a later tile already holds
+adds no pin, except that a way of the next tile read by the tile after next
+counts against the second bound.
 
 - The current tile can always allocate: at least one way is not held by a later
   tile, and it is free, pending (a fill returns) or held by an earlier entry of
@@ -118,19 +136,21 @@ bound.
 - The next tile is never shut out by the tile after next, which leaves it at
   least one way of every set.
 - The bounds hold across a tile change. The new next tile is the old tile after
-  next, with at most two ways, and the new tile after next holds none.
+  next, with at most six ways, and the new tile after next holds none. A way
+  state from before the change counts the ways of the new current tile as held
+  by a later tile, which only makes a later lookup wait.
 
-Assertions check both bounds on every tag write. With a limit of two ways for
-one next tile, the next tile stalled at its first set with three entries, often
-about 100 entries into its run-ahead, because neighbouring tiles share most of
-their lines.
+Assertions check both bounds on every tag write.
 
 Misses and fills
 ----------------
 
-A miss reads 32 bytes at rec2d_base(view) + 32 x index. Up to 8 misses wait for
-the port and up to 128 narrow reads are in flight. Each return is written to
-the line recorded for it, from byte lanes [addr[5] x 32 +: 32] of the beat.
+A miss reads 32 bytes at rec2d_base(view) + 32 x index. The two slots allocate
+fill numbers in lookup order, the leading slot first, and each miss goes to
+one of two miss queues of 8 entries by the parity of its fill number. The
+request side takes the queues in turn, so reads leave in fill order, one per
+clock. Up to 128 narrow reads are in flight. Each return is written to the line
+recorded for it, from byte lanes [addr[5] x 32 +: 32] of the beat.
 ``perf_gather_o`` pulses once per read handed to the port. A beat with the
 error flag is counted but not written, and the job then ends with status MEM.
 
@@ -162,7 +182,7 @@ An output half never holds two tiles, so a termination can clear it whole.
 A stream's token of tile s is looked up only while s is the raster's tile, the
 next or the one after, so a region never holds two tiles. The entries of a
 region that are not yet taken by the raster may not exceed ``job.run_ahead``
-for items (0 acts as 1, and above 254 as 254), and 256 for all tokens.
+for items (0 acts as 1, and above 510 as 510), and 512 for all tokens.
 
 The raster's position is kept here as its tile and the count of items it has
 taken. It moves to the next tile when the raster takes a TokEnd from the current
@@ -176,35 +196,38 @@ Termination
 On term(s) for the raster's tile s, the region of s and the output half s & 1
 are cleared at once: the region's RAM FIFO, prefetch, registered entry and
 occupancy, and the half's output FIFO. The region of tile s + 2, on the same
-stream, is left as it is. A held lookup of tile s is dropped, a slot that holds
-one completes without effect, and the stream then discards tokens of tile s
-until a token of another tile arrives. Fills already issued for tile s still
-return and install their lines. A term for any other tile is ignored.
+stream, is left as it is. The stream then discards tokens of tile s until a
+token of another tile arrives. A lookup of tile s that resolves in the clock of
+the term still writes its set and may allocate a fill, and its entry is lost
+with the region. Later, a lookup of s in the read stage or the slot completes
+without effect, as does any lookup of a tile behind the raster. Fills already
+issued for tile s still return and install their lines. A term for any other
+tile is ignored.
 
 Job start, flush and idle
 -------------------------
 
-``job_start_i`` starts a sweep that clears the eight tag banks in 64 clocks, resets
+``job_start_i`` starts a sweep that clears every tag bank in 32 clocks, resets
 the fill counters and the raster position, and empties every queue. The inputs
 hold at most two tokens per stream during the sweep. Under ``job_flush_i`` the
-inputs are accepted and discarded, the queues and miss FIFO are cleared, no read
+inputs are accepted and discarded, the queues and miss queues are cleared, no read
 is issued, and returns are still accepted. ``idle_o`` is high when no token,
 lookup, queued entry or read is held.
 
 Rates
 -----
 
-- Two lookups per clock, one per stream, when their sets sit in different tag
-  banks, and one miss allocation per clock.
+- Two lookups per clock, one per stream, unless both slots write one tag bank,
+  and up to two miss allocations per clock. One read request per clock.
 - Up to two record reads per clock, one per half on different banks, and one
   token per half and clock to the raster.
 - Counted from the registers of the RTL (not measured), a token is written to
-  its region three clocks after its handshake (input FIFO, tag read and
-  resolve, entry register). With the region empty and the record present it is
-  offered to the raster about eight clocks after the handshake (RAM FIFO,
+  its region four clocks after its handshake (input FIFO, tag read, way state
+  and resolve, entry register). With the region empty and the record present it
+  is offered to the raster about nine clocks after the handshake (RAM FIFO,
   prefetch, record read, output FIFO). An entry that waits for a fill is
   offered two clocks after its beat arrives.
-- The tag sweep at job start holds the first lookup for 64 clocks.
+- The tag sweep at job start holds the first lookup for 32 clocks.
 
 The testbench phases below report the raster model's idle clocks, counted while
 it has started a tile, wants an item and finds none, and how many of them fall
@@ -221,226 +244,277 @@ in the first tile of the job.
      - In the first tile
    * - one set
      - 12
-     - 204
-     - 14,831
-     - 12,965
-     - 1,258
+     - 222
+     - 9,178
+     - 8,040
+     - 771
    * - random
      - 60
-     - 4,947
-     - 13,629
-     - 5,057
+     - 4,475
+     - 13,019
+     - 5,760
      - 0
    * - long
      - 8
-     - 6,346
-     - 14,780
-     - 5,887
-     - 1,352
+     - 6,422
+     - 14,912
+     - 6,004
+     - 1,590
    * - after flush
      - 20
      - 1,150
-     - 5,073
-     - 812
-     - 424
+     - 5,047
+     - 795
+     - 417
    * - rate
      - 20
      - 910
-     - 2,218
-     - 17
-     - 17
+     - 2,225
+     - 55
+     - 55
    * - overlap
      - 24
-     - 1,225
-     - 4,794
-     - 307
-     - 177
+     - 1,220
+     - 4,659
+     - 193
+     - 193
    * - short
      - 64
-     - 2,249
-     - 5,203
-     - 2,302
-     - 173
+     - 2,252
+     - 5,172
+     - 2,285
+     - 174
    * - term three
      - 40
      - 2,400
-     - 7,458
-     - 6,811
-     - 388
+     - 7,518
+     - 6,749
+     - 373
    * - three pins
      - 30
-     - 299
-     - 33,779
-     - 33,351
-     - 912
+     - 329
+     - 15,169
+     - 14,772
+     - 730
+   * - current set
+     - 1
+     - 120
+     - 5,054
+     - 1,388
+     - 1,388
+   * - paused raster
+     - 1
+     - 24
+     - 708
+     - 42
+     - 42
+   * - same sets
+     - 12
+     - 4,174
+     - 5,646
+     - 753
+     - 430
 
 The idle clocks of the one-set, random, long, flush, term-three and three-pins
 phases come from memory latencies of 20 to 400 clocks on mostly missing keys,
-and in the three-pins phase from 30 tiles that share the four ways of one set.
+and in the three-pins phase from 30 tiles that share the eight ways of one set.
 In the rate phase (latency 20, no backpressure, 150 keys per tile with 110
 shared with the previous tile, every second tile terminated after 60 keys) all
-17 idle clocks fall at the start of the first tile, and none is lost at the 19
-tile changes. In the overlap phase 130 clocks are lost after the first tile for
-4,140 items taken (311 with two regions and no fill forwarding, and 1,738 on the
-design with two tag banks, two ways for the next tile and the current stream
-always first).
+55 idle clocks fall at the start of the first tile, and none is lost at the 19
+tile changes. The first tile waits longer than before (17 clocks). A token now
+takes a clock more to reach its region, which explains only part of it, and
+the rest was not traced. In the overlap phase no clock is lost after the first
+tile (130 before this change).
 
-Synthesis at the slow corner (``make synth-splat_fetch``, RAMs as black boxes)
-meets 2,080 ps with 5 ps to spare by the synthesis estimate of the layout (7,309
-registers, area 5,227), and the timing of the whole netlist that follows gives a
-setup slack of 276 ps and a hold slack of 13 ps. The worst path runs from the
-tag RAM through the lookup and the slot hand-off into the region occupancy
-counters. The earlier run of the two-region design gave 6,655 registers and area
-4,516. With the same-set forward flag of a slot taken from the tag bank ports,
-the estimate missed by 2 ps, so the flag is matched against the slots' own sets
-instead. The eight tag banks widen the multiplexer from the tag RAMs into the
-lookup, which took 20 ps of margin and 10% of area compared with two banks.
-Entries are registered before the queue RAM, because the path from the tag RAM
-through the lookup into the queue RAM missed by 51 ps without that register. The
-lookup alone (``synth-splat_lookup``, ports unregistered) was not run again
-after the pin limit changed. It missed by 26 ps port to port before, and inside
-the unit it sits between registers.
+Timing
+------
+
+Synthesis at the slow corner (``make synth-splat_fetch``, RAMs as macros) meets
+2,080 ps with 5 ps to spare by the synthesis estimate of the layout (59,043
+cells, 10,221 registers, area 45,003). Synthesis trades spare time for area, so
+that figure says little about depth. The same run against a 1,980 ps clock (a
+copy of ``syn/dgs_top.sdc`` with that period, not committed) meets it with 33 ps
+to spare, so the unit has at least 133 ps of margin at 2,080 ps. The worst path
+of that run starts at the read stage, takes the set from the tag RAM, computes
+the way state and ends at the way state register of the slot. The decision of
+the slot starts from registers and ends in the tag write, the miss queues and
+the issue of the next token. The design before this change met 1,980 ps as
+well, with 33 ps to spare, so its 2 ps at 2,080 ps were not a limit either.
+
+The timing of the whole netlist at the fast corner, with ideal clocks, gives a
+hold slack of -5.7 ps from the queue pointers to the address pins of the
+512-entry queue RAMs, which layout repairs with hold buffers. Setup on the
+netlist is not used, because the macro and reset nets are not buffered before
+layout.
+
+Three changes keep the lookup off the long paths. The way state is computed a
+clock before the decision, and a write in that clock is patched into it rather
+than recomputed. A region's count takes an issue a clock late and adds it back
+for the cap test, which keeps the count adder off the lookup. The termination
+input no longer stops a slot's tag write in its own clock. The lookup alone
+(``synth-splat_lookup``) was not run again.
 
 Measured scene
 --------------
 
 The targets on the measured scene are an accept rate of at least 0.90 and a job
 of at most 1.2 x (pairs + projected) clocks, with gather bytes at most 16 x
-pairs. The table gives seed 1 of ``make test-top-throughput`` with the earlier
-blend array, in which a tile needed a free output bank to finish, for the
-design of each step.
+pairs. The table gives seed 1 of the scene for each step of the lookup
+redesign, from ``make perf-splat-idle``, which runs ``make
+test-top-throughput`` with a probe and prints the same figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Design
      - Accept rate
-     - Splats, work clocks
      - Job clocks, budget
      - Gather bytes, 16 x pairs
-   * - two regions
-     - 0.8964
-     - 121,604, 135,654
-     - 201,515, 193,924
-     - 1,739,744, 1,945,664
-   * - three regions
-     - 0.8970
-     - 121,612, 135,578
-     - 201,439, 193,934
-     - 1,742,208, 1,945,792
-   * - three regions, retries second, fill forwarding
-     - 0.8974
-     - 121,729, 135,652
-     - 201,513, 194,074
-     - 1,751,968, 1,947,664
+   * - three regions, shared tag banks (before)
+     - 0.8842
+     - 194,488, 194,030
+     - 1,751,808, 1,947,072
+   * - a tag store copy per stream, the current stream leads, two misses per
+       clock
+     - 0.8740
+     - 196,762, 194,731
+     - 1,845,984, 1,956,416
+   * - the same with a read stage and way states a clock old
+     - 0.8655
+     - 198,129, 194,714
+     - 1,844,224, 1,956,192
+   * - the same with a run-ahead of 254
+     - 0.8632
+     - 198,565, 194,774
+     - 1,874,848, 1,956,992
+   * - the other stream waits only when the leading slot goes
+     - 0.8727
+     - 196,927, 194,668
+     - 1,844,224, 1,955,584
+   * - eight ways of 256 sets, regions of 512 entries, run-ahead 320 (final)
+     - 0.9305
+     - 188,969, 195,512
+     - 1,890,880, 1,966,832
 
-Here the accept rate misses its target by about 0.003, or 400 work clocks, and
-the job clocks miss theirs by about 7,400. The job spent about 65,700 clocks
-before the first tile (pass one, the scatter of view 0 and the first sort), and
-the rest was almost all work clocks, so that front end needed an accept rate
-near 0.95 for the job target. With the newer units the job misses its budget by
-about 460 clocks (see below).
+The final design meets all three targets on seed 1, and on seeds 2 and 3 of the
+same scene (``make test-top-throughput-seed2`` and
+``make test-top-throughput-seed3``, outside the test run).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed (final design)
+     - Accept rate
+     - Job clocks, budget
+     - Gather bytes, 16 x pairs
+   * - 1
+     - 0.9305
+     - 188,969, 195,512
+     - 1,890,880, 1,966,832
+   * - 2
+     - 0.9286
+     - 189,187, 195,346
+     - 1,881,184, 1,964,624
+   * - 3
+     - 0.9294
+     - 189,439, 195,739
+     - 1,904,704, 1,969,856
 
 Where the clocks are lost
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make perf-splat-idle`` runs the same scene with a probe that sorts every work
-clock without an accepted splat by what the current output half shows. For the
-two-region design it was adapted to the old signal names.
+``make perf-splat-idle`` sorts every work clock without an accepted splat by
+what the current output half shows, and every clock of the two lookup streams
+by what holds them back. It also times every fill from its lookup and from its
+request to its data.
 
 .. list-table::
    :header-rows: 1
 
-   * - Lost work clocks
-     - Two regions
-     - Final design
-   * - head entry waits for its fill
-     - 12,069
-     - 13,199
-   * - nothing ready in the half
-     - 1,981
-     - 724
-   * - a splat offered and not taken
+   * - Clocks (seed 1)
+     - Before
+     - Copies, current leads
+     - Read stage
+     - Other waits on go
+     - Final
+   * - blend: head entry waits for its fill
+     - 15,162
+     - 16,773
+     - 18,024
+     - 17,017
+     - 8,674
+   * - blend: nothing ready in the half
+     - 768
+     - 847
+     - 976
+     - 819
+     - 501
+   * - current stream: lookups
+     - 100,293
+     - 111,779
+     - 112,809
+     - 110,961
+     - 94,441
+   * - current stream: lost to the next stream
+     - 14,683
      - 0
      - 0
+     - 0
+     - 0
+   * - current stream: no free way
+     - 8,165
+     - 8,988
+     - 9,285
+     - 9,852
+     - 72
+   * - current stream: miss queue full
+     - 954
+     - 1,578
+     - 1,555
+     - 1,599
+     - 4,769
+   * - current stream: at the cap
+     - 2,259
+     - 3,806
+     - 3,926
+     - 3,910
+     - 596
+   * - next stream: held at the pin limit
+     - not counted
+     - 9,773
+     - 11,103
+     - 12,081
+     - 62
+   * - next stream: behind the current stream
+     - not counted
+     - not counted
+     - 17,283
+     - 10,486
+     - 11,145
 
-Of the 12,069 fill waits of the two-region design, 1,086 fall on the first 16
-items of a tile (225 of them in the first tile of the job), 1,732 on items 0 to
-63, 3,705 on items 64 to 127, 3,286 on items 128 to 191 and 3,346 later. In
-10,773 of them the current region held 96 or more entries, and in 11,123 the
-awaited fill was among the next 16 to return. The lost clocks are therefore
-spread over the middle of the tiles, where the raster catches up with fills
-while its region still holds a deep run-ahead, and not on the first entries of
-a tile after a short one. A fill takes about 172 clocks from request to data
-under the load of the back end, which leaves little of the 192-entry cap.
+Giving the current stream its clocks back did not by itself raise the accept
+rate. With the lookup rate no longer the limit, the waits were set by the fill
+latency against the run-ahead. On the read-stage design a fill took 179 clocks
+on average from lookup to data (176 from request to data), 92% of fills took
+128 to 191 clocks, and 3,489 of 57,632 took more than 320 clocks. The cap of 192
+entries left almost no margin over the bulk, and a tile lost its run-ahead for
+good in every clock that its stream waited for a free way (9,852 clocks).
+Raising the cap alone to 254 did not help, because the stream then waited for
+free ways more often (10,901 clocks).
 
-Choice of the third region
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Eight ways of 256 sets for the same 2,048 records remove almost all waits for a
+free way (72 clocks) and pin-limit holds (62 clocks), and 512-entry regions let
+the run-ahead grow. We set the run-ahead of the measured scene to 320 entries,
+the measured latency of the bulk (up to 191 clocks) plus about 130 clocks of
+margin. The final design takes 186 clocks on average from lookup to data (181
+from request), and 4,370 of 59,090 fills take more than 320 clocks, which leave
+8,674 fill waits. The longer run-ahead fetches more records for items beyond a
+termination, and gather bytes rise by 2.5% over the read-stage design (7.9%
+over the design before), still 3.9% under the target. The design with eight
+ways and the earlier regions was not measured.
 
-We chose a third queue region over a prefetch of the first keys of the tile
-after next, because the prefetch needs a third key stream or a reordered stream
-from the sorter, and the sorter interface cannot change now. The region works
-as intended but gains 0.0006 on this scene, for two reasons.
-
-- Stream p carries tile s + 2 only behind the rest of tile s. The median list
-  has 370 keys, the median tile is cut after 236 items (500 of 512 tiles
-  terminate), and a region holds at most 192 untaken items, so the stream
-  reaches tile s + 2 about 60 clocks before tile s ends. Only 97 of 510 tiles
-  had their first lookup while two tiles ahead (98 with the new blend array),
-  on average 95 clocks earlier than before.
-- The waits that an earlier start can remove, those at the first items of a
-  tile, are under a tenth of the lost clocks.
-
-The figures do not show that a prefetch through the sorter would do better,
-since the bulk of the waits lies in the middle of tiles. They point at the
-lookup rate of the current stream. With the new blend array, ``make
-perf-splat-idle`` counts 100,293 lookups of the current stream in about 137,600
-work clocks. The stream loses 14,683 clocks to the next tile's stream (a lost
-miss or tag-write arbitration, or a tag-bank read clash), 8,165 to a set
-without a free way, 954 to a full miss queue and only 2,259 to the cap. Two
-miss allocations per clock or a second tag read port would attack this, but
-both lie on the tag path, which has 5 ps of margin.
-
-Two smaller changes came with the third region. A retry of a held lookup goes
-second, so that a bouncing next tile does not shut out the tile after next, and
-a head entry takes its record from the arriving beat, which saves a clock in
-each wait for a fill (1,015 waits with the new blend array). The priority margin of 64 entries was checked again
-with three regions: margins of 16, 32, 96 and 128 entries gave accept rates of
-0.8932, 0.8958, 0.8947 and 0.8918. A rule that let the tile after next look up
-only in clocks that the next tile left unused gave 0.8948 (with the retry rule,
-before fill forwarding) and was dropped.
-
-With the new blend array hand-off
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The blend array now lets tiles of any length follow back to back. With it, and
-with the other units as they stood at the same time, seed 1 of ``make
-test-top-throughput`` gives the figures below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - Accept rate
-     - Splats, work clocks
-     - Job clocks, budget
-     - Gather bytes, 16 x pairs
-   * - two regions
-     - 0.8825
-     - 121,504, 137,680
-     - 194,546, 193,804
-     - 1,743,264, 1,944,064
-   * - final design
-     - 0.8842
-     - 121,692, 137,622
-     - 194,488, 194,030
-     - 1,751,808, 1,947,072
-
-``make perf-splat-idle`` on the final design sorts the 15,930 lost work clocks
-into 15,162 fill waits (613 in the first tile, 1,333 at items 0 to 15 of a
-tile, in 1,015 waits), 768 with nothing ready and none with a splat offered.
-Every lost clock is thus one in which splat fetch has nothing to offer, and the
-faster blend array meets more of the fills before they arrive.
+The miss queues are now full in 4,769 clocks of the current stream, in bursts
+in which the port takes the read requests more slowly than one per clock.
 
 Testing
 -------
@@ -502,6 +576,16 @@ gather pulses must equal the reads.
      - one tile of 120 Gaussians, all in one cache set, drained by a raster
        ready on 30% of clocks, so that the tile's lookups run while it is the
        current tile and every way is reused. Every record is checked.
+   * - paused raster
+     - one tile of 24 Gaussians in one cache set, latency 5 to 20, the raster
+       stops for 600 clocks after the first item. A way may be reused only once
+       the raster has taken the item that last read it, so an item still queued
+       must keep its record.
+   * - same sets
+     - 12 tiles of 480 keys, cut after 400 items, in which both streams send
+       keys of the same sets in the same order, latency 150. The phase fails if
+       the current tile's stream has a key below the cap and does not issue it
+       while its own slot could move.
 
 .. list-table::
    :header-rows: 1
@@ -515,11 +599,57 @@ gather pulses must equal the reads.
      - 128
      - 0
 
-The coverage conditions of the last three phases read the region occupancy,
-the fill counters and the held lookups from the design. Expected records and
-tile order come from the testbench's own model. The pin bounds, the one-hot
-region choice of each output half, one push per region and clock, and the tile
-of every entry pushed and offered are checked by assertions in the design.
+The coverage conditions of the short, term-three, three-pins and same-sets
+phases read the region occupancy, the fill counters, the slots and the lookup
+issue from the design. Expected records and tile order come from the
+testbench's own model. The pin bounds, the one-hot region choice of each output
+half, one push per region and clock, and the tile of every entry pushed and
+offered are checked by assertions in the design. So are the properties of the
+proofs below: no victim with an outstanding fill or an unconsumed reader, no
+current-tile lookup held at the pin limit, and no set without a victim for the
+current tile unless one of its ways will free itself. A bind module
+(``dv/unit/splat/splat_queue_watch.sv``) watches one entry of every queue
+region, drawn at random after each flush, and checks that it leaves once, with
+its data, within 263 ready clocks.
+
+Proofs
+~~~~~~
+
+Two proofs run with SymbiYosys, each from a harness in its own folder of
+``dv/formal``. Both pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Properties
+     - Method, run time
+   * - ``splat_queue``
+     - one queue region of 4 entries with its 4-entry head, 2-bit entries
+     - Two watched entries, marked by their data, leave once, in order and
+       within 11 ready clocks, unless a flush (a termination or a job flush)
+       drops them.
+     - ``abc pdr``, unbounded, 469 s
+   * - ``splat_victim``
+     - one lookup at the full geometry (4 ways, 16-bit fill and tile numbers)
+       with its way state a clock old and a write of the other slot in that
+       clock
+     - R3: a miss never takes a way whose fill is outstanding or whose last
+       reader is still queued, by the live counters. R2: a current-tile lookup
+       is never held at the pin limit, and a set without a victim for it holds
+       a way that is busy, read by the current tile or free. Every write keeps
+       both pin bounds.
+     - k-induction (``smtbmc bitwuzla``), the harness holds no state, so the
+       proof is unbounded, 160 s
+
+The victim harness assumes what the rest of the unit keeps: tile numbers and
+item counts do not wrap within a job, fills return in order and at most 146
+are outstanding, a set holds a tag once, no line is read by a tile beyond the
+window, and the set met both pin bounds in the window of the last clock and of
+this one. A copy of the lookup whose victim may be any valid way fails the
+proof. Exactly-once delivery through the whole unit, from a key to the raster,
+is not proved. The testbench checks it by the record and order of every item.
 
 Known weaknesses
 ----------------
@@ -527,19 +657,25 @@ Known weaknesses
 - A line whose fill number lies 65,536 fills back can look pending until the
   fill of the same number returns. This delays its readers but never returns a
   wrong record.
-- A bounced lookup of a later tile retries every clock. While a retry holds a
-  set, a lookup of the same set by the other stream waits a clock.
-- With three ways of a set held by later tiles, the current tile has one way
+- A lookup of a later tile held at the pin limit waits in its slot and holds
+  back its own stream, which on the current stream is the tile after next.
+- With seven ways of a set held by later tiles, the current tile has one way
   left there, and its stream waits while that way holds an entry that the
   raster has not yet taken.
-- When both streams ask the same tag bank, or both slots miss, one of them
-  waits a clock. On the measured scene this costs the current stream 14,683
-  clocks (``make perf-splat-idle``).
+- When both slots write one tag bank in a clock, the slot of the stream that
+  does not lead waits. On the measured scene this costs the next tile's stream
+  11,145 clocks (``make perf-splat-idle``).
+- A way state is a clock old, so a way freed in the last clock is seen a clock
+  later, and a written way counts as not free until the stage takes a new
+  state.
+- A lookup of a tile that is terminated in the clock it resolves still writes
+  its set and may issue a fill that no entry reads.
 - The tile after next is looked up only once its stream has passed the current
-  tile, which on the measured scene happens for 98 of 510 tiles
+  tile, which on the measured scene happens for 287 of 510 tiles
   (``make perf-splat-idle``).
 - After a tile change the half that the raster leaves offers the next tile's
   TokStart about three clocks later (counted from the registers, not
   measured), which a run of empty tiles may pay at each tile.
-- The accept rate and the job clocks on the measured scene are below their
-  targets (see above).
+- 4,370 of 59,090 fills on the measured scene take more than 320 clocks from
+  lookup to data, longer than the run-ahead covers. The probe does not tie the
+  remaining 8,674 fill waits to single fills.
