@@ -632,7 +632,7 @@ Two proofs run with SymbiYosys, each from a harness in its own folder of
        drops them.
      - ``abc pdr``, unbounded, 469 s
    * - ``splat_victim``
-     - one lookup at the full geometry (4 ways, 16-bit fill and tile numbers)
+     - one lookup at the full geometry (8 ways, 16-bit fill and tile numbers)
        with its way state a clock old and a write of the other slot in that
        clock
      - R3: a miss never takes a way whose fill is outstanding or whose last
@@ -641,7 +641,7 @@ Two proofs run with SymbiYosys, each from a harness in its own folder of
        a way that is busy, read by the current tile or free. Every write keeps
        both pin bounds.
      - k-induction (``smtbmc bitwuzla``), the harness holds no state, so the
-       proof is unbounded, 160 s
+       proof is unbounded, 182 s
 
 The victim harness assumes what the rest of the unit keeps: tile numbers and
 item counts do not wrap within a job, fills return in order and at most 146
