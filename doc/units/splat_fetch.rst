@@ -610,7 +610,7 @@ current-tile lookup held at the pin limit, and no set without a victim for the
 current tile unless one of its ways will free itself. A bind module
 (``dv/unit/splat/splat_queue_watch.sv``) watches one entry of every queue
 region, drawn at random after each flush, and checks that it leaves once, with
-its data, within 263 ready clocks.
+its data, within 519 ready clocks.
 
 Proofs
 ~~~~~~
