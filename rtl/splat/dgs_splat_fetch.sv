@@ -545,6 +545,7 @@ module dgs_splat_fetch (
 
   // MISS ALLOCATION, up to two per clock into a queue per fill-number parity
   logic [1:0] miss_push, miss_valid, miss_ready, miss_pop;
+  logic fill_space, fill_valid, req_fire, beat_fire;
   miss_t [1:0] slot_miss_req, miss_in, miss_out;
   logic req_parity_q;
   miss_t miss_head;
@@ -613,7 +614,6 @@ module dgs_splat_fetch (
   end
 
   // MISS READS, in fill order
-  logic fill_space, fill_valid, req_fire, beat_fire;
   logic [$clog2(FillDepth+1)-1:0] fill_count;
   fill_t fill_head, fill_in;
 
