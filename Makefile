@@ -58,10 +58,11 @@ test-top: $(TOP_TESTS)
 
 # MUTANTS
 # Deliberate test bugs of dv/mutants/table.tsv, each applied to a copy of the
-# tree. Only units whose own tests pass are run. A survivor fails the target
-# unless doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
+# tree. Only units whose own tests pass are run, and run.sh checks each test
+# on an unmutated copy first. A survivor fails the target unless
+# doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
-MUTANT_JOBS ?= 6
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1 } \
   !/^\#/ && ($$2 in keep) { print $$1 }' dv/mutants/table.tsv)
 MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rst)
@@ -69,7 +70,8 @@ MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rs
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
 	@echo $(MUTANT_IDS) | tr ' ' '\n' | grep . | \
-	  xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh | sort > $(BUILD_DIR)/mutants/results.txt
+	  MUTANT_DIR=$(BUILD_DIR)/mutants xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh | \
+	  sort > $(BUILD_DIR)/mutants/results.txt
 	@cat $(BUILD_DIR)/mutants/results.txt
 	@bad=$$(grep -v -E ' (killed|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \
 	  awk '{print $$1}' | grep -v -x -F -e x $(addprefix -e ,$(MUTANT_WAIVED)) || true); \

@@ -1,14 +1,40 @@
 #!/usr/bin/env bash
 # Applies each listed mutant to a copy of the tree and runs its test.
 # Usage: run.sh ID...   Prints one line per mutant: killed, survived, timeout, no-test,
-# no-build or line-gone.
+# no-build, no-baseline or line-gone.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-root=$PWD
 table=dv/mutants/table.tsv
 out=${MUTANT_DIR:-build/mutants}
 limit=${MUTANT_SECONDS:-600}
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+sources=(Makefile rtl dv include tools doc syn)
+
+# BASELINE
+# A failing test kills nothing, so each test first runs once on an unmutated
+# copy. The result is kept per tree content and test, and parallel runs of one
+# test wait for the first.
+tree=$(find "${sources[@]}" -type f -print0 | sort -z | xargs -0 md5sum | md5sum | cut -c1-12)
+baseline() {
+  local test=$1 dir="$out/baseline-$tree-$1"
+  exec {lock}> "$dir.lock"
+  flock "$lock"
+  if [ ! -e "$dir.result" ]; then
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    cp -r "${sources[@]}" "$dir"/
+    if (cd "$dir" && timeout "$limit" make --no-print-directory "$test") > "$dir.log" 2>&1; then
+      echo pass > "$dir.result"
+    else
+      echo fail > "$dir.result"
+    fi
+    rm -rf "$dir"
+  fi
+  flock -u "$lock"
+  exec {lock}>&-
+  [ "$(cat "$dir.result")" = pass ]
+}
 
 for id in "$@"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -18,7 +44,7 @@ for id in "$@"; do
   copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv include tools doc syn "$copy"/
+  cp -r "${sources[@]}" "$copy"/
 
   # The drawn line may have moved since the draw: it is found again by its
   # text when that text occurs exactly once in the file
@@ -36,8 +62,16 @@ for id in "$@"; do
     'if ($. == $ENV{LINE}) { my $i = index($_, $ENV{OLD}); substr($_, $i, length($ENV{OLD})) = $ENV{NEW}; }' \
     "$copy/$file"
 
-  if ! (cd "$copy" && make --no-print-directory -s rtl-parse > "$root/$out/$id.build.log" 2>&1); then
+  if ! (cd "$copy" && make --no-print-directory -s rtl-parse > "$out/$id.build.log" 2>&1); then
     echo "$id $unit no-build"
+    continue
+  fi
+  if ! baseline "$test"; then
+    if grep -q "No rule to make target" "$out/baseline-$tree-$test.log"; then
+      echo "$id $unit no-test $test"
+    else
+      echo "$id $unit no-baseline $test"
+    fi
     continue
   fi
   (cd "$copy" && timeout "$limit" make --no-print-directory "$test") > "$out/$id.log" 2>&1
