@@ -59,7 +59,8 @@ test-top: $(TOP_TESTS)
 # MUTANTS
 # Deliberate test bugs of dv/mutants/table.tsv, each applied to a copy of the
 # tree. Only units whose own tests pass are run, and run.sh checks each test
-# on an unmutated copy first. A survivor fails the target unless
+# on an unmutated copy first. A survivor passes if its own proof script
+# dv/mutants/equiv_M<nn>.sh passes. Otherwise it fails the target unless
 # doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
 MUTANT_JOBS ?= $(shell nproc)
@@ -67,13 +68,17 @@ MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (
   !/^\#/ && ($$2 in keep) { print $$1 }' dv/mutants/table.tsv)
 MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rst)
 
+# The rows run from a snapshot of the tree, so that edits during the run reach
+# neither the copies nor the baselines.
 mutants:
-	@mkdir -p $(BUILD_DIR)/mutants
+	@rm -rf $(BUILD_DIR)/mutants
+	@mkdir -p $(BUILD_DIR)/mutants/source
+	@cp -r Makefile rtl dv include tools doc syn $(BUILD_DIR)/mutants/source/
 	@echo $(MUTANT_IDS) | tr ' ' '\n' | grep . | \
-	  MUTANT_DIR=$(BUILD_DIR)/mutants xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh | \
-	  sort > $(BUILD_DIR)/mutants/results.txt
+	  MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants xargs -P $(MUTANT_JOBS) -n 1 \
+	  $(BUILD_DIR)/mutants/source/dv/mutants/run.sh | sort > $(BUILD_DIR)/mutants/results.txt
 	@cat $(BUILD_DIR)/mutants/results.txt
-	@bad=$$(grep -v -E ' (killed|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \
+	@bad=$$(grep -v -E ' (killed|equivalent|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \
 	  awk '{print $$1}' | grep -v -x -F -e x $(addprefix -e ,$(MUTANT_WAIVED)) || true); \
 	killed=$$(grep -c ' killed' $(BUILD_DIR)/mutants/results.txt || true); \
 	echo "mutants: $$killed killed of $$(wc -l < $(BUILD_DIR)/mutants/results.txt) run"; \

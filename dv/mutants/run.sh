@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Applies each listed mutant to a copy of the tree and runs its test.
-# Usage: run.sh ID...   Prints one line per mutant: killed, survived, timeout, no-test,
-# no-build, no-baseline or line-gone.
+# Usage: run.sh ID...   Prints one line per mutant: killed, equivalent, survived,
+# timeout, no-test, no-build, no-baseline or line-gone.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/table.tsv
@@ -82,6 +82,12 @@ for id in "$@"; do
     echo "$id $unit timeout"
   elif [ $rc -ne 0 ]; then
     echo "$id $unit killed by $test"
+  elif [ -x "dv/mutants/equiv_$id.sh" ]; then
+    if "dv/mutants/equiv_$id.sh" > "$out/$id.equiv.log" 2>&1; then
+      echo "$id $unit equivalent by equiv_$id.sh"
+    else
+      echo "$id $unit survived $test, equiv_$id.sh failed"
+    fi
   else
     echo "$id $unit survived $test"
   fi
