@@ -74,8 +74,10 @@ for id in "$@"; do
     fi
     continue
   fi
+  start=$SECONDS
   (cd "$copy" && timeout "$limit" make --no-print-directory "$test") > "$out/$id.log" 2>&1
   rc=$?
+  echo "$id $((SECONDS - start)) s" > "$out/$id.time"
   if grep -q "No rule to make target" "$out/$id.log"; then
     echo "$id $unit no-test $test"
   elif [ $rc -eq 124 ]; then
