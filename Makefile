@@ -64,8 +64,12 @@ test-top: $(TOP_TESTS)
 # doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1 } \
-  !/^\#/ && ($$2 in keep) { print $$1 }' dv/mutants/table.tsv)
+# Rows of the slowest tests start first, so that they do not form the tail of the run
+MUTANT_FIRST ?= test-sorter test-raster
+MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1; \
+  split("$(MUTANT_FIRST)", f, " "); for (i in f) first[f[i]] = 1 } \
+  !/^\#/ && ($$2 in keep) { print (($$7 in first) ? 0 : 1), $$1 }' dv/mutants/table.tsv | \
+  sort -s -k1,1n | cut -d' ' -f2)
 MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rst)
 
 # The rows run from a snapshot of the tree, so that edits during the run reach
