@@ -162,14 +162,10 @@ None.
 Mutants waived as equivalent
 ----------------------------
 
-Two rows of the deliberate test bugs in ``dv/mutants/table.tsv`` survive their
-tests and are waived, because no test can tell them from the design. Neither
-has been proved equivalent by an equivalence tool, and only ``M34`` has a
-formal proof.
+One live row of the deliberate test bugs in ``dv/mutants/table.tsv`` survives
+its test and is waived, because no test can tell it from the design. It has
+a formal proof but has not been proved equivalent by an equivalence tool.
 
-- ``M26``: the raster's tile-parity register resets to 1 instead of 0. Every
-  job start sets it to 0 before the first splat, so the reset value is never
-  used.
 - ``M34``: the sorter run writer's fault flag resets to 1 instead of 0. It
   only gates run reads and run beats, no band can arrive before the first job
   start, and every job start clears it, so it reaches no output.
@@ -178,3 +174,33 @@ formal proof.
   flushes reaches the unit before the first job start. The proof and a
   reading of the flags' fanout give the argument, and no equivalence tool
   compared the two netlists.
+
+The raster's tile-parity row ``M26`` was waived on the same ground. Its line
+has left the RTL, so the row now reports line-gone and is no longer listed.
+
+Mutants proved equivalent
+-------------------------
+
+``M35`` survives ``test-front``, and ``make mutants`` passes it through its
+proof ``dv/mutants/equiv_M35.sh``. The mutant widens the leaf test of the SH
+adder tree from ``k < NumBasis`` to ``k <= NumBasis``. Both legal builds have
+exactly ``NumBasis`` leaves (16 at ``ShDegreeMax`` 3, one at 0), so no leaf
+index reaches ``NumBasis``. The script proves ``dgs_sh`` and its mutant
+equal at both degrees with the equivalence passes of Yosys (``equiv_make``,
+``equiv_simple``, ``equiv_induct``), with the submodules as black boxes. It
+is not an eqy proof. eqy stops with "No matched IDs" on the black boxes, and
+on the flattened module its partition step had not finished after 17
+minutes.
+
+Mutant run time
+---------------
+
+``make mutants`` with ``MUTANT_JOBS=3`` did not pass on the shared 8-core
+machine at a load average of about 43. The unmutated ``test-sorter`` and the
+raster stall rows ``M04``, ``M13`` and ``M15`` ran past the 600 s limit of a
+test. Run again with ``MUTANT_SECONDS=1800``, all three raster rows and the
+sorter rows other than the waived ``M34`` were killed. A stall row is slow
+because the raster testbench goes on after its 400,000-cycle watchdog expires
+and waits for the watchdog again after the flush, and the sorter testbench
+also goes on after an expiry. The run has not been timed with the 8 jobs of
+CI.

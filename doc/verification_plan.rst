@@ -627,6 +627,116 @@ hold the same state from the first job start on. This is a proof on the
 mutant and a reading of the flags' fanout, not an equivalence check of the
 two netlists. It ran in 9 s.
 
+Mutants
+-------
+
+The deliberate test bugs are kept in ``dv/mutants/table.tsv``, one row per
+bug with its unit, file, line, old text, new text and the test target that
+must catch it. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from a fixed
+seed, half from control lines and half from datapath lines, and gives each
+line the first fault of its operator list that applies. A line counts as
+control when it holds ``if`` or ``case``, a valid, ready, state, count,
+pointer, credit, last, done, idle, flush, start, grant or request name, or a
+register assigned from a register. Later draws only add rows, and the seed
+of each draw is given in the commit that added it.
+
+``dv/mutants/run.sh`` applies a row to a copy of the tree and runs the row's
+test in that copy. It first runs the same test once on an unmutated copy,
+because a test that fails there cannot kill anything. A build error or a
+wall-clock time-out is never a kill. The cycle watchdog of a testbench is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - ``killed``
+     - the test failed, by a testbench check, a design assertion or the
+       cycle watchdog
+   * - ``equivalent``
+     - the test passed and the row's own proof ``dv/mutants/equiv_<id>.sh``
+       passed
+   * - ``survived``
+     - the test passed and no proof exists or the proof failed
+   * - ``timeout``
+     - the test ran past ``MUTANT_SECONDS`` (600 s)
+   * - ``no-baseline``
+     - the test fails on the unmutated tree
+   * - ``no-test``
+     - the row names a missing target
+   * - ``no-build``
+     - the mutated tree does not parse, so the row leaves the count
+   * - ``line-gone``
+     - the old text no longer occurs exactly once in the file, so the row
+       leaves the count
+
+``make mutants`` runs every row of the units in ``MUTANT_UNITS`` (all nine
+unit folders) from a snapshot of the tree, ``MUTANT_JOBS`` at a time. It
+fails on a row that is neither killed, equivalent, gone nor unbuildable,
+unless ``doc/known_issues.rst`` lists it.
+
+The table has 47 rows. Five have lost their lines (``M05``, ``M07``,
+``M21``, ``M26``, ``M29``) and one does not build (``M47``), so 41 are live.
+22 of the live rows are control lines by the draw script's rule, so the
+requirement of 30 live rows, half in control logic, is met with a margin for
+lines that change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Other rows
+   * - ctrl
+     - 11
+     - 11
+     -
+   * - mem
+     - 3
+     - 2
+     - ``M21`` line gone
+   * - fp
+     - 1
+     - 1
+     -
+   * - front
+     - 11
+     - 9
+     - ``M35`` equivalent, ``M47`` no build
+   * - binner
+     - 6
+     - 4
+     - ``M05``, ``M07`` line gone
+   * - sorter
+     - 6
+     - 5
+     - ``M34`` survives, waived
+   * - splat
+     - 2
+     - 1
+     - ``M08`` survives, listed
+   * - raster
+     - 5
+     - 4
+     - ``M26`` line gone
+   * - writer
+     - 2
+     - 1
+     - ``M29`` line gone
+
+``make mutants`` with ``MUTANT_JOBS=3`` took 1,700 s on the shared 8-core
+machine at a load average of about 43. At that load the unmutated
+``test-sorter`` ran past the 600 s limit, so its six rows reported
+no-baseline, and the raster stall rows ``M04``, ``M13`` and ``M15`` timed
+out. A second run with ``MUTANT_JOBS=3 MUTANT_SECONDS=1800`` at a load
+average of 17 to 32 passed in 1,199 s with the results above. Its rows took
+2,950 s of test time in all, and the longest were ``M15`` (605 s), ``M13``
+(498 s), ``M04`` (488 s) and ``M10`` (413 s). A raster stall row runs into
+the testbench's 400,000-cycle watchdog twice, once in the main phase and
+once after the flush. With 8 jobs the run cannot be shorter than its
+longest row plus the unmutated run of that row's test.
+
 Limits
 ------
 
