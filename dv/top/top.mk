@@ -263,13 +263,14 @@ TOP_VL_CFLAGS = -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/top -I$(CURDIR)/dv/m
 # relative to the build folder, so the folders are also named here by full path.
 TOP_VL_INCDIRS = $(addprefix +incdir+$(CURDIR)/,rtl/common rtl/top dv/top)
 
-# $(call top_verilate,NAME,OPTIONS): build the testbench in $(TOP_BUILD)/vl_NAME
+# $(call top_verilate,NAME,OPTIONS,FILES): build the testbench in $(TOP_BUILD)/vl_NAME, with
+# FILES read after the testbench's own
 top_verilate = verilator --binary --timing --assert --hierarchical --top-module tb_top -Wno-fatal \
   -Mdir $(TOP_BUILD)/vl_$(1) -j $(TOP_VL_JOBS) --threads $(TOP_VL_THREADS) \
   --x-assign unique --x-initial unique \
   -CFLAGS "$(TOP_VL_CFLAGS)" \
   -MAKEFLAGS "OPT_FAST=$(TOP_VL_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TOP_VL_OPT)" \
-  $(TOP_VL_INCDIRS) rtl/lint/verilator.vlt dv/top/tb.vlt dv/top/tb_hier.vlt $(2) -F dv/top/tb.f \
+  $(TOP_VL_INCDIRS) rtl/lint/verilator.vlt dv/top/tb.vlt dv/top/tb_hier.vlt $(2) -F dv/top/tb.f $(3) \
   $(addprefix $(CURDIR)/,$(TOP_CXX_SRCS))
 
 # $(call top_vl_run,NAME,SEED,PLUSARGS): run a Verilator build from a random start state
