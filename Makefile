@@ -14,6 +14,7 @@ UNIT_TESTS += model-selftest
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants rtl-parse tool-check clean
 

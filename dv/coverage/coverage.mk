@@ -1,0 +1,159 @@
+# LINE, BRANCH AND FUNCTIONAL COVERAGE
+# Every testbench is verilated once per build with coverage on, each test runs that
+# model with its own plusargs, and dv/coverage/report.py merges and checks the results.
+COV_DIR := $(BUILD_DIR)/coverage
+COV_RUN_DIR := $(COV_DIR)/runs
+COV_JOBS ?= $(shell nproc)
+COV_VL_JOBS ?= 2
+COV_VL_OPTS = --coverage-line --coverage-user
+
+# The unit testbenches run for seconds, so their models are compiled without optimization
+COV_UNIT_OPT ?= -O0
+COV_UNIT_GROUPS ?= 4
+COV_MAKEFLAGS = -MAKEFLAGS "OPT_FAST=$(COV_UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_UNIT_OPT)" \
+  --output-groups $(COV_UNIT_GROUPS)
+COV_TESTS :=
+
+# UNIT BUILDS
+# $(call cov_unit_verilate,NAME,TOP,FILELIST,OPTIONS)
+cov_unit_verilate = verilator --binary --timing --assert --top-module $(2) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -Mdir $(COV_DIR)/vl_$(1) -j $(COV_VL_JOBS) $(COV_VL_OPTS) \
+  $(COV_MAKEFLAGS) +incdir+$(CURDIR)/rtl/common rtl/lint/verilator.vlt dv/coverage/unit.vlt $(4) -F $(3) > $(COV_DIR)/vl_$(1).log 2>&1 \
+  || { tail -30 $(COV_DIR)/vl_$(1).log; exit 1; }
+
+COV_UNIT_DEPS = $(wildcard rtl/*/*.sv rtl/*/*.svh dv/unit/*/*.sv dv/unit/*/*.f) dv/coverage/unit.vlt
+
+# $(call cov_unit_build,NAME,TOP,FILELIST,OPTIONS)
+define cov_unit_build
+COV_BIN_$(1) := $(COV_DIR)/vl_$(1)/V$(2)
+$(COV_DIR)/vl_$(1)/V$(2): $(COV_UNIT_DEPS)
+	@mkdir -p $(COV_DIR)
+	@echo "verilate $(1)"
+	@$$(call cov_unit_verilate,$(1),$(2),$(3),$(4))
+endef
+
+$(eval $(call cov_unit_build,binner,tb_binner,dv/unit/binner/tb.f,))
+$(eval $(call cov_unit_build,binner_cover,tb_binner_cover,dv/unit/binner/tb_cover.f,))
+$(eval $(call cov_unit_build,binner_delay,tb_binner_delay,dv/unit/binner/tb_delay.f,))
+$(eval $(call cov_unit_build,binner_fix,tb_binner_fix,dv/unit/binner/tb_fix.f,))
+$(eval $(call cov_unit_build,ctrl,tb_ctrl,dv/unit/ctrl/tb.f,))
+$(eval $(call cov_unit_build,fp,tb_fp,dv/unit/fp/tb.f,))
+$(eval $(call cov_unit_build,fp_sweep,tb_fp_sweep,dv/unit/fp/tb.f,))
+$(eval $(call cov_unit_build,front,tb_front,dv/unit/front/tb.f,dv/unit/front/tb.vlt))
+$(eval $(call cov_unit_build,front_sh0,tb_front,dv/unit/front/tb.f,dv/unit/front/tb.vlt -GShDegreeMax=0))
+$(eval $(call cov_unit_build,mem,tb_mem,dv/unit/mem/tb.f,))
+$(eval $(call cov_unit_build,ram,tb_ram,dv/unit/ram/tb.f,))
+$(eval $(call cov_unit_build,raster,tb_raster,dv/unit/raster/tb.f,--hierarchical dv/top/tb_hier.vlt))
+$(eval $(call cov_unit_build,sorter,tb_sorter,dv/unit/sorter/tb.f,))
+$(eval $(call cov_unit_build,sorter1024,tb_sorter,dv/unit/sorter/tb.f,-GSortEntries=1024))
+$(eval $(call cov_unit_build,sorter2048,tb_sorter,dv/unit/sorter/tb.f,-GSortEntries=2048))
+$(eval $(call cov_unit_build,splat,tb_splat,dv/unit/splat/tb.f,))
+$(eval $(call cov_unit_build,writer,tb_writer,dv/unit/writer/tb.f,))
+
+# TOP-LEVEL BUILD
+# The 64-lane, 1,024-entry build. The lane counts and sort sizes of the other
+# builds are taken by the raster and sorter unit tests.
+COV_TOP_DEFINES = +define+DGS_LANES=64 +define+DGS_SORT_ENTRIES=1024
+COV_BIN_top := $(TOP_BUILD)/vl_cov/Vtb_top
+
+$(COV_BIN_top): $(TOP_VL_DEPS) dv/top/tb_cov.vlt $(wildcard dv/top/tb_cover*.sv)
+	@mkdir -p $(TOP_BUILD) $(COV_DIR)
+	@echo "verilate top"
+	@$(call top_verilate,cov,$(COV_VL_OPTS) dv/top/tb_cov.vlt $(COV_TOP_DEFINES),\
+	  $(wildcard dv/top/tb_cover*.sv)) > $(COV_DIR)/vl_top.log 2>&1 || { tail -30 $(COV_DIR)/vl_top.log; exit 1; }
+
+# TESTS
+# $(call cov_test,NAME,BUILD,SEED,PLUSARGS)
+define cov_test
+COV_TESTS += $(1)
+.PHONY: cov-run-$(1)
+cov-run-$(1): $$(COV_BIN_$(2)) $(5)
+	@dv/coverage/run.sh $(1) $(COV_RUN_DIR) $$(COV_BIN_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
+endef
+
+COV_FP_VECTORS = $(COV_DIR)/fp_vectors
+$(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py
+	python3 dv/unit/fp/gen_vectors.py --out $(COV_FP_VECTORS) --seed $(SEED)
+	@touch $@
+
+# Top-level tests first, since they take longest
+$(eval $(call cov_test,top-regs,top,1,+TEST=regs))
+$(eval $(call cov_test,top-reset,top,2,+TEST=reset))
+$(eval $(call cov_test,top-queue-full,top,3,+TEST=queue_full))
+$(eval $(call cov_test,top-param,top,4,+TEST=param))
+$(eval $(call cov_test,top-mem-error,top,5,+TEST=mem_error))
+$(eval $(call cov_test,top-memerr-clear,top,46,+TEST=memerr_clear))
+$(eval $(call cov_test,top-dilation,top,47,+TEST=dilation))
+$(eval $(call cov_test,top-smoke,top,1,+TEST=smoke))
+$(eval $(call cov_test,top-fp32,top,6,+TEST=scene +SCENE=fp32_records))
+$(eval $(call cov_test,top-fp32-sh0,top,7,+TEST=scene +SCENE=fp32_records +VARIANT=1))
+$(eval $(call cov_test,top-fp16-out,top,8,+TEST=scene +SCENE=fp16_out))
+$(eval $(call cov_test,top-planes,top,9,+TEST=scene +SCENE=planes))
+$(eval $(call cov_test,top-one-view,top,10,+TEST=scene +SCENE=one_view))
+$(eval $(call cov_test,top-one-view-unused,top,11,+TEST=scene +SCENE=one_view +VARIANT=1))
+$(eval $(call cov_test,top-nonfinite,top,12,+TEST=scene +SCENE=nonfinite))
+$(eval $(call cov_test,top-cull-planes,top,13,+TEST=scene +SCENE=cull_planes))
+$(eval $(call cov_test,top-keybuf,top,14,+TEST=scene +SCENE=keybuf_overflow))
+$(eval $(call cov_test,top-queue,top,15,+TEST=queue +SCENE=back_to_back))
+$(eval $(call cov_test,top-random-mem,top,16,+TEST=random_mem +SCENE=smoke))
+$(eval $(call cov_test,top-equal-depths,top,20,+TEST=scene +SCENE=equal_depths))
+$(eval $(call cov_test,top-near-straddle,top,21,+TEST=scene +SCENE=near_straddle))
+$(eval $(call cov_test,top-needles,top,22,+TEST=scene +SCENE=needles))
+$(eval $(call cov_test,top-needles-det,top,23,+TEST=scene +SCENE=needles +VARIANT=2))
+$(eval $(call cov_test,top-fullscreen,top,24,+TEST=scene +SCENE=fullscreen))
+$(eval $(call cov_test,top-long-lists,top,25,+TEST=scene +SCENE=long_lists))
+$(eval $(call cov_test,top-long-lists-short,top,26,+TEST=scene +SCENE=long_lists +VARIANT=1))
+$(eval $(call cov_test,top-band-split,top,27,+TEST=scene +SCENE=band_split))
+$(eval $(call cov_test,top-band-cap,top,28,+TEST=scene +SCENE=band_split +VARIANT=1))
+$(eval $(call cov_test,top-band-keybuf,top,29,+TEST=scene +SCENE=band_split +VARIANT=2))
+$(eval $(call cov_test,top-term-merge,top,30,+TEST=scene +SCENE=termination_merge))
+$(eval $(call cov_test,top-term-merge-passes,top,31,+TEST=scene +SCENE=termination_merge +VARIANT=1))
+$(eval $(call cov_test,top-exact-lists,top,50,+TEST=scene +SCENE=exact_lists +VARIANT=0))
+$(eval $(call cov_test,top-exact-lists-pass,top,51,+TEST=scene +SCENE=exact_lists +VARIANT=4))
+$(eval $(call cov_test,top-long-random-mem,top,53,+TEST=random_mem +SCENE=exact_lists +VARIANT=0))
+$(eval $(call cov_test,top-spill-term,top,57,+TEST=random_mem +SCENE=spill_termination +VARIANT=0))
+$(eval $(call cov_test,top-spill-term-passes,top,58,+TEST=random_mem +SCENE=spill_termination +VARIANT=4))
+$(eval $(call cov_test,top-spill-small,top,59,+TEST=spill_small +SCENE=exact_lists +VARIANT=0))
+$(eval $(call cov_test,top-spill-mem-error,top,60,+TEST=spill_mem_error +SCENE=exact_lists +VARIANT=8))
+$(eval $(call cov_test,top-read-ahead,top,61,+TEST=random_mem +SCENE=read_ahead +VARIANT=0))
+$(eval $(call cov_test,top-throughput,top,1,+TEST=throughput))
+
+$(eval $(call cov_test,binner,binner,1,))
+$(eval $(call cov_test,binner-cover,binner_cover,1,))
+$(eval $(call cov_test,binner-delay,binner_delay,1,))
+$(eval $(call cov_test,binner-fix,binner_fix,1,))
+$(eval $(call cov_test,ctrl,ctrl,1,))
+$(eval $(call cov_test,fp,fp,1,+vectors=$(COV_FP_VECTORS),$(COV_FP_VECTORS)/.done))
+$(eval $(call cov_test,fp-sweep,fp_sweep,1,))
+$(eval $(call cov_test,front,front,1,))
+$(eval $(call cov_test,front-sh0,front_sh0,2,))
+$(eval $(call cov_test,front-3,front,3,))
+$(eval $(call cov_test,mem,mem,1,))
+$(eval $(call cov_test,ram,ram,$(SEED),))
+$(eval $(call cov_test,raster,raster,1,))
+$(eval $(call cov_test,raster-full-rate,raster,2,+valid_pct=100 +ready_pct=100))
+$(eval $(call cov_test,raster-gaps,raster,3,+valid_pct=50 +ready_pct=25))
+$(eval $(call cov_test,sorter1024,sorter1024,1,))
+$(eval $(call cov_test,sorter2048,sorter2048,1,))
+$(eval $(call cov_test,sorter,sorter,1,))
+$(eval $(call cov_test,splat,splat,1,))
+$(eval $(call cov_test,writer,writer,1,))
+
+# TARGETS
+.PHONY: coverage coverage-runs coverage-report
+coverage:
+	@rm -rf $(COV_RUN_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-runs; \
+	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-runs: $(addprefix cov-run-,$(COV_TESTS))
+
+coverage-report:
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_RUN_DIR)/*.dat)
+	@rm -rf $(COV_DIR)/annotated
+	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	@python3 dv/coverage/report.py --merged $(COV_DIR)/merged.dat --runs $(COV_RUN_DIR) \
+	  --tests "$(COV_TESTS)" --known-fail "$(KNOWN_FAIL)" --exclusions dv/coverage/exclusions.txt \
+	  --filelists "$(addprefix rtl/dgs_,$(addsuffix .f,$(BUILDS)))" --out $(COV_DIR)/report.txt
