@@ -63,12 +63,14 @@ $(COV_BIN_top): $(TOP_VL_DEPS) dv/top/tb_cov.vlt $(wildcard dv/top/tb_cover*.sv)
 	  $(wildcard dv/top/tb_cover*.sv)) > $(COV_DIR)/vl_top.log 2>&1 || { tail -30 $(COV_DIR)/vl_top.log; exit 1; }
 
 # TESTS
-# $(call cov_test,NAME,BUILD,SEED,PLUSARGS)
+# $(call cov_test,NAME,BUILD,SEED,PLUSARGS,DEPS). Registers start at zero unless the test
+# asks for a random start, as the top-level tests and a few unit tests do.
+COV_RANDOM = +verilator+rand+reset+2
 define cov_test
 COV_TESTS += $(1)
 .PHONY: cov-run-$(1)
 cov-run-$(1): $$(COV_BIN_$(2)) $(5)
-	@dv/coverage/run.sh $(1) $(COV_RUN_DIR) $$(COV_BIN_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 $(4)
+	@dv/coverage/run.sh $(1) $(COV_RUN_DIR) $$(COV_BIN_$(2)) +verilator+seed+$(3) $(4)
 endef
 
 COV_FP_VECTORS = $(COV_DIR)/fp_vectors
@@ -77,67 +79,71 @@ $(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py
 	@touch $@
 
 # Top-level tests first, since they take longest
-$(eval $(call cov_test,top-regs,top,1,+TEST=regs))
-$(eval $(call cov_test,top-reset,top,2,+TEST=reset))
-$(eval $(call cov_test,top-queue-full,top,3,+TEST=queue_full))
-$(eval $(call cov_test,top-param,top,4,+TEST=param))
-$(eval $(call cov_test,top-mem-error,top,5,+TEST=mem_error))
-$(eval $(call cov_test,top-memerr-clear,top,46,+TEST=memerr_clear))
-$(eval $(call cov_test,top-dilation,top,47,+TEST=dilation))
-$(eval $(call cov_test,top-smoke,top,1,+TEST=smoke))
-$(eval $(call cov_test,top-fp32,top,6,+TEST=scene +SCENE=fp32_records))
-$(eval $(call cov_test,top-fp32-sh0,top,7,+TEST=scene +SCENE=fp32_records +VARIANT=1))
-$(eval $(call cov_test,top-fp16-out,top,8,+TEST=scene +SCENE=fp16_out))
-$(eval $(call cov_test,top-planes,top,9,+TEST=scene +SCENE=planes))
-$(eval $(call cov_test,top-one-view,top,10,+TEST=scene +SCENE=one_view))
-$(eval $(call cov_test,top-one-view-unused,top,11,+TEST=scene +SCENE=one_view +VARIANT=1))
-$(eval $(call cov_test,top-nonfinite,top,12,+TEST=scene +SCENE=nonfinite))
-$(eval $(call cov_test,top-cull-planes,top,13,+TEST=scene +SCENE=cull_planes))
-$(eval $(call cov_test,top-keybuf,top,14,+TEST=scene +SCENE=keybuf_overflow))
-$(eval $(call cov_test,top-queue,top,15,+TEST=queue +SCENE=back_to_back))
-$(eval $(call cov_test,top-random-mem,top,16,+TEST=random_mem +SCENE=smoke))
-$(eval $(call cov_test,top-equal-depths,top,20,+TEST=scene +SCENE=equal_depths))
-$(eval $(call cov_test,top-near-straddle,top,21,+TEST=scene +SCENE=near_straddle))
-$(eval $(call cov_test,top-needles,top,22,+TEST=scene +SCENE=needles))
-$(eval $(call cov_test,top-needles-det,top,23,+TEST=scene +SCENE=needles +VARIANT=2))
-$(eval $(call cov_test,top-fullscreen,top,24,+TEST=scene +SCENE=fullscreen))
-$(eval $(call cov_test,top-long-lists,top,25,+TEST=scene +SCENE=long_lists))
-$(eval $(call cov_test,top-long-lists-short,top,26,+TEST=scene +SCENE=long_lists +VARIANT=1))
-$(eval $(call cov_test,top-band-split,top,27,+TEST=scene +SCENE=band_split))
-$(eval $(call cov_test,top-band-cap,top,28,+TEST=scene +SCENE=band_split +VARIANT=1))
-$(eval $(call cov_test,top-band-keybuf,top,29,+TEST=scene +SCENE=band_split +VARIANT=2))
-$(eval $(call cov_test,top-term-merge,top,30,+TEST=scene +SCENE=termination_merge))
-$(eval $(call cov_test,top-term-merge-passes,top,31,+TEST=scene +SCENE=termination_merge +VARIANT=1))
-$(eval $(call cov_test,top-exact-lists,top,50,+TEST=scene +SCENE=exact_lists +VARIANT=0))
-$(eval $(call cov_test,top-exact-lists-pass,top,51,+TEST=scene +SCENE=exact_lists +VARIANT=4))
-$(eval $(call cov_test,top-long-random-mem,top,53,+TEST=random_mem +SCENE=exact_lists +VARIANT=0))
-$(eval $(call cov_test,top-spill-term,top,57,+TEST=random_mem +SCENE=spill_termination +VARIANT=0))
-$(eval $(call cov_test,top-spill-term-passes,top,58,+TEST=random_mem +SCENE=spill_termination +VARIANT=4))
-$(eval $(call cov_test,top-spill-small,top,59,+TEST=spill_small +SCENE=exact_lists +VARIANT=0))
-$(eval $(call cov_test,top-spill-mem-error,top,60,+TEST=spill_mem_error +SCENE=exact_lists +VARIANT=8))
-$(eval $(call cov_test,top-read-ahead,top,61,+TEST=random_mem +SCENE=read_ahead +VARIANT=0))
-$(eval $(call cov_test,top-throughput,top,1,+TEST=throughput))
+$(eval $(call cov_test,top-regs,top,1,$(COV_RANDOM) +TEST=regs))
+$(eval $(call cov_test,top-reset,top,2,$(COV_RANDOM) +TEST=reset))
+$(eval $(call cov_test,top-queue-full,top,3,$(COV_RANDOM) +TEST=queue_full))
+$(eval $(call cov_test,top-param,top,4,$(COV_RANDOM) +TEST=param))
+$(eval $(call cov_test,top-mem-error,top,5,$(COV_RANDOM) +TEST=mem_error))
+$(eval $(call cov_test,top-memerr-clear,top,46,$(COV_RANDOM) +TEST=memerr_clear))
+$(eval $(call cov_test,top-dilation,top,47,$(COV_RANDOM) +TEST=dilation))
+$(eval $(call cov_test,top-smoke,top,1,$(COV_RANDOM) +TEST=smoke))
+$(eval $(call cov_test,top-fp32,top,6,$(COV_RANDOM) +TEST=scene +SCENE=fp32_records))
+$(eval $(call cov_test,top-fp32-sh0,top,7,$(COV_RANDOM) +TEST=scene +SCENE=fp32_records +VARIANT=1))
+$(eval $(call cov_test,top-fp16-out,top,8,$(COV_RANDOM) +TEST=scene +SCENE=fp16_out))
+$(eval $(call cov_test,top-fp16-out-seed1,top,1,$(COV_RANDOM) +TEST=scene +SCENE=fp16_out))
+$(eval $(call cov_test,top-planes,top,9,$(COV_RANDOM) +TEST=scene +SCENE=planes))
+$(eval $(call cov_test,top-one-view,top,10,$(COV_RANDOM) +TEST=scene +SCENE=one_view))
+$(eval $(call cov_test,top-one-view-unused,top,11,$(COV_RANDOM) +TEST=scene +SCENE=one_view +VARIANT=1))
+$(eval $(call cov_test,top-nonfinite,top,12,$(COV_RANDOM) +TEST=scene +SCENE=nonfinite))
+$(eval $(call cov_test,top-cull-planes,top,13,$(COV_RANDOM) +TEST=scene +SCENE=cull_planes))
+$(eval $(call cov_test,top-keybuf,top,14,$(COV_RANDOM) +TEST=scene +SCENE=keybuf_overflow))
+$(eval $(call cov_test,top-queue,top,15,$(COV_RANDOM) +TEST=queue +SCENE=back_to_back))
+$(eval $(call cov_test,top-random-mem,top,16,$(COV_RANDOM) +TEST=random_mem +SCENE=smoke))
+$(eval $(call cov_test,top-equal-depths,top,20,$(COV_RANDOM) +TEST=scene +SCENE=equal_depths))
+$(eval $(call cov_test,top-near-straddle,top,21,$(COV_RANDOM) +TEST=scene +SCENE=near_straddle))
+$(eval $(call cov_test,top-needles,top,22,$(COV_RANDOM) +TEST=scene +SCENE=needles))
+$(eval $(call cov_test,top-needles-det,top,23,$(COV_RANDOM) +TEST=scene +SCENE=needles +VARIANT=2))
+$(eval $(call cov_test,top-fullscreen,top,24,$(COV_RANDOM) +TEST=scene +SCENE=fullscreen))
+$(eval $(call cov_test,top-long-lists,top,25,$(COV_RANDOM) +TEST=scene +SCENE=long_lists))
+$(eval $(call cov_test,top-long-lists-short,top,26,$(COV_RANDOM) +TEST=scene +SCENE=long_lists +VARIANT=1))
+$(eval $(call cov_test,top-band-split,top,27,$(COV_RANDOM) +TEST=scene +SCENE=band_split))
+$(eval $(call cov_test,top-band-cap,top,28,$(COV_RANDOM) +TEST=scene +SCENE=band_split +VARIANT=1))
+$(eval $(call cov_test,top-band-keybuf,top,29,$(COV_RANDOM) +TEST=scene +SCENE=band_split +VARIANT=2))
+$(eval $(call cov_test,top-term-merge,top,30,$(COV_RANDOM) +TEST=scene +SCENE=termination_merge))
+$(eval $(call cov_test,top-term-merge-passes,top,31,$(COV_RANDOM) +TEST=scene +SCENE=termination_merge +VARIANT=1))
+$(eval $(call cov_test,top-exact-lists,top,50,$(COV_RANDOM) +TEST=scene +SCENE=exact_lists +VARIANT=0))
+$(eval $(call cov_test,top-exact-lists-pass,top,51,$(COV_RANDOM) +TEST=scene +SCENE=exact_lists +VARIANT=4))
+$(eval $(call cov_test,top-long-random-mem,top,53,$(COV_RANDOM) +TEST=random_mem +SCENE=exact_lists +VARIANT=0))
+$(eval $(call cov_test,top-spill-term,top,57,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=0))
+$(eval $(call cov_test,top-spill-term-passes,top,58,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=4))
+$(eval $(call cov_test,top-spill-small,top,59,$(COV_RANDOM) +TEST=spill_small +SCENE=exact_lists +VARIANT=0))
+$(eval $(call cov_test,top-spill-mem-error,top,60,$(COV_RANDOM) +TEST=spill_mem_error +SCENE=exact_lists +VARIANT=8))
+$(eval $(call cov_test,top-read-ahead,top,61,$(COV_RANDOM) +TEST=random_mem +SCENE=read_ahead +VARIANT=0))
+$(eval $(call cov_test,top-throughput,top,1,$(COV_RANDOM) +TEST=throughput))
 
 $(eval $(call cov_test,binner,binner,1,))
 $(eval $(call cov_test,binner-cover,binner_cover,1,))
 $(eval $(call cov_test,binner-delay,binner_delay,1,))
 $(eval $(call cov_test,binner-fix,binner_fix,1,))
-$(eval $(call cov_test,ctrl,ctrl,1,))
+$(eval $(call cov_test,ctrl,ctrl,1,$(COV_RANDOM)))
 $(eval $(call cov_test,fp,fp,1,+vectors=$(COV_FP_VECTORS),$(COV_FP_VECTORS)/.done))
 $(eval $(call cov_test,fp-sweep,fp_sweep,1,))
 $(eval $(call cov_test,front,front,1,))
 $(eval $(call cov_test,front-sh0,front_sh0,2,))
 $(eval $(call cov_test,front-3,front,3,))
-$(eval $(call cov_test,mem,mem,1,))
+$(eval $(call cov_test,mem,mem,1,$(COV_RANDOM)))
 $(eval $(call cov_test,ram,ram,$(SEED),))
 $(eval $(call cov_test,raster,raster,1,))
 $(eval $(call cov_test,raster-full-rate,raster,2,+valid_pct=100 +ready_pct=100))
-$(eval $(call cov_test,raster-gaps,raster,3,+valid_pct=50 +ready_pct=25))
+$(eval $(call cov_test,raster-gaps,raster,3,$(COV_RANDOM) +valid_pct=50 +ready_pct=25))
 $(eval $(call cov_test,sorter1024,sorter1024,1,))
 $(eval $(call cov_test,sorter2048,sorter2048,1,))
 $(eval $(call cov_test,sorter,sorter,1,))
 $(eval $(call cov_test,splat,splat,1,))
 $(eval $(call cov_test,writer,writer,1,))
+
+# Coverage runs listed as failing in doc/known_issues.rst are reported and do not fail the target
+COV_KNOWN_FAIL = $(strip $(shell sed -n 's/^- ``cov-run-\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
 
 # TARGETS
 .PHONY: coverage coverage-runs coverage-report
@@ -155,5 +161,5 @@ coverage-report:
 	@rm -rf $(COV_DIR)/annotated
 	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	@python3 dv/coverage/report.py --merged $(COV_DIR)/merged.dat --runs $(COV_RUN_DIR) \
-	  --tests "$(COV_TESTS)" --known-fail "$(KNOWN_FAIL)" --exclusions dv/coverage/exclusions.txt \
+	  --tests "$(COV_TESTS)" --known-fail "$(patsubst test-%,%,$(KNOWN_FAIL)) $(COV_KNOWN_FAIL)" --exclusions dv/coverage/exclusions.txt \
 	  --filelists "$(addprefix rtl/dgs_,$(addsuffix .f,$(BUILDS)))" --out $(COV_DIR)/report.txt

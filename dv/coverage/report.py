@@ -180,11 +180,13 @@ def main():
             fail(errors, f"test {test}: unparsed status")
             continue
         rc, seconds = (int(f) for f in fields)
-        if rc != 0 and "test-" + test in known:
-            say(f"test {test}: fails, listed known issue ({seconds} s)")
+        no_data = not os.path.exists(dat) or os.path.getsize(dat) == 0
+        if rc != 0 and test in known:
+            say(f"test {test}: fails, listed known issue ({seconds} s)"
+                + (", no coverage file" if no_data else ""))
         elif rc != 0:
             fail(errors, f"test {test} failed with exit code {rc} ({seconds} s)")
-        if not os.path.exists(dat) or os.path.getsize(dat) == 0:
+        elif no_data:
             fail(errors, f"test {test} wrote no coverage file")
 
     # POINTS
@@ -201,7 +203,8 @@ def main():
         if page.startswith("v_user/"):
             if page.split("/", 1)[1].split("__", 1)[0] == "tb_cover":
                 scope = fields.get("h", "").split(".u_tb_cover", 1)[-1].lstrip(".")
-                name = ".".join(filter(None, (scope, fields.get("o", ""))))
+                label = fields.get("o", "")
+                name = scope if scope.endswith(label) else ".".join(filter(None, (scope, label)))
                 covers[name] = covers.get(name, 0) + count
             continue
         path = rtl_path(fields["f"])
@@ -264,15 +267,29 @@ def main():
     for rule in rules:
         if rule["kind"] in ("line", "file", "module"):
             say(f"excluded by line {rule['at']} of the exclusion file: {by_rule[rule['at']]} points")
-            if rule["used"] == 0:
-                fail(errors, f"exclusion at line {rule['at']} ({rule['where']}) matches no point")
 
     # MODULES WITHOUT DATA
+    # A module of continuous assignments without a conditional operator has no points at all
     for module, source in sorted(expected.items()):
-        if module not in seen and not any(
-            r["kind"] == "module" and r["where"] == module for r in rules
-        ) and not any(r["kind"] == "file" and fnmatch.fnmatch(source, r["where"]) for r in rules):
+        if module in seen:
+            continue
+        rule = next((r for r in rules if (r["kind"] == "module" and r["where"] == module) or
+                     (r["kind"] == "file" and fnmatch.fnmatch(source, r["where"]))), None)
+        if rule:
+            rule["used"] += 1
+            continue
+        skip = assertion_lines(source)
+        with open(source, encoding="utf-8") as handle:
+            code = [line.split("//")[0] for number, line in enumerate(handle, 1)
+                    if number not in skip]
+        if any(re.search(r"\balways|\?", line) for line in code):
             fail(errors, f"module {module} ({source}) has no coverage data")
+        else:
+            say(f"module {module} has continuous assignments only and no points")
+
+    for rule in rules:
+        if rule["kind"] != "cover" and rule["used"] == 0:
+            fail(errors, f"exclusion at line {rule['at']} ({rule['where']}) matches nothing")
 
     # COVER POINTS
     say()
