@@ -8,7 +8,13 @@ and is reported there, and its failure does not fail the target.
 Failing tests
 -------------
 
-No test fails at present.
+- ``cov-run-top-fp16-out``: the coverage run of the fp16_out scene in the
+  Verilator build (64 lanes, 1,024 entries) stops on the raster assertion
+  ``ConicBeyondScale`` of ``dgs_raster_scale`` at 28,385 ns, during the job,
+  when the registers start from Verilator's random state of seed 8. Seeds 1
+  and 2 and a zero start state pass, so a register without reset appears to
+  reach the assertion or the scale path. The run with seed 1 is kept beside it
+  so that the FP16 planes are counted.
 
 Missed targets
 --------------
@@ -42,7 +48,6 @@ Not built or not run
   states were restructured. Both start from unknown values. A start from
   random two-state values took over 12 GB of memory and was stopped, and the
   netlist timing of the joined runs was not made.
-- The coverage target (line and branch coverage in Verilator).
 - Formal proofs of sort order and exactly-once delivery for scratch tiles,
   terminations and the spill unit, of exactly-once delivery through the
   binner's combining buffer, and of the memory port's ID pool and per-client
