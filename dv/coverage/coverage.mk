@@ -150,7 +150,7 @@ COV_KNOWN_FAIL = $(strip $(shell sed -n 's/^- ``cov-run-\([a-z0-9_-]*\)``.*/\1/p
 coverage:
 	@rm -rf $(COV_RUN_DIR)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-runs; \
+	$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs; \
 	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"
 	@$(MAKE) --no-print-directory coverage-report
 
