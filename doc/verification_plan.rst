@@ -23,6 +23,9 @@ The files are in ``dv/top``:
   memory model and of the comparison code.
 - ``top.mk`` with the make targets, ``tb.f`` with the file list and
   ``tb.vlt`` with the testbench's Verilator lint waivers and their reasons.
+- ``tb_cover.sv`` with the functional coverage model and ``tb_cov.vlt``,
+  which keeps line coverage off the testbench, both for the coverage build
+  only.
 
 The same testbench builds in Verilator (``--binary --timing --assert`` with
 ``tb.vlt``, the four C++ sources of the library and the model on the command

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point figures from a merged Verilator coverage file."""
-
 import argparse
 import collections
 import fnmatch

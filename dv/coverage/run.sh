@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Usage: run.sh NAME OUT_DIR BINARY [PLUSARGS...]
-# Runs one coverage test and writes NAME.log, NAME.dat and NAME.status (rc and
-# seconds). It exits 0 even when the test fails, so that the report sees every run.
+# Exits 0 even when the test fails, so that make runs every test and the report sees them all
 set -u
 name=$1
 out=$2
