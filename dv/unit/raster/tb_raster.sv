@@ -581,10 +581,7 @@ module tb_raster;
       all_rows = 1'b1;
       for (int d = 0; d < Builds; d++) if (rows_seen[d] < 16 * num_tiles) all_rows = 1'b0;
     end while (!all_rows && cycles < Watchdog);
-    if (!all_rows) begin
-      $error("watchdog after the flush");
-      errors++;
-    end
+    if (!all_rows) $fatal(1, "watchdog after the flush");
     for (int d = 0; d < Builds; d++) begin
       for (int unsigned s = 0; s < num_tiles; s++) begin
         for (int unsigned p = 0; p < TilePixels; p++) begin
@@ -667,10 +664,10 @@ module tb_raster;
       all_rows = 1'b1;
       for (int d = 0; d < Builds; d++) if (rows_seen[d] < 16 * num_tiles) all_rows = 1'b0;
     end while (!all_rows && cycles < Watchdog);
+    // A stall ends the run, so that a hung design costs one watchdog only
     if (!all_rows) begin
-      $error("watchdog: rows %0d %0d %0d of %0d", rows_seen[0], rows_seen[1], rows_seen[2],
+      $fatal(1, "watchdog: rows %0d %0d %0d of %0d", rows_seen[0], rows_seen[1], rows_seen[2],
              16 * num_tiles);
-      errors++;
     end
     repeat (100) @(posedge clk);
     for (int d = 0; d < Builds; d++) begin

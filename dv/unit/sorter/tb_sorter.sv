@@ -697,12 +697,8 @@ module tb_sorter;
         break;
       end
       if (spill_seen > 0 || rd_err_cycle >= 0 || wr_err_cycle >= 0) break;
-      if (cycle - t0 > watchdog) begin
-        $error("%s: watchdog after %0d cycles", name, watchdog);
-        errors++;
-        flush_job(name);
-        break;
-      end
+      // A stall ends the run, so that a hung design costs one watchdog only
+      if (cycle - t0 > watchdog) $fatal(1, "%s: watchdog after %0d cycles", name, watchdog);
     end
     if (ok) begin
       for (int s = 0; s < next_seq; s++) begin
