@@ -3,7 +3,7 @@ SYN_THREADS ?= 4
 # $(call syn_run,TOP,FILELIST,SDC,OUTDIR,PARAMETERS,BLACKBOXES,LOOPS): synthesize TOP at the slow corner
 # The log stays in OUTDIR, and summary.txt keeps the result notes (cells, area, slack).
 syn_run = SYN_LIBS="$(SYN_SLOW_LIBS)" SYN_LEFS="$(SYN_LEFS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
-  SYN_BLACKBOXES="$(6)" SYN_LOOPS="$(7)" SYN_MEMORY_MAX_BITS="$(SYN_MEMORY_MAX_BITS)" \
+  SYN_BLACKBOXES="$(6)" SYN_LOOPS="$(7)" SYN_MEMORY_MAX_BITS="$(SYN_MEMORY_MAX_BITS)" SYN_STAGES="$(SYN_STAGES)" \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_THREADS) $(5) > $(4)/synth.log 2>&1; status=$$?; \
   sed -n 's/^Note: \[FLOW-04[0-2]\] //p' $(4)/synth.log > $(4)/summary.txt; \
   grep '^ERROR' $(4)/synth.log; \
@@ -14,9 +14,35 @@ sta_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" STA_
   STA_SDC=$(3) STA_OUTDIR=$(4) laypnr -no_init -no_splash -threads $(SYN_THREADS) -exit syn/sta.tcl \
   > $(4)/sta.log 2>&1 && [ -s $(4)/sta_summary.txt ]
 
-# $(call pnr_run,RUN,TOP,NETLIST,OUTDIR): lay out a synthesized netlist with the stock flow
-pnr_run = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  SYN_UNIT=$(1) DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$$(command -v laypnr) \
-  NUM_CORES=$(SYN_THREADS) > $(4)/flow.log 2>&1
+# $(call pnr_flow,FOLDER,ARGUMENTS): the stock OpenROAD flow in FOLDER, with the router as its OpenROAD
+pnr_flow = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v laypnr) $(2)
 
-SYN_TOOL_COMMANDS = gatesyn laypnr
+# $(call eq_ref,TOP,FILELIST,PARAMETERS,LIBS,OUT): the RTL as the reference of an equivalence check
+eq_ref = gatesyn ref --top $(1) -F $(2) $(addprefix -G ,$(3)) $(addprefix --lib ,$(4)) \
+  --findings $(5).findings -o $(5)
+
+# $(call eq_run,FOLDER,TOP,LIBS,CLOCK): prove in/net.v equal to in/ref.v, macros compared at their pins
+# The checker refuses inputs in its working folder and paths through links, so
+# the inputs lie in FOLDER/in as copies. Only exit 0 is a proof.
+eq_run = ( cd $(1) && { \
+  echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(2)'"; \
+  echo "verilog_design2_top: '$(2)'"; \
+  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(3)))]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['$(4)']"; \
+  echo "hints: ['in/stages']"; \
+  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+  echo "threads: $(SYN_THREADS)"; \
+  echo "report_json: report.json"; \
+  } > job.yaml && eqcheck --config job.yaml > eqcheck.log 2>&1 )
+
+EQ_BUDGET_S ?= 1800
+comma := ,
+space := $(subst ,, )
+
+SYN_TOOL_COMMANDS = gatesyn laypnr eqcheck

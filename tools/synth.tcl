@@ -78,7 +78,13 @@ if {[llength $env(SYN_BLACKBOXES)] > 0} {
 read_rtl {*}$options {*}$files
 
 read_sdc $sdc
-synthesize
+
+# Stages guide the equivalence check of the netlist and leave it unchanged
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  synthesize -stages $env(SYN_STAGES)
+} else {
+  synthesize
+}
 
 # REPORTS
 file mkdir $outdir
