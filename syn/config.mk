@@ -1,19 +1,19 @@
 SYN_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-REPO_HOME := $(abspath $(SYN_HOME)/..)
 
 # DESIGN
-# SYN_UNIT names a run of syn/syn.mk, whose netlist is taken as synthesized,
-# and DESIGN_NAME its top module.
-SYN_UNIT ?= top
-export DESIGN_NAME ?= dgs_top
-export DESIGN_NICKNAME ?= dgs_$(SYN_UNIT)
+# syn/pnr.mk passes the run (PNR_RUN), its top module (DESIGN_NAME) and its
+# synthesized netlist, which the flow takes as it is.
+PNR_RUN ?= fetch
+export DESIGN_NAME ?= dgs_$(PNR_RUN)
+export DESIGN_NICKNAME = dgs_$(PNR_RUN)
 export PLATFORM = asap7
 
-export SYNTH_NETLIST_FILES ?= $(REPO_HOME)/build/syn/$(SYN_UNIT)/netlist.v
+export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_HOME)/../build/syn/$(PNR_RUN)/netlist.v)
 export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(SYN_HOME)/dgs_top.sdc
 
 # CORNERS
+# The RAM macros have one corner, so both corners read the same macro files
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -25,10 +25,28 @@ RAM_MACROS ?= fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
   fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# FLOORPLAN
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# RUNS
+# Utilization in percent, placement density and macro halo in micrometres
+#                    utilization  density  halo
+PNR_SETTINGS_fetch       := 40 0.60 2
+PNR_SETTINGS_ctrl        := 35 0.60 2
+PNR_SETTINGS_mem_port    := 35 0.60 2
+PNR_SETTINGS_splat_fetch := 30 0.60 2
+PNR_SETTINGS_tile_writer := 35 0.60 2
+PNR_SETTINGS_raster_lane := 40 0.60 2
+
+PNR_SETTINGS = $(or $(PNR_SETTINGS_$(PNR_RUN)),$(error no layout settings for run $(PNR_RUN)))
+export CORE_UTILIZATION = $(word 1,$(PNR_SETTINGS))
+export PLACE_DENSITY = $(word 2,$(PNR_SETTINGS))
+export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 3,$(PNR_SETTINGS))
+
+# FLOW
 export TNS_END_PERCENT = 100
+
+# Unit ports outnumber the pin slots of a small die at every second track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Per-corner slack, unrouted nets and size of the routed design
+export POST_FINAL_REPORT_TCL = $(SYN_HOME)/sta.tcl

@@ -17,6 +17,20 @@ set_input_delay -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
+# Ports of a unit that the block drives straight from a register of the
+# control unit take that register's clock-to-output and its fan-out tree
+# across the block (reg_max) in place of the 600 ps budget, which assumes
+# logic on both sides. These are the job fields (job_q) and the arbitration
+# weights. The other unit ports keep the budget. make synth-top_shell times
+# the same paths between the units.
+set reg_max 250
+foreach pattern {job_i* rd_weight_i* wr_weight_i*} {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] > 0} {
+    set_input_delay -clock clk -max $reg_max $ports
+  }
+}
+
 # The reset input goes straight to the synchronizer's asynchronous pins
 set_input_delay -clock clk -max $io_max [get_ports rst_ni]
 set_input_delay -clock clk -min $io_min [get_ports rst_ni]

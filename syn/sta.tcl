@@ -1,18 +1,91 @@
 # The reset tree is built in layout, so recovery and removal wait for it
 set sta_recovery_removal_checks_enabled 0
 
+# $corners: names of the corners; each gets its worst and total slack of both
+# kinds, and its worst paths, in OUTDIR.
+proc write_corner_reports {corners outdir} {
+  set channel [open $outdir/signoff.txt w]
+  foreach corner $corners {
+    set scene [sta::find_corner $corner]
+    foreach {check min_max} {setup max hold min} {
+      set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
+      set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $min_max]]
+      puts $channel [format "corner %s %s worst %.2f tns %.2f" $corner $check $worst $total]
+    }
+    report_checks -corner $corner -path_delay max -group_path_count 5 \
+      > $outdir/paths_setup_$corner.txt
+    report_checks -corner $corner -path_delay min -group_path_count 5 \
+      > $outdir/paths_hold_$corner.txt
+  }
+  close $channel
+}
+
+# LAYOUT
+# Sourced by the flow once the routed design is loaded and extracted
+if {![info exists ::env(STA_NETLIST)]} {
+  # The flow clears CORNERS before this stage, so the names come from the timer
+  set corners {}
+  foreach corner [sta::corners] {
+    lappend corners [$corner name]
+  }
+  write_corner_reports $corners $::env(REPORTS_DIR)
+
+  set block [ord::get_db_block]
+  set channel [open $::env(REPORTS_DIR)/signoff.txt a]
+
+  # Cells and area without fill, tap and end cells, macros counted apart
+  set cells 0
+  set macros 0
+  set area 0.0
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set type [$master getType]
+    if {[string match CORE_SPACER* $type] || [string match CORE_WELLTAP* $type] ||
+        [string match ENDCAP* $type]} {
+      continue
+    }
+    if {[string match BLOCK* $type]} {
+      incr macros
+    }
+    incr cells
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  }
+  puts $channel "cells $cells"
+  puts $channel [format "area %.1f" $area]
+  puts $channel "macros $macros"
+
+  # Signal nets with two or more pins and no wire
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[$net getITermCount] + [$net getBTermCount] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $channel "unrouted nets $unrouted"
+  close $channel
+  return
+}
+
+# NETLIST
 define_corners slow fast
-foreach lib $env(STA_SLOW_LIBS) {
+foreach lib $::env(STA_SLOW_LIBS) {
   read_liberty -corner slow $lib
 }
-foreach lib $env(STA_FAST_LIBS) {
+foreach lib $::env(STA_FAST_LIBS) {
   read_liberty -corner fast $lib
 }
-read_verilog $env(STA_NETLIST)
-link_design $env(STA_TOP)
-read_sdc $env(STA_SDC)
+read_verilog $::env(STA_NETLIST)
+link_design $::env(STA_TOP)
+read_sdc $::env(STA_SDC)
 
-set outdir $env(STA_OUTDIR)
+set outdir $::env(STA_OUTDIR)
 report_checks -corner slow -path_delay max -group_path_count 5 > $outdir/sta_setup_slow.txt
 report_checks -corner fast -path_delay min -group_path_count 5 > $outdir/sta_hold_fast.txt
 
@@ -21,4 +94,3 @@ report_worst_slack -max > $outdir/sta_summary.txt
 report_worst_slack -min >> $outdir/sta_summary.txt
 report_tns -max >> $outdir/sta_summary.txt
 report_tns -min >> $outdir/sta_summary.txt
-

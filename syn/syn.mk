@@ -53,6 +53,8 @@ syn_sta = if $(call sta_run,$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_SDC),$(SYN_DIR)
 SYN_UNITS :=
 define syn_unit
 SYN_UNITS += synth-$(1)
+SYN_TOP_$(1) := $(2)
+SYN_PARAMETERS_$(1) := $(4)
 .PHONY: synth-$(1)
 synth-$(1):
 	@mkdir -p $(SYN_DIR)/$(1)
@@ -70,16 +72,6 @@ synth-$(1):
 .PHONY: sta-$(1)
 sta-$(1):
 	@$$(call syn_sta,$(1),$(2))
-
-# Layout of the netlist by syn/config.mk, for runs without black boxes
-.PHONY: pnr-$(1)
-pnr-$(1):
-	@mkdir -p $(SYN_DIR)/$(1)/pnr
-	@if $$(call pnr_run,$(1),$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_DIR)/$(1)/pnr); then \
-	  echo "pnr-$(1): reports in $(SYN_DIR)/$(1)/pnr/reports"; \
-	else \
-	  echo "pnr-$(1): layout failed, see $(SYN_DIR)/$(1)/pnr/flow.log"; exit 1; \
-	fi
 endef
 
 # Operators
@@ -165,3 +157,5 @@ synth-top_gl-join:
 synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-raster64,$(SYN_UNITS))
 
 synth: synth-top
+
+include syn/pnr.mk

@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+"""Print the sign-off figures of layout runs and fail on any run that misses."""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+SIGNOFF_LINES = [
+    (re.compile(r"corner (\w+) (setup|hold) worst (\S+) tns (\S+)$"), "slack"),
+    (re.compile(r"cells (\d+)$"), "cells"),
+    (re.compile(r"area (\S+)$"), "area"),
+    (re.compile(r"macros (\d+)$"), "macros"),
+    (re.compile(r"unrouted nets (\d+)$"), "unrouted"),
+]
+
+DRC_LINES = re.compile(r"\s*(srcs:|bbox|type:|layer|comment:)")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path.name}")
+    figures = {}
+    for line in path.read_text().splitlines():
+        for pattern, kind in SIGNOFF_LINES:
+            match = pattern.match(line.strip())
+            if not match:
+                continue
+            if kind == "slack":
+                corner, check, worst, total = match.groups()
+                figures[(corner, check)] = (float(worst), float(total))
+            elif kind == "area":
+                figures["area"] = float(match.group(1))
+            else:
+                figures[kind] = int(match.group(1))
+            break
+        else:
+            raise ReportError(f"{path.name}: cannot parse '{line}'")
+    for key in ["cells", "area", "macros", "unrouted"] + [
+        (corner, check) for corner in CORNERS for check in ("setup", "hold")
+    ]:
+        if key not in figures:
+            raise ReportError(f"{path.name}: no line for {key}")
+    return figures
+
+
+def read_drc(path):
+    # The router writes the file on every run, empty when it is clean
+    if not path.is_file():
+        raise ReportError(f"missing {path.name}")
+    count = 0
+    for line in path.read_text().splitlines():
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not DRC_LINES.match(line):
+            raise ReportError(f"{path.name}: cannot parse '{line}'")
+    return count
+
+
+def read_equivalence(path):
+    if not path.is_file():
+        raise ReportError("missing equivalence status")
+    status = path.read_text().strip()
+    verdicts = {"exit 0": "proved", "exit 1": "not equal", "exit 2": "no answer"}
+    return verdicts.get(status, status)
+
+
+def read_times(path):
+    if not path.is_file():
+        raise ReportError("missing time.txt")
+    times = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"(layout|equivalence) (\d+)$", line.strip())
+        if not match:
+            raise ReportError(f"time.txt: cannot parse '{line}'")
+        times[match.group(1)] = int(match.group(2))
+    return times
+
+
+def report_run(folder, run):
+    base = Path(folder) / run
+    reports = base / "reports" / "asap7" / f"dgs_{run}" / "base"
+    figures = read_signoff(reports / "signoff.txt")
+    drc = read_drc(reports / "5_route_drc.rpt")
+    equivalence = read_equivalence(base / "eq" / "status")
+    times = read_times(base / "time.txt")
+
+    print(f"pnr-{run}")
+    print(f"  cells {figures['cells']}, area {figures['area']:.1f} um2, macros {figures['macros']}")
+    for corner in CORNERS:
+        setup, setup_total = figures[(corner, "setup")]
+        hold, _ = figures[(corner, "hold")]
+        print(f"  {corner}: WNS {min(setup, 0.0):.1f} ps, TNS {setup_total:.1f} ps, "
+              f"worst setup {setup:.1f} ps, worst hold {hold:.1f} ps")
+    print(f"  unrouted nets {figures['unrouted']}, DRC {drc}, equivalence {equivalence}")
+    print(f"  time: layout {times.get('layout', '?')} s, "
+          f"equivalence {times.get('equivalence', '?')} s")
+
+    misses = []
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if figures[(corner, check)][0] < 0.0:
+                misses.append(f"{check} at {corner}")
+    if figures["unrouted"]:
+        misses.append("unrouted nets")
+    if drc:
+        misses.append("DRC")
+    if equivalence != "proved":
+        misses.append("equivalence")
+    if "equivalence" not in times or "layout" not in times:
+        misses.append("run time")
+    return misses
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py PNR_FOLDER RUN..")
+    folder, runs = sys.argv[1], sys.argv[2:]
+    failed = []
+    for run in runs:
+        try:
+            misses = report_run(folder, run)
+        except (ReportError, ValueError) as error:
+            print(f"pnr-{run}\n  FAIL: {error}")
+            failed.append(run)
+            continue
+        if misses:
+            print(f"  FAIL: {', '.join(misses)}")
+            failed.append(run)
+        else:
+            print("  pass")
+    if failed:
+        print(f"pnr: {len(failed)} of {len(runs)} runs fail: {' '.join(failed)}")
+        sys.exit(1)
+    print(f"pnr: all {len(runs)} runs pass")
+
+
+if __name__ == "__main__":
+    main()
