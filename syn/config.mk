@@ -29,13 +29,14 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # RUNS
 # Utilization in percent, placement density and macro halo in micrometres
-#                    utilization  density  halo
-PNR_SETTINGS_fetch       := 40 0.60 2
-PNR_SETTINGS_ctrl        := 35 0.60 2
-PNR_SETTINGS_mem_port    := 35 0.60 2
-PNR_SETTINGS_splat_fetch := 30 0.60 2
-PNR_SETTINGS_tile_writer := 35 0.60 2
-PNR_SETTINGS_raster_lane := 40 0.60 2
+PNR_SETTINGS_fp32_add       := 40 0.60 2
+PNR_SETTINGS_sorter_merger  := 40 0.60 2
+PNR_SETTINGS_fetch          := 40 0.60 2
+PNR_SETTINGS_ctrl           := 35 0.60 2
+PNR_SETTINGS_mem_port       := 35 0.60 2
+PNR_SETTINGS_splat_fetch    := 30 0.60 2
+PNR_SETTINGS_tile_writer    := 35 0.60 2
+PNR_SETTINGS_raster_lane    := 40 0.60 2
 
 PNR_SETTINGS = $(or $(PNR_SETTINGS_$(PNR_RUN)),$(error no layout settings for run $(PNR_RUN)))
 export CORE_UTILIZATION = $(word 1,$(PNR_SETTINGS))

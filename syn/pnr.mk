@@ -2,10 +2,10 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_THREADS ?= 3
 
 # RUNS
-# Each run is a synthesis run of syn/syn.mk, laid out with the settings of
-# syn/config.mk under its own name. The units that are left out are too large
-# for layout on one machine at full size (doc/timing.rst, "Layout").
-PNR_RUNS := fetch ctrl mem_port splat_fetch tile_writer raster_lane
+# Any synthesis run of syn/syn.mk with settings in syn/config.mk can be laid
+# out as pnr-<run>. make pnr takes the units below, and doc/timing.rst
+# ("Layout") says why the others are left out.
+PNR_RUNS := fetch ctrl mem_port splat_fetch raster_lane
 
 # $(call pnr_results,RUN): results folder of the flow
 pnr_results = $(abspath $(PNR_DIR)/$(1)/results/asap7/dgs_$(1)/base)
@@ -15,7 +15,7 @@ define pnr_unit
 pnr-$(1): SYN_THREADS = $(PNR_THREADS)
 pnr-$(1):
 	@rm -rf $(PNR_DIR)/$(1) $(SYN_DIR)/$(1)/stages
-	@mkdir -p $(call pnr_results,$(1)) $(PNR_DIR)/$(1)/eq/in
+	@mkdir -p $(call pnr_results,$(1))
 	@$(MAKE) --no-print-directory synth-$(1) SYN_THREADS=$(PNR_THREADS) SYN_STAGES=$(abspath $(SYN_DIR)/$(1)/stages)
 
 # The flow takes the netlist and constraints as synthesized, and is kept from
@@ -33,7 +33,15 @@ pnr-$(1):
 	  echo "pnr-$(1): layout failed, see $(PNR_DIR)/$(1)/flow.log"; exit 1; \
 	fi
 
-# Equivalence of the routed netlist with the RTL
+	@$(MAKE) --no-print-directory eq-$(1)
+	@python3 syn/pnr_report.py $(PNR_DIR) $(1)
+
+# Equivalence of the routed netlist of a run with its RTL
+.PHONY: eq-$(1)
+eq-$(1): SYN_THREADS = $(PNR_THREADS)
+eq-$(1):
+	@rm -rf $(PNR_DIR)/$(1)/eq
+	@mkdir -p $(PNR_DIR)/$(1)/eq/in
 	@cp $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/eq/in/net.v
 	@cp -r $(SYN_DIR)/$(1)/stages $(PNR_DIR)/$(1)/eq/in/stages
 	@start=$$$$(date +%s); \
@@ -44,12 +52,11 @@ pnr-$(1):
 	else \
 	  echo "reference failed" > $(PNR_DIR)/$(1)/eq/status; \
 	fi; \
+	sed -i '/^equivalence /d' $(PNR_DIR)/$(1)/time.txt; \
 	echo "equivalence $$$$(( $$$$(date +%s) - start ))" >> $(PNR_DIR)/$(1)/time.txt
-
-	@python3 syn/pnr_report.py $(PNR_DIR) $(1)
 endef
 
-$(foreach run,$(PNR_RUNS),$(eval $(call pnr_unit,$(run))))
+$(foreach run,$(patsubst synth-%,%,$(SYN_UNITS)),$(eval $(call pnr_unit,$(run))))
 
 # Every run, then the report of all; a run that fails does not stop the others
 .PHONY: pnr

@@ -62,12 +62,17 @@ def read_drc(path):
     return count
 
 
-def read_equivalence(path):
-    if not path.is_file():
+def read_equivalence(folder):
+    status_file, rule_file = folder / "status", folder / "x_rule"
+    if not status_file.is_file():
         raise ReportError("missing equivalence status")
-    status = path.read_text().strip()
+    status = status_file.read_text().strip()
     verdicts = {"exit 0": "proved", "exit 1": "not equal", "exit 2": "no answer"}
-    return verdicts.get(status, status)
+    verdict = verdicts.get(status, status)
+    if not rule_file.is_file():
+        raise ReportError("missing equivalence x_rule")
+    rule = rule_file.read_text().strip()
+    return verdict, ("" if rule == "none" else f" ({rule})")
 
 
 def read_times(path):
@@ -87,7 +92,7 @@ def report_run(folder, run):
     reports = base / "reports" / "asap7" / f"dgs_{run}" / "base"
     figures = read_signoff(reports / "signoff.txt")
     drc = read_drc(reports / "5_route_drc.rpt")
-    equivalence = read_equivalence(base / "eq" / "status")
+    equivalence, rule = read_equivalence(base / "eq")
     times = read_times(base / "time.txt")
 
     print(f"pnr-{run}")
@@ -97,7 +102,7 @@ def report_run(folder, run):
         hold, _ = figures[(corner, "hold")]
         print(f"  {corner}: WNS {min(setup, 0.0):.1f} ps, TNS {setup_total:.1f} ps, "
               f"worst setup {setup:.1f} ps, worst hold {hold:.1f} ps")
-    print(f"  unrouted nets {figures['unrouted']}, DRC {drc}, equivalence {equivalence}")
+    print(f"  unrouted nets {figures['unrouted']}, DRC {drc}, equivalence {equivalence}{rule}")
     print(f"  time: layout {times.get('layout', '?')} s, "
           f"equivalence {times.get('equivalence', '?')} s")
 
