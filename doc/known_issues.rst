@@ -44,7 +44,11 @@ Not built or not run
   needs about 28 GB. Timing comes from ``make synth-top_shell`` (the block
   with black-box lanes, estimate +0.4 ps) and ``make synth-raster_lane``
   (+15 ps), so paths across a lane's boundary are not timed end to end.
-- Layout of the whole block and equivalence of any netlist with the RTL.
+- Layout and equivalence of ``dgs_project``, ``dgs_sh``, ``dgs_binner``,
+  ``dgs_sorter``, ``dgs_tile_writer`` and the blend array around its lanes.
+  At 200,000 to 660,000 cells each they are far larger than the units that
+  ``make pnr`` lays out, and no reduced-size build of them has been set up.
+  The whole block is laid out only through its units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
   pass on a netlist of the 64-lane, 1,024-entry build joined from two
   synthesis runs, made from the RTL before the binner's counters and fill
@@ -80,8 +84,26 @@ Weaknesses
   synth-project`` and 20.7 ps in ``make synth-tile_writer``, where the RAM
   wrappers' write registers drive them). The synthesis estimate, which
   includes repair, meets the clock in those runs but the tile writer's.
-  Layout with the macros has not been run, so the hold repair at those pins
-  is untried.
+  Layout repairs hold in the units that it has run (``make pnr-ctrl``,
+  ``make pnr-splat_fetch``, ``make pnr-mem_port``), and the other units with
+  macros have not been laid out.
+- The minimum port delay of 50 ps is counted from the ideal clock edge, while
+  the registers behind a unit input sit behind the built clock tree (449 ps
+  at WC in ``make pnr-mem_port``). Layout closes hold at the inputs with
+  hold buffers, about 27,000 in the memory port, where the first repair
+  stopped at the tool's buffer limit and the second finished the job, and
+  15,000 in splat fetch. In the block the register that drives the input
+  sits behind the same tree, so we expect most of these buffers to be
+  unneeded there (not measured). Port
+  delays referred to a clock whose latency follows the tree would remove
+  them, which has not been tried.
+- The SDC gives the registered job fields and weights a 250 ps input budget
+  in unit runs, and no other port is marked as registered. The budget has not
+  been checked against ``make synth-top_shell`` with the current SDC.
+- The control unit is proved equal to its routed netlist only with an x of
+  the RTL taken as any value (``make pnr-ctrl``), because the reference holds
+  x for reads past the end of the status FIFO (9 entries) and of the queue's
+  submit entry. With x kept free the check gave no answer in 1,800 s.
 - After reset the netlist drives ``m_axi_wlast_o`` unknown while
   ``m_axi_wvalid_o`` is low, because the flag comes from the storage of a
   write-beat FIFO that is not reset (``make test-gl-reset-x``). The port

@@ -62,11 +62,18 @@ maximum delay of 600 ps and a minimum delay of 50 ps. Inputs are driven by
 ``BUFx2`` and outputs carry 2 fF. The reset input goes to the asynchronous
 pins of the reset synchronizer and is cut from timing.
 
-Unit runs use the same file. Note that this puts the 600 ps port budget on
-ports that the block drives from registers, above all ``job_i``, which comes
-straight from the job register of the control unit. Paths from such ports are
-marked in the tables, because they are pessimistic in a unit run and are
-judged in the run of the whole block.
+Unit runs use the same file. A unit input that the block drives straight
+from a register of another unit gets a maximum delay of 250 ps in place of
+600 ps, which covers the clock-to-output time of that register and the buffer
+tree that carries it across the block. The rule is stated once in the SDC and
+applies to ``job_i`` (the job register ``job_q`` of the control unit) and to
+``rd_weight_i`` and ``wr_weight_i`` of the memory port (the weight registers
+of the register file). All other unit ports keep the 600 ps budget, which
+assumes logic on both sides, so they stay pessimistic. The paths between the
+units are timed end to end in ``make synth-top_shell``, which has not been
+run again since the rule was added, so the 250 ps is not yet confirmed there.
+Unit rows measured before the rule are marked (port) where they start at
+``job_i``.
 
 The RAM macros are timed by their own Liberty files, which give 218 ps from
 the clock to the read data, and 50 ps of setup and of hold on every input.
@@ -823,44 +830,120 @@ because every update and conversion has read its word two clocks before.
 Layout
 ------
 
-``syn/config.mk`` is the configuration for the stock OpenROAD flow. It takes
-the netlist of a run as synthesized (``SYN_UNIT`` names the run and
-``DESIGN_NAME`` its top module), the same constraints, and both corners.
-``RAM_MACROS`` lists the macros whose LEF and Liberty files the flow adds.
-``make pnr-<run>`` lays out a run whose netlist has no black boxes, in
-``build/syn/<run>/pnr/``.
+Layout takes one unit at a time. The default block is far past the size that
+the stock flow lays out on one shared machine (the block with black-box lanes
+alone is about 2 million cells), so ``make pnr`` lays out the units below,
+each as its own synthesis run, from ``syn/config.mk`` and
+``syn/dgs_top.sdc``. ``make synth`` still synthesizes and times the whole
+default build as before.
 
-Three runs went through layout, with the constraints as they stand now. All
-routed with no DRC violation and closed setup and hold at both corners.
+- ``make pnr-<run>`` synthesizes the run (``synth-<run>``), hands its
+  netlist and constraints to the stock OpenROAD flow for ASAP7 and runs it
+  through routing and the final report, at both corners. The flow is kept
+  from synthesizing again, so the netlist is laid out as synthesized. The
+  routed netlist is then proved equal to the RTL by the equivalence tool,
+  with the RAM macros compared at their pins.
+- ``make pnr`` runs every run of ``PNR_RUNS`` in ``syn/pnr.mk``, goes on past
+  a run that fails, and ends with ``syn/pnr_report.py`` over all of them.
+- ``syn/pnr_report.py`` prints, for each run, the cells, area and macros,
+  the worst setup slack, total negative slack and worst hold slack at WC and
+  BC, the unrouted nets, the router's DRC count, the equivalence result and
+  the run times. It fails a run on a missing report or line, a line that it
+  cannot parse, negative slack, an unrouted net, a DRC violation or anything
+  but a proof.
+- The work folders are ``build/pnr/<run>/``, with the flow's ``logs/``,
+  ``reports/`` and ``results/``, and ``eq/`` for the equivalence check.
+
+The settings that differ between runs (core utilization, placement density
+and the macro halo) are one line per run in ``syn/config.mk``. The platform's
+``fakeram7_*`` and ``fakeregfile_*`` LEF and Liberty files are read where the
+platform keeps them. The macro files have one corner, so the same macro
+timing serves WC and BC. The flow places the macros with a halo of 2 um and
+repairs hold at both corners after clock tree synthesis, which is where the
+hold misses at macro inputs driven straight from registers are fixed.
+
+Two steps are added to the stock flow.
+
+- Pins may take every routing track of their layers
+  (``PLACE_PINS_ARGS``), because the 512-bit beats of a unit need more pin
+  slots than the perimeter of a 40% die has at every second track.
+- ``syn/sta.tcl`` runs after the final report (``POST_FINAL_REPORT_TCL``)
+  and writes ``signoff.txt`` with the slacks of each corner, the cells, area
+  and macros, and the signal nets that have no wire, and the five worst paths
+  of each kind per corner.
+
+Results
+~~~~~~~
+
+The figures below come from RTL commit 1256976 with the layout files of this
+change. Slacks are in picoseconds and area in square micrometres, with the
+macros included and fill, tap and end cells left out. Setup is given as worst
+slack and total negative slack, hold as worst slack. Time is the wall time of
+layout and of the equivalence check on 3 threads, on a machine with a load of
+40 to 70.
 
 .. list-table::
    :header-rows: 1
 
    * - Make target
-     - Setup slack, slow (ps)
-     - Hold slack, fast (ps)
-     - Area after repair
-     - Hold buffers
-     - Worst setup path
-   * - ``pnr-fp32_add``
-     - +108
-     - +19
-     - 142
+     - Cells
+     - Area
+     - Macros
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Unrouted nets, DRC
+     - Equivalence
+     - Time (s)
+   * - ``pnr-fetch``
+     - 32,647
+     - 4,086
      - 0
-     - ``a_i`` (port) to ``sign_q``
+     - +23.4, 0
+     - +50.8
+     - +664.4, 0
+     - +12.0
+     - 0, 0
+     - proved
+     - 1,348 + 83
    * - ``pnr-raster_lane``
-     - +54
-     - +7
-     - 3,227
-     - 918
-     - ``ctl_i`` (port) to ``g_acc[0].u_acc.sign_q``, forwarding select into
-       the colour sum
-   * - ``pnr-sorter_merger``
-     - +171
-     - +15
-     - 6,904
-     - 5,780
-     - ``read_pending_q`` to ``read_addr_o`` (port)
+     - 30,945
+     - 3,943
+     - 0
+     - +23.6, 0
+     - +40.8
+     - +746.5, 0
+     - +6.6
+     - 0, 0
+     - proved
+     - 1,420 + 273
+   * - ``pnr-ctrl``
+     - 52,038
+     - 9,046
+     - 20
+     - +449.8, 0
+     - +44.4
+     - +958.9, 0
+     - +13.4
+     - 0, 0
+     - proved, x as any value
+     - 664 + 625
+ROWS_MORE
+
+All three runs route with no DRC violation and meet setup and hold at both
+corners. Hold is closed with hold buffers (3,619 in ``pnr-fetch``, 2,843 in
+``pnr-raster_lane`` and 2,960 in ``pnr-ctrl``), most of them on paths from
+input ports, whose minimum delay is counted from the ideal clock edge while
+the capture registers sit behind the clock tree. The hold misses of up to
+7 ps at the macro inputs of the control unit's netlist are repaired there.
+
+The reference of the control unit holds x where a read can pass the end of
+an array (the status FIFO of 9 entries and the queue's submit entry), so its
+proof takes such an x as any value of the netlist. A first check with x kept
+free gave no answer within its budget of 1,800 s. The proofs of
+``pnr-fetch`` and ``pnr-raster_lane`` need no such rule, because their
+references hold no x.
 
 Gate-level simulation
 ---------------------
@@ -950,7 +1033,10 @@ Not run
 - The unit runs with macros, but for ``synth-mem_port``, ``synth-top_shell``
   and ``synth-raster_lane``. The other rows of the unit tables still come
   from runs with black-box RAMs.
-- Layout of the block with its macros, so the hold repair at the macro pins
-  and the placement of 858 macros are untried.
-- Equivalence of the netlists with the RTL, and layout of the runs not listed
-  under Layout.
+- Layout of ``dgs_project`` (324,000 cells), ``dgs_sh`` (202,000),
+  ``dgs_binner`` (656,000), ``dgs_tile_writer`` (370,000), ``dgs_sorter``
+  and the blend array around its lanes (``raster64_shell``, 650,000 with 64
+  lanes as black boxes). Each is several times the largest unit that went
+  through layout here, which took up to 40 minutes on 3 threads of a loaded
+  machine, and no reduced-size build of them has been set up. The lane
+  itself is laid out (``pnr-raster_lane``).

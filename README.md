@@ -72,6 +72,13 @@ runs `make lint`, `make test`, `make elab` and `make mutants`.
 - `make elab` reads each build in the synthesis tool and refuses latches,
   combinational loops and undriven or multiply driven nets.
 - `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`.
+- `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
+  `dgs_mem_port`, `dgs_splat_fetch` and one blend lane (`dgs_raster_lane`),
+  each as its own run (`make pnr-<run>`) from `syn/config.mk` and
+  `syn/dgs_top.sdc`, proves each routed netlist equal to its RTL and prints
+  the figures of every run. The block is laid out unit by unit because it is
+  far past the size of one layout run (about 2 million cells around
+  black-box lanes). `doc/timing.rst` says why the larger units have no run.
 
 The tool commands are in `tools/tools.mk`, and `tools/README.rst` says which
 tool runs each step.
