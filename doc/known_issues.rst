@@ -37,6 +37,11 @@ Missed targets
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
 
+- Layout of the memory port (``make pnr-mem_port``) ends with 4,989 router
+  DRC violations (771 shorts), and extraction refuses the shorts, so it has
+  no sign-off timing and no equivalence check. Global routing was far over
+  capacity after about 27,000 hold buffers went in at 35% utilization.
+
 Not built or not run
 --------------------
 
@@ -91,8 +96,7 @@ Weaknesses
   the registers behind a unit input sit behind the built clock tree (449 ps
   at WC in ``make pnr-mem_port``). Layout closes hold at the inputs with
   hold buffers, about 27,000 in the memory port, where the first repair
-  stopped at the tool's buffer limit and the second finished the job, and
-  15,000 in splat fetch. In the block the register that drives the input
+  stopped at its buffer limit, and 15,000 in splat fetch. In the block the register that drives the input
   sits behind the same tree, so we expect most of these buffers to be
   unneeded there (not measured). Port
   delays referred to a clock whose latency follows the tree would remove

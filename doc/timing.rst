@@ -859,8 +859,9 @@ and the macro halo) are one line per run in ``syn/config.mk``. The platform's
 ``fakeram7_*`` and ``fakeregfile_*`` LEF and Liberty files are read where the
 platform keeps them. The macro files have one corner, so the same macro
 timing serves WC and BC. The flow places the macros with a halo of 2 um and
-repairs hold at both corners after clock tree synthesis, which is where the
-hold misses at macro inputs driven straight from registers are fixed.
+repairs hold at both corners after clock tree synthesis and again after
+global routing, which is where the hold misses at macro inputs driven
+straight from registers are fixed.
 
 Two steps are added to the stock flow.
 
@@ -872,8 +873,8 @@ Two steps are added to the stock flow.
   and macros, and the signal nets that have no wire, and the five worst paths
   of each kind per corner.
 
-Results
-~~~~~~~
+Layout results
+~~~~~~~~~~~~~~
 
 The figures below come from RTL commit 1256976 with the layout files of this
 change. Slacks are in picoseconds and area in square micrometres, with the
@@ -929,14 +930,39 @@ layout and of the equivalence check on 3 threads, on a machine with a load of
      - 0, 0
      - proved, x as any value
      - 664 + 625
-ROWS_MORE
+   * - ``pnr-mem_port``
+     - n/a
+     - n/a
+     - 49
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - n/a, 4,989
+     - not run
+     - 3,685
+   * - ``pnr-splat_fetch``
+     - SPLAT_ROW
 
-All three runs route with no DRC violation and meet setup and hold at both
-corners. Hold is closed with hold buffers (3,619 in ``pnr-fetch``, 2,843 in
-``pnr-raster_lane`` and 2,960 in ``pnr-ctrl``), most of them on paths from
-input ports, whose minimum delay is counted from the ideal clock edge while
-the capture registers sit behind the clock tree. The hold misses of up to
-7 ps at the macro inputs of the control unit's netlist are repaired there.
+``pnr-fetch``, ``pnr-raster_lane`` and ``pnr-ctrl`` route with no DRC
+violation and meet setup and hold at both corners. Hold is closed with hold
+buffers (3,619 in ``pnr-fetch``, 2,843 in ``pnr-raster_lane`` and 2,960 in
+``pnr-ctrl``). Input ports need many of them, because their minimum delay is
+counted from the ideal clock edge while the capture registers sit behind the
+clock tree (see the known issues). The hold miss of the control unit's
+netlist (-7.2 ps with ideal clocks, ``make sta-ctrl``) is repaired there.
+
+``pnr-mem_port`` fails. Hold repair after clock tree synthesis stopped at
+its limit of 16,105 buffers with hold still missed by up to 295 ps at the
+AXI read inputs, and the repair after global routing added 10,824 more and
+closed setup (+1.2 ps) and hold (+0.01 ps) on global-route estimates. The
+first global routes, at 35% utilization, were 43,838 tracks over capacity
+and the last still a few hundred over. The router stopped with 4,989
+violations (1,882 metal spacing and 771 shorts, 4,247 of them on M4) because
+the count no longer fell. Extraction refused the 725 shorts, so the run has
+no sign-off timing and no equivalence check. Both causes lie in the layout
+set-up rather than the RTL. The hold buffers come from the port delays, and
+we take the die to be too small for the routing that they leave.
 
 The reference of the control unit holds x where a read can pass the end of
 an array (the status FIFO of 9 entries and the queue's submit entry), so its
