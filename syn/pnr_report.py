@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Print the sign-off figures of layout runs and fail on any run that misses."""
 
 import re
 import sys
