@@ -37,10 +37,12 @@ Missed targets
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
 
-- Layout of the memory port (``make pnr-mem_port``) ends with 4,989 router
-  DRC violations (771 shorts), and extraction refuses the shorts, so it has
-  no sign-off timing and no equivalence check. Global routing was far over
-  capacity after about 27,000 hold buffers went in at 35% utilization.
+- Layout of the memory port and of splat fetch (``make pnr-mem_port``,
+  ``make pnr-splat_fetch``) ends with 4,989 and 8,067 router DRC violations,
+  nearly all on M4 over or beside the ``fakeregfile_128x64`` and
+  ``fakeregfile_64x64`` macros. Extraction refuses the shorts among them, so
+  neither run has sign-off timing or an equivalence check. Pin access at
+  these macros has to be fixed in the layout set-up.
 
 Not built or not run
 --------------------
@@ -89,9 +91,9 @@ Weaknesses
   synth-project`` and 20.7 ps in ``make synth-tile_writer``, where the RAM
   wrappers' write registers drive them). The synthesis estimate, which
   includes repair, meets the clock in those runs but the tile writer's.
-  Layout repairs hold in the units that it has run (``make pnr-ctrl``,
-  ``make pnr-splat_fetch``, ``make pnr-mem_port``), and the other units with
-  macros have not been laid out.
+  Layout repairs both in the control unit (``make pnr-ctrl``). The memory
+  port and splat fetch do not route, and the other units with macros have
+  not been laid out.
 - The minimum port delay of 50 ps is counted from the ideal clock edge, while
   the registers behind a unit input sit behind the built clock tree (449 ps
   at WC in ``make pnr-mem_port``). Layout closes hold at the inputs with

@@ -942,7 +942,16 @@ layout and of the equivalence check on 3 threads, on a machine with a load of
      - not run
      - 3,685
    * - ``pnr-splat_fetch``
-     - SPLAT_ROW
+     - n/a
+     - n/a
+     - 110
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - n/a, 8,067
+     - not run
+     - 4,246
 
 ``pnr-fetch``, ``pnr-raster_lane`` and ``pnr-ctrl`` route with no DRC
 violation and meet setup and hold at both corners. Hold is closed with hold
@@ -952,17 +961,24 @@ counted from the ideal clock edge while the capture registers sit behind the
 clock tree (see the known issues). The hold miss of the control unit's
 netlist (-7.2 ps with ideal clocks, ``make sta-ctrl``) is repaired there.
 
-``pnr-mem_port`` fails. Hold repair after clock tree synthesis stopped at
-its limit of 16,105 buffers with hold still missed by up to 295 ps at the
-AXI read inputs, and the repair after global routing added 10,824 more and
-closed setup (+1.2 ps) and hold (+0.01 ps) on global-route estimates. The
-first global routes, at 35% utilization, were 43,838 tracks over capacity
-and the last still a few hundred over. The router stopped with 4,989
-violations (1,882 metal spacing and 771 shorts, 4,247 of them on M4) because
-the count no longer fell. Extraction refused the 725 shorts, so the run has
-no sign-off timing and no equivalence check. Both causes lie in the layout
-set-up rather than the RTL. The hold buffers come from the port delays, and
-we take the die to be too small for the routing that they leave.
+``pnr-mem_port`` and ``pnr-splat_fetch`` fail in the router, which stopped
+with 4,989 and 8,067 violations because the count no longer fell (metal
+spacing, end-of-line rules and 771 and 1,406 shorts). Of these, 4,938 and
+8,028 lie over a macro or within 1 um of one, nearly all on M4, which holds
+the pins of the macros. Both units use ``fakeregfile_128x64`` (49 in the
+memory port, and 70 with 40 of ``fakeregfile_64x64`` in splat fetch), while
+the control unit, whose 20 macros are ``fakeregfile_32x46``, routes clean.
+Extraction refuses the shorts, so neither run has sign-off timing or an
+equivalence check. The cause lies in the layout set-up (pin access at these
+macros with a 2 um halo) rather than in the RTL, and no other set-up has
+been tried.
+
+Both runs also need far more hold buffers than the others. In the memory
+port the repair after clock tree synthesis stopped at its limit of 16,105
+buffers with hold still missed by up to 295 ps at the AXI read inputs, and
+the repair after global routing added 10,824 more and closed setup (+1.2 ps)
+and hold (+0.01 ps) on global-route estimates. Splat fetch took 15,052.
+Global routing began 43,838 and 102,247 tracks over capacity.
 
 The reference of the control unit holds x where a read can pass the end of
 an array (the status FIFO of 9 entries and the queue's submit entry), so its
