@@ -28,22 +28,22 @@ known-issues list of the README.
      - The raster waits on a ping-pong half whose entries pin every way of a
        cache set, and the next key cannot allocate, so nothing moves.
      - high
-     - One half per tile, halves switch at tile end, and the next tile may
-       pin at most three of the four ways of a set, so one way is always left
-       to the current tile.
-     - The one-set phase of ``test-splat``: keys of two adjacent tiles in one set, 100 to 400 clocks of latency, with a cycle watchdog.
+     - One half per tile, halves switch at tile end, and later tiles may pin
+       at most seven of the eight ways of a set (the tile after next at most
+       six), so one way is always left to the current tile.
+     - The one-set and same-sets phases of ``test-splat``: keys of two adjacent tiles in one set, 100 to 400 clocks of latency, with a cycle watchdog and an assertion that the current tile always has a way. ``make formal`` proves with ``splat_victim`` (unbounded, at the full eight ways) that the current tile is never pinned and always has a way that will free.
    * - R3
      - A dropped entry freed a line whose fill was in flight, and the old
        fill landed in a line now tagged for another Gaussian.
      - high
      - A line is never evicted while its fill is outstanding.
-     - The one-set phase of ``test-splat``, with terminations while fills are in flight, and ``test-top-random-mem``.
+     - The one-set phase of ``test-splat``, with terminations while fills are in flight, and ``test-top-random-mem``. ``make formal`` proves with ``splat_victim`` (unbounded) that no victim has a fill outstanding or an unconsumed reader, and the same rule runs as an assertion in ``test-splat``.
    * - R4
      - A half was handed over only when full, so short tiles left the raster
        idle for about 200 cycles each.
      - medium
      - Two tiles in flight with one half per tile.
-     - The rate phase of ``test-splat`` loses no clock at 19 tile changes, and its short phase runs short and empty tiles with three tiles queued. ``test-raster`` runs 32 empty and one-splat tiles back to back at 16 clocks per tile on 256 lanes. The accept rate of ``test-top-throughput`` is 0.884 against 0.90, so open (see R12).
+     - The rate phase of ``test-splat`` loses no clock at 19 tile changes, and its short phase runs short and empty tiles with three tiles queued. ``test-raster`` runs 32 empty and one-splat tiles back to back at 16 clocks per tile on 256 lanes. The accept rate of ``test-top-throughput`` is 0.933 against at least 0.90 (see R12).
    * - R5
      - A one-row coverage block took two clocks for a splat over two tile
        rows, so pass one took 60,000 to 80,000 cycles instead of 40,000.
@@ -98,7 +98,7 @@ known-issues list of the README.
      - high
      - Two tiles in flight with two merger streams, two lookup ports and a
        run-ahead cap.
-     - Open. ``test-top-throughput`` gives an accept rate of 0.884 against 0.90. A third queue region was added, and ``make perf-splat-idle`` puts most lost clocks in the middle of tiles, where the current tile's lookups lose arbitration to the next tile's.
+     - ``test-top-throughput`` gives an accept rate of 0.933 against at least 0.90 and 190,533 job cycles against 197,688, after each stream got its own tag store copy, the current tile's stream the lead, eight ways per set and a run-ahead of 320. ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is.
    * - R13
      - A cache model gave 0.82 misses per evaluated pair against 0.5, and the
        back end needed 1.38 read beats per clock.
@@ -142,7 +142,7 @@ known-issues list of the README.
        miss, so the accept rate falls to 82%.
      - medium
      - The scratch is split into four regions of S/2 keys, so tiles t+2 and t+3 load while t and t+1 stream.
-     - The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. The accept rate on the measured scene is 0.896 (R12).
+     - The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. The accept rate on the measured scene is 0.933 (R12).
    * - S4
      - With radii of 3 to 30 px a splat spans about three tile rows, so two
        rows per clock makes pass one about 70,000 cycles instead of 40,000.
