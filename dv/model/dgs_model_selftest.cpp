@@ -885,8 +885,12 @@ void check_scenes() {
               job.view[0].cx == 128 &&
               std::fabs(job.view[1].matrix[3] - job.view[0].matrix[3] + 0.064) < 1e-6;
   for (uint32_t offset : {DGS_DILATION, DGS_K_SIGMA, DGS_ALPHA_CAP, DGS_ALPHA_MIN, DGS_T_TERM,
-                          DGS_NEAR, DGS_GUARD, DGS_TILING})
+                          DGS_NEAR, DGS_GUARD})
     spec = spec && dgs::scene_registers(tp)[offset] == dgs::reg_reset_value(offset);
+  // run-ahead cap (TILING bits 24:16) of 320, the rest of TILING at reset
+  const uint32_t run_ahead_mask = 0x1ffu << 16;
+  spec = spec && dgs::scene_registers(tp)[DGS_TILING] ==
+                     ((dgs::reg_reset_value(DGS_TILING) & ~run_ahead_mask) | (320u << 16));
   report(spec, "throughput case has the measured scene's job fields");
 }
 
