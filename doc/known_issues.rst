@@ -2,8 +2,9 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built
-and known weaknesses. A test named under "Failing tests" runs in ``make test``
-and is reported there, and its failure does not fail the target.
+and known weaknesses. A ``test-...`` name under "Failing tests" runs in ``make
+test`` and a ``cov-run-...`` name in ``make coverage``. Each is reported there,
+and its failure does not fail the target.
 
 Failing tests
 -------------
@@ -36,7 +37,6 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-
 - Layout of the memory port and of splat fetch (``make pnr-mem_port``,
   ``make pnr-splat_fetch``) ends with 4,989 and 8,067 router DRC violations,
   nearly all on M4 over or beside the ``fakeregfile_128x64`` and
@@ -69,6 +69,18 @@ Not built or not run
   the merger on memory jobs of up to two one-word runs, the run writer, the
   reorder buffer share and the arbiter, at the sizes and depths in the
   verification plan.
+- ``make coverage`` has not run end to end and is not part of ``.ci/run``.
+  On the shared machine its Verilator builds of the raster testbench (256,
+  128 and 64 lanes) and the sorter testbench (three sizes) and the top-level
+  throughput run did not finish, so the default build's sorter and raster
+  branches and four RAM wrapper and macro modules have no data. The runs
+  that finished give 99.7% of lines and 97.6% of branches, and 56 of 68
+  functional cover points (see the verification plan). The top-level tests
+  added since then for ABORT at each job phase, SH degrees, FP16 with each
+  plane and termination points were not run in the coverage build, and the
+  cover points of a raster termination at a tile's first and last splat
+  sample a pulse that comes about 40 clocks late, so they cannot see those
+  cases as written.
 - The Verilator build of the top-level testbench runs the smoke test on the
   default build in 9 min 24 s (``make test-top-verilator-smoke``) and on the
   64-lane build in 4 min 34 s, so neither is in ``make test``.
@@ -150,6 +162,27 @@ Weaknesses
   at the dilation bound, 15 pixels from the pivot. ``test-top-dilation`` and
   ``test-top-needles-det``, which hold such needles at the bound, give no
   RGBA8 channel beyond 1 LSB.
+- Splat fetch: 4,370 of 59,090 fills on the measured scene take more than the
+  320 clocks of run-ahead, the next tile's stream loses 11,145 lookup clocks
+  to tag-bank write clashes with the current one, a lookup of a tile that
+  terminates in the clock it resolves can still start a fill that nothing
+  reads, and the first tile of the rate phase of ``test-splat`` now waits 55
+  clocks instead of 17 for a reason not traced (``make perf-splat-idle``).
+- The TILING register resets to a run-ahead cap of 192, while the
+  specification's measured scene uses 320, which covers the fill latency of
+  that scene with margin.
+- The specification does not say whether ABORT counts as an error that stops
+  new work (``test-top-abort-blend`` sees four plane bursts written after
+  the abort point), what STAT_KEYS holds for an aborted job, how soon a
+  terminated tile drops the rest of its list, or whether one AXI4-Lite
+  direction may hold its ready low while the other's response waits. The
+  tests report these and do not check them.
+- Only the wide job of ``test-binner`` (1440 pixels) reaches the third slot
+  of a binner counter word and the last fill-state column. No top-level test
+  does.
+- The bind modules of the formal properties in ``dv/unit/sorter`` and
+  ``dv/unit/mem`` hold two or three modules per file, so that each unit's
+  file list takes one more line.
 - The second output bank is 73,728 bits of registers spread over the lanes,
   at most 1,152 bits per lane, outside the RAM wrappers.
 - With 128 and 64 lanes a run of short tiles takes 18 and 20 clocks per tile

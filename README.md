@@ -65,13 +65,19 @@ target in ASAP7.
 ## Running
 
 The test command is `make test`. `.ci/run` installs what it needs and then
-runs `make lint`, `make test`, `make elab` and `make mutants`.
+runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`.
 
 - `make lint` runs Verilator with `-Wall` and slang on every build.
 - `make test` runs every unit and top-level test and prints one line per test.
 - `make elab` reads each build in the synthesis tool and refuses latches,
   combinational loops and undriven or multiply driven nets.
+- `make formal` runs the SymbiYosys proofs of `dv/formal`, one folder per
+  proof, and fails unless every proof passes.
 - `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`.
+- `make coverage` builds the unit and top-level testbenches in Verilator with
+  line coverage and the functional cover points of `dv/top/tb_cover.sv`, and
+  checks the merged figures against 90%. It is not yet part of `.ci/run`
+  (see the known issues).
 - `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
   `dgs_mem_port`, `dgs_splat_fetch` and one blend lane (`dgs_raster_lane`),
   each as its own run (`make pnr-<run>`) from `syn/config.mk` and
@@ -79,6 +85,9 @@ runs `make lint`, `make test`, `make elab` and `make mutants`.
   the figures of every run. The block is laid out unit by unit because it is
   far past the size of one layout run (about 2 million cells around
   black-box lanes). `doc/timing.rst` says why the larger units have no run.
+- `make test-gl-smoke` and `make test-gl-reset-x`, outside CI, run the
+  top-level smoke test and a reset from unknown values on the synthesized
+  netlist of the 64-lane, 1,024-entry build (`make synth-top_gl`).
 
 The tool commands are in `tools/tools.mk`, and `tools/README.rst` says which
 tool runs each step.
@@ -109,8 +118,9 @@ What the RTL does today, each item run at the top level by `make test`:
   the sort entries are sorted into runs in the spill area, merged from memory
   through per-leaf prefetch rings, with 16-way spill passes above 16 runs
   and status SPILL when the area is too small.
-- Splat fetch with a 2,048-record four-way cache, two lookups per clock and
-  three queue regions, so three tiles are in flight.
+- Splat fetch with a 2,048-record eight-way cache, a tag store copy and a
+  lookup per clock for each of two key streams, two miss allocations per
+  clock and three queue regions, so three tiles are in flight.
 - Blend array of 256, 128 or 64 lanes with termination, giving bit-identical
   output across lane counts and band splits. Finished tiles wait in RAM for
   the tile writer, so tiles of any length follow back to back.
@@ -118,7 +128,8 @@ What the RTL does today, each item run at the top level by `make test`:
   expected-depth and transmittance planes.
 - RAM wrappers that build every array above 4,096 bits from the ASAP7
   platform's fakeram and fakeregfile macros, with simulation models of our
-  own.
+  own, and give the same read data whatever a macro returns on a read of the
+  word being written.
 
 ## Measured results
 
