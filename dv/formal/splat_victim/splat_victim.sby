@@ -10,8 +10,8 @@ read_slang -DSYNTHESIS -I . --top splat_victim_harness dgs_pkg.sv dgs_splat_pkg.
 prep -top splat_victim_harness
 
 [files]
-rtl/common/dgs_assert.svh
-rtl/pkg/dgs_pkg.sv
-rtl/splat/dgs_splat_pkg.sv
-rtl/splat/dgs_splat_lookup.sv
-dv/formal/splat_victim/splat_victim.sv
+../../../rtl/common/dgs_assert.svh
+../../../rtl/pkg/dgs_pkg.sv
+../../../rtl/splat/dgs_splat_pkg.sv
+../../../rtl/splat/dgs_splat_lookup.sv
+splat_victim.sv
