@@ -398,27 +398,30 @@ test-top-throughput`` with a probe and prints the same figures.
 
 The final design meets all three targets on seed 1, and on seeds 2 and 3 of the
 same scene (``make test-top-throughput-seed2`` and
-``make test-top-throughput-seed3``, outside the test run).
+``make test-top-throughput-seed3``, outside the test run). The table above
+was taken on splat fetch alone. With the blend array's pivot stages, which
+came after it and make a terminated tile evaluate a few more pairs, the
+figures are these:
 
 .. list-table::
    :header-rows: 1
 
-   * - Seed (final design)
+   * - Seed
      - Accept rate
      - Job clocks, budget
      - Gather bytes, 16 x pairs
    * - 1
-     - 0.9305
-     - 188,969, 195,512
-     - 1,890,880, 1,966,832
+     - 0.9332
+     - 190,533, 197,688
+     - 1,899,488, 1,995,840
    * - 2
-     - 0.9286
-     - 189,187, 195,346
-     - 1,881,184, 1,964,624
+     - 0.9331
+     - 190,717, 197,762
+     - 1,886,720, 1,996,832
    * - 3
-     - 0.9294
-     - 189,439, 195,739
-     - 1,904,704, 1,969,856
+     - 0.9344
+     - 190,945, 198,224
+     - 1,914,848, 2,002,992
 
 On the 64-lane build (``make test-top-throughput-lanes64``, seed 1) the scene
 takes 497,499 clocks (504,084 before this change) at an accept rate of 0.2506,

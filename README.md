@@ -144,29 +144,49 @@ also in the known-issues list.
 | Output across 256, 128 and 64 lanes, and across three band splits | bit-identical | `test-top-lanes-identical`, `test-top-bands-identical` | bit-identical |
 | Output under random memory latency and backpressure | bit-identical | `test-top-random-mem`, `test-top-long-random-mem` | bit-identical |
 | Output of a long-list scene across 1,024, 2,048 and 4,096 sort entries | bit-identical | `test-top-long-identical` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.884 (121,692 of 137,622 cycles), missed | `test-top-throughput` | at least 0.90 |
-| Job cycles, measured scene | 194,488 against 194,030, missed | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,751,808 bytes against 3,610,992 (keys) and 1,947,072 (evaluated pairs) | `test-top-throughput` | at most keys x 32 / 2 |
+| Blend accept rate while a tile has work, measured scene | 0.933 (124,740 of 133,662 cycles); 0.933 and 0.934 on scene seeds 2 and 3 | `test-top-throughput`, `test-top-throughput-seed2`, `-seed3` | at least 0.90 |
+| Job cycles, measured scene | 190,533 against 197,688; 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3 | `test-top-throughput`, `test-top-throughput-seed2`, `-seed3` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,899,488 bytes against 3,610,992 (keys) and 1,995,840 (evaluated pairs) | `test-top-throughput` | at most keys x 32 / 2 |
 | Pass one, measured scene | 40,336 cycles | `test-top-throughput` | (plan: G = 40,000) |
 | Binner pass two, measured scene | 7.58 keys per clock, view 0 scattered in 15,405 cycles | `perf-binner` | (plan: two records per clock) |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Stream of a 20,000-key list from memory runs, 150-cycle memory | 1.000 key per clock | `perf-sorter-long` | one key per clock |
+| RGBA8 at the least accepted dilation (2^-10), needles on pixel rows | 100% within 1 LSB, worst 1 LSB | `test-top-dilation` | 99.9%, none beyond 4 LSB |
+| 1440 x 1440 view with all 524,288 Gaussians in one tile, 1,024-entry build | 5,088,787 cycles, 100% within 1 LSB | `test-top-one-tile-all` (before the splat fetch and setup changes) | completes |
 
 The measured scene on the 64-lane build (`make test-top-throughput-lanes64`,
-outside `make test`) takes 504,084 cycles with an accept rate of 0.2506,
+outside `make test`) took 497,499 cycles with an accept rate of 0.2506,
 against at most 0.25 there because a splat takes four clocks of a 64-lane
-array. RGBA8 is 100% within 1 LSB and gather is 1,769,216 bytes.
+array, before the blend array's setup gained its pivot stages. RGBA8 is 100%
+within 1 LSB and gather is 1,898,688 bytes.
 
 Synthesis runs at the slow ASAP7 corner against the 2,080 ps clock, with every
 RAM wrapper above 4,096 bits built from the platform's macros. The whole
 default build at full size did not fit the machine's memory, so it was split:
 the block with black-box lanes (`make synth-top_shell`, 2,008,232 cells, 858
-macros before the RAM shapes were reworked to 801) meets the synthesis
-estimate with 0.4 ps, and one lane (`make synth-raster_lane`) with 15 ps.
-In their unit runs the projection meets the estimate with 16 ps
-(`make synth-project`) and the tile writer misses it by 85 ps
-(`make synth-tile_writer`). Per-unit figures are in `doc/timing.rst`. No layout of the
-whole block has been run.
+macros before the RAM shapes were reworked) meets the synthesis estimate with
+0.4 ps, and one lane (`make synth-raster_lane`) with 15 ps. In their unit runs
+the projection meets the estimate with 16 ps (`make synth-project`), splat
+fetch with 5 ps at 2,080 ps and 33 ps at 1,980 ps (`make
+synth-splat_fetch`), and the tile writer misses it by 85 ps (`make
+synth-tile_writer`). Per-unit figures are in `doc/timing.rst`.
+
+Layout (`make pnr-<run>`, at both corners, from the RTL before this
+release's splat fetch, blend array, binner and RAM wrapper changes):
+
+| Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
+|---|---|---|---|---|---|---|
+| `pnr-fetch` | 32,647 | 0 | +23.4 / +50.8 | +664.4 / +12.0 | 0, 0 | proved |
+| `pnr-raster_lane` | 30,945 | 0 | +23.6 / +40.8 | +746.5 / +6.6 | 0, 0 | proved |
+| `pnr-ctrl` | 52,038 | 20 | +449.8 / +44.4 | +958.9 / +13.4 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-mem_port` | | 49 | | | 4,989 DRC | not run |
+| `pnr-splat_fetch` | | 110 | | | 8,067 DRC | not run |
+
+The projection, SH color, binner, sorter, tile writer and the array around
+its lanes have no layout run. The synthesized netlist of the 64-lane,
+1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
+reset from unknown values with every control output known (`make
+test-gl-reset-x`), on the RTL before the binner's RAM change.
 
 ## Known issues
 
