@@ -260,15 +260,3 @@ equal at both degrees with the equivalence passes of Yosys (``equiv_make``,
 is not an eqy proof. eqy stops with "No matched IDs" on the black boxes, and
 on the flattened module its partition step had not finished after 17
 minutes.
-
-Mutant run time
----------------
-
-``make mutants`` with ``MUTANT_JOBS=3`` did not pass on the shared 8-core
-machine at a load average of about 43. The unmutated ``test-sorter`` and the
-raster stall rows ``M04``, ``M13`` and ``M15`` ran past the 600 s limit of a
-test. With ``MUTANT_SECONDS=1800`` at a lower load the target passed, and
-``M15`` alone took 605 s. A stall row is slow because the raster testbench
-goes on after its 400,000-cycle watchdog expires and waits for the watchdog
-again after the flush, and the sorter testbench also goes on after an
-expiry. The run has not been timed with the 8 jobs of CI.

@@ -678,11 +678,11 @@ unit folders) from a snapshot of the tree, ``MUTANT_JOBS`` at a time. It
 fails on a row that is neither killed, equivalent, gone nor unbuildable,
 unless ``doc/known_issues.rst`` lists it.
 
-The table has 47 rows. Five have lost their lines (``M05``, ``M07``,
-``M21``, ``M26``, ``M29``) and one does not build (``M47``), so 41 are live.
-22 of the live rows are control lines by the draw script's rule, so the
-requirement of 30 live rows, half in control logic, is met with a margin for
-lines that change.
+The table has 47 rows. Six have lost their lines (``M05``, ``M07``,
+``M08``, ``M21``, ``M26``, ``M29``) and one does not build (``M47``), so 40
+are live. 21 of the live rows are control lines by the draw script's rule, so
+the requirement of 30 live rows, half in control logic, is met with a margin
+for lines that change.
 
 .. list-table::
    :header-rows: 1
@@ -718,7 +718,7 @@ lines that change.
    * - splat
      - 2
      - 1
-     - ``M08`` survives, listed
+     - ``M08`` line gone
    * - raster
      - 5
      - 4
@@ -728,17 +728,13 @@ lines that change.
      - 1
      - ``M29`` line gone
 
-``make mutants`` with ``MUTANT_JOBS=3`` took 1,700 s on the shared 8-core
-machine at a load average of about 43. At that load the unmutated
-``test-sorter`` ran past the 600 s limit, so its six rows reported
-no-baseline, and the raster stall rows ``M04``, ``M13`` and ``M15`` timed
-out. A second run with ``MUTANT_JOBS=3 MUTANT_SECONDS=1800`` at a load
-average of 17 to 32 passed in 1,199 s with the results above. Its rows took
-2,950 s of test time in all, and the longest were ``M15`` (605 s), ``M13``
-(498 s), ``M04`` (488 s) and ``M10`` (413 s). A raster stall row runs into
-the testbench's 400,000-cycle watchdog twice, once in the main phase and
-once after the flush. With 8 jobs the run cannot be shorter than its
-longest row plus the unmutated run of that row's test.
+``make mutants`` with its default of one job per core passed in 496 s on the
+8-core machine, while two proofs of ``make formal`` ran beside it. The rows
+took 2,544 s of test time in all, and the longest were ``M15`` (444 s),
+``M13`` (351 s), ``M34`` (286 s) and ``M04`` (258 s). The raster and sorter
+testbenches end the run at the first watchdog expiry, so a stall row costs
+one watchdog. The run cannot be shorter than its longest row plus the
+unmutated run of that row's test.
 
 Limits
 ------
