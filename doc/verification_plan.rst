@@ -595,10 +595,21 @@ jobs running:
      - PASS
      - cover depth 14
      - 10 s
+   * - ``splat_queue``
+     - PASS
+     - prove, ``abc pdr``
+     - 474 s
+   * - ``splat_victim``
+     - PASS
+     - prove, k-induction depth 1
+     - 232 s
 
-The whole target took 219 s with two proofs at a time. The proofs are
-small, and most of that time goes to the two bounded merger and run writer
-proofs, whose cost grows about twofold with each further clock of depth.
+The sorter and memory port proofs took 219 s with two proofs at a time. Of
+those, most of the time goes to the two bounded merger and run writer proofs,
+whose cost grows about twofold with each further clock of depth. The two
+splat fetch proofs, which the unit note describes, were run apart with the
+mutants beside them, and ``splat_queue`` is the longest proof of the target.
+In ``.ci/run`` the proofs run four at a time beside ``make mutants``.
 
 What the proofs do not cover:
 
@@ -608,7 +619,7 @@ What the proofs do not cover:
   order of a list sorted in the scratch rests on the node and core proofs
   and on ``test-sorter``, and exactly-once delivery through the whole key
   path (load, passes, write-back, prefetch, merge) is not proved end to end.
-- The binner's combining buffer (``dgs_binner_wcb``). Its state RAM has 540
+- The binner's combining buffer (``dgs_binner_wcb``). Its state RAM has 510
   entries at any bank size, and no harness was written.
 - The ID pool, ID table and per-client order across IDs of ``dgs_mem_rd``,
   and the write side. The proof of the reorder buffer assumes the ID
