@@ -49,5 +49,8 @@ export TNS_END_PERCENT = 100
 # Unit ports outnumber the pin slots of a small die at every second track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Macro pins between the tracks of the layer above, clear of the supply straps
+export POST_MACRO_PLACE_TCL = $(SYN_HOME)/macro_snap.tcl
+
 # Per-corner slack, unrouted nets and size of the routed design
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/sta.tcl
