@@ -28,20 +28,22 @@ export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fake.*
 
 # RUNS
-# Utilization in percent, placement density and macro halo in micrometres
-PNR_SETTINGS_fp32_add       := 40 0.60 2
-PNR_SETTINGS_sorter_merger  := 40 0.60 2
-PNR_SETTINGS_fetch          := 40 0.60 2
-PNR_SETTINGS_ctrl           := 35 0.60 2
-PNR_SETTINGS_mem_port       := 35 0.60 2
-PNR_SETTINGS_splat_fetch    := 30 0.60 2
-PNR_SETTINGS_tile_writer    := 35 0.60 2
-PNR_SETTINGS_raster_lane    := 40 0.60 2
+# Utilization in percent, placement density, and the macro halo left and
+# right and above and below in micrometres. The register-file pins lie along
+# a left or right edge, and a wider halo there leaves their wires a channel.
+PNR_SETTINGS_fp32_add       := 40 0.60 2 2
+PNR_SETTINGS_sorter_merger  := 40 0.60 2 2
+PNR_SETTINGS_fetch          := 40 0.60 2 2
+PNR_SETTINGS_ctrl           := 35 0.60 2 2
+PNR_SETTINGS_mem_port       := 35 0.60 5 2
+PNR_SETTINGS_splat_fetch    := 30 0.60 5 2
+PNR_SETTINGS_tile_writer    := 35 0.60 2 2
+PNR_SETTINGS_raster_lane    := 40 0.60 2 2
 
 PNR_SETTINGS = $(or $(PNR_SETTINGS_$(PNR_RUN)),$(error no layout settings for run $(PNR_RUN)))
 export CORE_UTILIZATION = $(word 1,$(PNR_SETTINGS))
 export PLACE_DENSITY = $(word 2,$(PNR_SETTINGS))
-export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 3,$(PNR_SETTINGS))
+export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 4,$(PNR_SETTINGS))
 
 # FLOW
 export TNS_END_PERCENT = 100
