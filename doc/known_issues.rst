@@ -37,12 +37,16 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-- Layout of the memory port and of splat fetch (``make pnr-mem_port``,
-  ``make pnr-splat_fetch``) ends with 4,989 and 8,067 router DRC violations,
-  nearly all on M4 over or beside the ``fakeregfile_128x64`` and
-  ``fakeregfile_64x64`` macros. Extraction refuses the shorts among them, so
-  neither run has sign-off timing or an equivalence check. Pin access at
-  these macros has to be fixed in the layout set-up.
+
+- Layout of the memory port (``make pnr-mem_port``) ends with 12 router DRC
+  violations on M4 at the pins of four ``fakeregfile_128x64`` macros, down
+  from 4,989, after the macros were moved off the M5 tracks over their pins
+  and their halo was widened at the pin edges. Extraction refuses the two
+  shorts among them, so the run has no sign-off timing or equivalence check.
+  The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
+  the macro's own supply straps, which no via on the pin can keep clear.
+- Layout of splat fetch (``make pnr-splat_fetch``) ended with 8,067 router
+  DRC violations at the same macros before these changes.
 
 Not built or not run
 --------------------
@@ -104,8 +108,8 @@ Weaknesses
   wrappers' write registers drive them). The synthesis estimate, which
   includes repair, meets the clock in those runs but the tile writer's.
   Layout repairs both in the control unit (``make pnr-ctrl``). The memory
-  port and splat fetch do not route, and the other units with macros have
-  not been laid out.
+  port and splat fetch do not yet route clean, and the other units with
+  macros have not been laid out.
 - The minimum port delay of 50 ps is counted from the ideal clock edge, while
   the registers behind a unit input sit behind the built clock tree (449 ps
   at WC in ``make pnr-mem_port``). Layout closes hold at the inputs with

@@ -855,16 +855,22 @@ default build as before.
   ``reports/`` and ``results/``, and ``eq/`` for the equivalence check.
 
 The settings that differ between runs (core utilization, placement density
-and the macro halo) are one line per run in ``syn/config.mk``. The platform's
-``fakeram7_*`` and ``fakeregfile_*`` LEF and Liberty files are read where the
-platform keeps them. The macro files have one corner, so the same macro
-timing serves WC and BC. The flow places the macros with a halo of 2 um and
-repairs hold at both corners after clock tree synthesis and again after
-global routing, which is where the hold misses at macro inputs driven
-straight from registers are fixed.
+and the macro halo, left and right apart from above and below) are one line
+per run in ``syn/config.mk``. The platform's ``fakeram7_*`` and
+``fakeregfile_*`` LEF and Liberty files are read where the platform keeps
+them. The macro files have one corner, so the same macro timing serves WC and
+BC. The flow places the macros with a halo of 2 um, widened to 5 um on the
+left and right in the memory port and splat fetch (see below), and repairs
+hold at both corners after clock tree synthesis and again after global
+routing, which is where the hold misses at macro inputs driven straight from
+registers are fixed.
 
-Two steps are added to the stock flow.
+Three steps are added to the stock flow.
 
+- ``syn/macro_snap.tcl`` runs after macro placement
+  (``POST_MACRO_PLACE_TCL``) and shifts each macro by less than one track
+  pitch, so that its M4 pins lie on M4 tracks and halfway between two M5
+  tracks. The reason is given under "Macro pin access".
 - Pins may take every routing track of their layers
   (``PLACE_PINS_ARGS``), because the 512-bit beats of a unit need more pin
   slots than the perimeter of a 40% die has at every second track.
@@ -872,6 +878,37 @@ Two steps are added to the stock flow.
   and writes ``signoff.txt`` with the slacks of each corner, the cells, area
   and macros, and the signal nets that have no wire, and the five worst paths
   of each kind per corner.
+
+Macro pin access
+~~~~~~~~~~~~~~~~
+
+Each register-file macro has its signal pins on M4, as 24 nm squares along
+one vertical edge. M1 to M3 are blocked over the whole macro and M4 from
+100 nm inside the edge. The macro's own VDD and VSS straps cross it on M4.
+In ``fakeregfile_128x64`` they begin 48 nm from the edge, which leaves 24 nm
+between the inner end of each pin and a strap. In ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` they begin 96 nm from the edge.
+
+The router reaches such a pin either with an M4 wire from outside the macro
+or with an M5-M4 via. The M4 pad of that via is 46 nm long, so a via placed
+on the pin (with the patch that the router adds for the M4 minimum area)
+reaches into the 24 nm gap. It then breaks the M4 spacing, end-of-line and
+keep-out rules against the strap, or shorts to it. The macro placer sets the
+x position of a macro freely, and the router puts the via on the pin where
+an M5 track passes over it. In the first run of ``make pnr-mem_port``, 21 of
+the 49 macros had an M5 track within 11 nm of their pin column, and they
+carried 4,494 of the 4,989 violations. The 28 others carried 444.
+
+``syn/macro_snap.tcl`` therefore moves every macro so that its pin column
+lies halfway between two M5 tracks (and its pins on M4 tracks, where the
+placer already puts them). The router then finds no via on a pin and reaches
+the pins with M4 wires or with vias just outside the macro edge. With this
+step alone, the memory port was left with 399 violations, 388 of them at one
+macro whose pins faced a pinless macro edge 3.3 um away, in a channel that is
+closed at the die's edge, so that 210 pin wires had to leave it at one end.
+The halo of 5 um on the left and right of the macros in the memory port and
+splat fetch keeps every pin edge at least 5 um from the next macro. The
+placer still puts macros back to back on their pinless edges.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -961,17 +998,24 @@ counted from the ideal clock edge while the capture registers sit behind the
 clock tree (see the known issues). The hold miss of the control unit's
 netlist (-7.2 ps with ideal clocks, ``make sta-ctrl``) is repaired there.
 
-``pnr-mem_port`` and ``pnr-splat_fetch`` fail in the router, which stopped
-with 4,989 and 8,067 violations because the count no longer fell (metal
-spacing, end-of-line rules and 771 and 1,406 shorts). Of these, 4,938 and
-8,028 lie over a macro or within 1 um of one, nearly all on M4, which holds
-the pins of the macros. Both units use ``fakeregfile_128x64`` (49 in the
-memory port, and 70 with 40 of ``fakeregfile_64x64`` in splat fetch), while
-the control unit, whose 20 macros are ``fakeregfile_32x46``, routes clean.
-Extraction refuses the shorts, so neither run has sign-off timing or an
-equivalence check. The cause lies in the layout set-up (pin access at these
-macros with a 2 um halo) rather than in the RTL, and no other set-up has
-been tried.
+``pnr-mem_port`` and ``pnr-splat_fetch`` first failed in the router, which
+stopped with 4,989 and 8,067 violations because the count no longer fell
+(metal spacing, end-of-line rules and 771 and 1,406 shorts). Of these, 4,938
+and 8,028 lay over a macro or within 1 um of one, nearly all on M4 at the
+pins of ``fakeregfile_128x64`` (49 in the memory port, and 70 with 40 of
+``fakeregfile_64x64`` in splat fetch). The control unit, whose 20 macros are
+``fakeregfile_32x46``, routes clean. "Macro pin access" gives the cause and
+the two changes made for it. The rows of both runs in the table above are
+those of the first runs.
+
+The memory port was laid out again with these changes from RTL commit
+001255f, where synthesis gives 70,170 cells and 49 macros. With the macro
+snap alone the router ended with 399 violations (732 s on 3 threads). With
+the snap and the 5 um halo it ended with 12 violations at four macros (6
+metal spacing, 4 end-of-line spacing and 2 shorts, all on M4), in 1,254 s on
+2 threads. At each of the four, the router placed a via on the first M5 track
+inside the pin edge, whose M4 pad reaches the strap. Extraction refuses the
+shorts, so that run has no sign-off timing and no equivalence check either.
 
 Both runs also need far more hold buffers than the others. In the memory
 port the repair after clock tree synthesis stopped at its limit of 16,105
