@@ -1,10 +1,10 @@
 # Shift every macro by less than one track pitch so that its signal pins lie
 # on the tracks of their own layer and halfway between the tracks of the layer
-# above. The fakeregfile_128x64 view starts its M4 supply straps 24 nm inside
-# each M4 pin, so a via dropped onto a pin from an M5 track places its M4 pad
-# against a strap. Halfway between M5 tracks, the nearest via sits just
-# outside the macro edge and overlaps the pin with the part of its pad that
-# lies outside the macro, clear of the straps.
+# above. The fakeregfile_128x64 view starts its M4 supply straps 24 nm past
+# the inner end of each M4 pin, so a via dropped onto a pin from an M5 track
+# places its M4 pad against a strap. Halfway between M5 tracks, the nearest
+# via sits just outside the macro edge and overlaps the pin with the part of
+# its pad that lies outside the macro, clear of the straps.
 
 proc track_pattern {block layer axis} {
   set grid [$block findTrackGrid $layer]
@@ -78,6 +78,15 @@ foreach inst [$block getInsts] {
   if {[$box xMax] + $shift_x > [$core xMax]} { incr shift_x -$step_x }
   if {[$box yMin] + $shift_y < [$core yMin]} { incr shift_y $step_y }
   if {[$box yMax] + $shift_y > [$core yMax]} { incr shift_y -$step_y }
+
+  # No via on the first track inside the pin edge, whose pad would reach the straps
+  set cut [$layer getUpperLayer]
+  set pin_width [expr {[$pin_box xMax] - [$pin_box xMin]}]
+  set near [expr {[$pin_box xMin] - [[$inst getBBox] xMin] < $pin_width}]
+  set inner_x [expr {$near ? [$pin_box xMax] + $shift_x : [$pin_box xMin] + $shift_x - 2 * $pin_width}]
+  odb::dbObstruction_create $block $cut $inner_x [expr {[$box yMin] + $shift_y}] \
+    [expr {$inner_x + 2 * $pin_width}] [expr {[$box yMax] + $shift_y}]
+
   if {$shift_x == 0 && $shift_y == 0} {
     continue
   }
