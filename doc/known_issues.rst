@@ -38,15 +38,15 @@ Missed targets
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
 
-- Layout of the memory port (``make pnr-mem_port``) ends with 12 router DRC
-  violations on M4 at the pins of four ``fakeregfile_128x64`` macros, down
-  from 4,989, after the macros were moved off the M5 tracks over their pins
-  and their halo was widened at the pin edges. Extraction refuses the two
-  shorts among them, so the run has no sign-off timing or equivalence check.
-  The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
-  the macro's own supply straps, which no via on the pin can keep clear.
+- Layout of the memory port (``make pnr-mem_port``) routes with no DRC
+  violation but misses setup at WC by 27.9 ps (TNS -317.8 ps), on paths
+  from the port ``wr_req_valid_i`` into the write path's order FIFO.
 - Layout of splat fetch (``make pnr-splat_fetch``) ended with 8,067 router
-  DRC violations at the same macros before these changes.
+  DRC violations at its register-file pins before the macro snap, the V4
+  blockage and the 5 um halo. It has not been laid out to the end with them.
+- The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
+  the macro's own supply straps, so the router can reach its pins only with
+  the macro snap and V4 blockage of ``syn/macro_snap.tcl``.
 
 Not built or not run
 --------------------
@@ -108,8 +108,9 @@ Weaknesses
   wrappers' write registers drive them). The synthesis estimate, which
   includes repair, meets the clock in those runs but the tile writer's.
   Layout repairs both in the control unit (``make pnr-ctrl``). The memory
-  port and splat fetch do not yet route clean, and the other units with
-  macros have not been laid out.
+  port routes but misses setup at a port path, splat fetch has not been
+  laid out to the end, and the other units with macros have not been laid
+  out.
 - The minimum port delay of 50 ps is counted from the ideal clock edge, while
   the registers behind a unit input sit behind the built clock tree (449 ps
   at WC in ``make pnr-mem_port``). Layout closes hold at the inputs with

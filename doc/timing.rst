@@ -870,7 +870,8 @@ Three steps are added to the stock flow.
 - ``syn/macro_snap.tcl`` runs after macro placement
   (``POST_MACRO_PLACE_TCL``) and shifts each macro by less than one track
   pitch, so that its M4 pins lie on M4 tracks and halfway between two M5
-  tracks. The reason is given under "Macro pin access".
+  tracks. It also blocks V4 over a 48 nm strip just inside each pin edge.
+  The reason is given under "Macro pin access".
 - Pins may take every routing track of their layers
   (``PLACE_PINS_ARGS``), because the 512-bit beats of a unit need more pin
   slots than the perimeter of a 40% die has at every second track.
@@ -904,11 +905,15 @@ lies halfway between two M5 tracks (and its pins on M4 tracks, where the
 placer already puts them). The router then finds no via on a pin and reaches
 the pins with M4 wires or with vias just outside the macro edge. With this
 step alone, the memory port was left with 399 violations, 388 of them at one
-macro whose pins faced a pinless macro edge 3.3 um away, in a channel that is
-closed at the die's edge, so that 210 pin wires had to leave it at one end.
+macro whose pins faced a pinless macro edge 3.3 um away, in a channel that
+the die's edge closes at one end.
 The halo of 5 um on the left and right of the macros in the memory port and
 splat fetch keeps every pin edge at least 5 um from the next macro. The
-placer still puts macros back to back on their pinless edges.
+placer still puts macros back to back on their pinless edges. With the snap
+and the wider halo, 12 violations were left at four macros, where the router
+had placed a via on the first M5 track inside the pin edge, whose M4 pad
+reaches the strap. The V4 blockage over that track removed them, and
+``make pnr-mem_port`` then routed with no violation.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1008,14 +1013,18 @@ pins of ``fakeregfile_128x64`` (49 in the memory port, and 70 with 40 of
 the two changes made for it. The rows of both runs in the table above are
 those of the first runs.
 
-The memory port was laid out again with these changes from RTL commit
-001255f, where synthesis gives 70,170 cells and 49 macros. With the macro
-snap alone the router ended with 399 violations (732 s on 3 threads). With
-the snap and the 5 um halo it ended with 12 violations at four macros (6
-metal spacing, 4 end-of-line spacing and 2 shorts, all on M4), in 1,254 s on
-2 threads. At each of the four, the router placed a via on the first M5 track
-inside the pin edge, whose M4 pad reaches the strap. Extraction refuses the
-shorts, so that run has no sign-off timing and no equivalence check either.
+The memory port was laid out again from RTL commit 001255f, where synthesis
+gives 70,170 cells and 49 macros. The router ended with 399 violations after
+the macro snap alone (732 s of layout on 3 threads), 12 with the 5 um halo
+added (1,254 s on 2 threads) and none with the V4 blockage as well (659 s on
+2 threads).
+That last run has 106,447 cells, an area of 27,150.9 and 49 macros, no
+unrouted net and no DRC violation. It misses setup at WC by 27.9 ps (TNS
+-317.8 ps) on paths from ``wr_req_valid_i`` (port) into the order FIFO of
+the write path (``u_wr.u_order_fifo``). BC setup has 456.3 ps to spare, and
+hold has 3.9 ps at WC and 3.1 ps at BC. Hold repair added 19,873 buffers
+after clock tree synthesis and 1,728 after global routing. Splat fetch was
+not laid out again to the end with these changes.
 
 Both runs also need far more hold buffers than the others. In the memory
 port the repair after clock tree synthesis stopped at its limit of 16,105
