@@ -45,8 +45,9 @@ Missed targets
   DRC violations at its register-file pins before the macro snap, the V4
   blockage and the 5 um halo. It has not been laid out to the end with them.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
-  the macro's own supply straps, so the router can reach its pins only with
-  the macro snap and V4 blockage of ``syn/macro_snap.tcl``.
+  the macro's own supply straps. Without the macro snap and V4 blockage of
+  ``syn/macro_snap.tcl`` the router left violations at these pins in every
+  run so far.
 
 Not built or not run
 --------------------
