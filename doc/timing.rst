@@ -1023,7 +1023,9 @@ unrouted net and no DRC violation. It misses setup at WC by 27.9 ps (TNS
 -317.8 ps) on paths from ``wr_req_valid_i`` (port) into the order FIFO of
 the write path (``u_wr.u_order_fifo``). BC setup has 456.3 ps to spare, and
 hold has 3.9 ps at WC and 3.1 ps at BC. Hold repair added 19,873 buffers
-after clock tree synthesis and 1,728 after global routing. Splat fetch was
+after clock tree synthesis and 1,728 after global routing. The equivalence
+tool proved the routed netlist equal to the RTL in 79 s, with no x rule.
+Splat fetch was
 not laid out again to the end with these changes.
 
 Both runs also need far more hold buffers than the others. In the memory
