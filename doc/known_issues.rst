@@ -41,9 +41,10 @@ Missed targets
 - Layout of the memory port (``make pnr-mem_port``) routes with no DRC
   violation but misses setup at WC by 27.9 ps (TNS -317.8 ps), on paths
   from the port ``wr_req_valid_i`` into the write path's order FIFO.
-- Layout of splat fetch (``make pnr-splat_fetch``) ended with 8,067 router
-  DRC violations at its register-file pins before the macro snap, the V4
-  blockage and the 5 um halo. It has not been laid out to the end with them.
+- Layout of splat fetch (``make pnr-splat_fetch``), made without the V4
+  blockage, routes with no DRC violation but misses setup at WC by 37.2 ps
+  (from the port ``term_seq_i``) and hold at BC by 5.3 ps (at a RAM macro's
+  write data input). Its equivalence check has not been completed.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
@@ -109,9 +110,8 @@ Weaknesses
   wrappers' write registers drive them). The synthesis estimate, which
   includes repair, meets the clock in those runs but the tile writer's.
   Layout repairs both in the control unit (``make pnr-ctrl``). The memory
-  port routes but misses setup at a port path, splat fetch has not been
-  laid out to the end, and the other units with macros have not been laid
-  out.
+  port and splat fetch route but miss setup at port paths, splat fetch also
+  misses hold at BC, and the other units with macros have not been laid out.
 - The minimum port delay of 50 ps is counted from the ideal clock edge, while
   the registers behind a unit input sit behind the built clock tree (449 ps
   at WC in ``make pnr-mem_port``). Layout closes hold at the inputs with

@@ -1025,8 +1025,14 @@ the write path (``u_wr.u_order_fifo``). BC setup has 456.3 ps to spare, and
 hold has 3.9 ps at WC and 3.1 ps at BC. Hold repair added 19,873 buffers
 after clock tree synthesis and 1,728 after global routing. The equivalence
 tool proved the routed netlist equal to the RTL in 79 s, with no x rule.
-Splat fetch was
-not laid out again to the end with these changes.
+Splat fetch was laid out again from the same commit with the macro snap and
+the 5 um halo but without the V4 blockage, on 2 threads. Synthesis now gives
+it 268 macros (76 ``fakeregfile_128x64`` and 192 ``fakeregfile_32x46``).
+The layout has 188,761 cells, an area of 63,308.4, no unrouted net and no
+DRC violation. It misses setup at WC by 37.2 ps (TNS -456.3 ps) on paths
+from ``term_seq_i`` (port) to ``read_fwd_data_q``, and hold at BC by 5.3 ps
+(TNS -44.5 ps) at a RAM macro's write data input. Its equivalence check had
+not ended when these notes were written.
 
 Both runs also need far more hold buffers than the others. In the memory
 port the repair after clock tree synthesis stopped at its limit of 16,105
