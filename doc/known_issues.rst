@@ -37,7 +37,6 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-
 - Layout of the memory port (``make pnr-mem_port``) routes with no DRC
   violation but misses setup at WC by 27.9 ps (TNS -317.8 ps), on paths
   from the port ``wr_req_valid_i`` into the write path's order FIFO.
