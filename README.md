@@ -65,7 +65,12 @@ target in ASAP7.
 ## Running
 
 The test command is `make test`. `.ci/run` installs what it needs and then
-runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`.
+runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`,
+the proofs beside the mutants. On a clean clone with an empty HOME it took
+39 minutes (2,336 s) on this 8-core machine while a layout run used two more
+threads. `make test` takes most of it (29 minutes there, 17 minutes on an
+otherwise idle machine), and its longest test is
+`test-top-spill-term-passes` (955 s).
 
 - `make lint` runs Verilator with `-Wall` and slang on every build.
 - `make test` runs every unit and top-level test and prints one line per test.
