@@ -106,7 +106,7 @@ known-issues list of the README.
      - Run-ahead cap, strip height from the reuse analysis, and the gather
        target read against the keys with the ratio to evaluated pairs also
        reported.
-     - ``test-top-throughput``: gather bytes 1,751,808 against 3,610,992 for the keys and 1,947,072 for the evaluated pairs.
+     - ``test-top-throughput``: gather bytes 1,899,488 against 3,610,992 for the keys and 1,995,840 for 16 bytes per evaluated pair.
    * - R14
      - At 1440 x 1440 and 512K Gaussians every band re-reads its records and
        the combining buffer makes short bursts, about 30 Hz per eye.
