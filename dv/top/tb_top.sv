@@ -665,6 +665,9 @@ module tb_top;
       "termination_points": test_termination_points(scene_seed);
       "axi_backpressure": test_axi_backpressure(scene, scene_seed, variant);
       "axil_backpressure": test_axil_backpressure(scene, scene_seed, variant);
+      "internal": test_internal(scene, scene_seed, variant);
+      "abort_error": test_abort_error(scene_seed);
+      "abort_start": test_abort_start(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

@@ -388,3 +388,415 @@ task automatic test_axil_backpressure(input string name, input int seed, input i
   finish_batch(0);
   host_hold_max = 0;
 endtask
+
+// RECORD DATA IN MEMORY
+// W beats are matched to their bursts in AW order, and every 32-byte record that a beat
+// writes with any strobe set is marked, so that a test can tell when the data of the record
+// arrays has reached memory and not only the requests.
+longint w_burst_addr[$];
+bit w_burst_records[$];
+int w_burst_beat[$];
+int w_burst_beats[$];
+logic [AxiStrbW-1:0] w_strobes[$];
+bit record_written[longint];
+
+always @(posedge clk) begin : record_data
+  int slot;
+  longint beat_addr;
+  logic [AxiStrbW-1:0] strobes;
+  if (!rst_n) begin
+    w_burst_addr.delete();
+    w_burst_records.delete();
+    w_burst_beat.delete();
+    w_burst_beats.delete();
+    w_strobes.delete();
+  end else begin
+    if (axi_awvalid && axi_awready) begin
+      slot = traffic_slot(longint'(axi_awaddr));
+      w_burst_addr.push_back(longint'(axi_awaddr));
+      w_burst_records.push_back(slot >= 0 && traffic_kind[slot] == TrafficRecords);
+      w_burst_beat.push_back(0);
+      w_burst_beats.push_back(int'(axi_awlen) + 1);
+    end
+    if (axi_wvalid && axi_wready) w_strobes.push_back(axi_wstrb);
+    while (w_strobes.size() > 0 && w_burst_addr.size() > 0) begin
+      beat_addr = w_burst_addr[0] + 64 * longint'(w_burst_beat[0]);
+      strobes   = w_strobes.pop_front();
+      if (w_burst_records[0]) begin
+        if (|strobes[31:0]) record_written[beat_addr] = 1'b1;
+        if (|strobes[63:32]) record_written[beat_addr+32] = 1'b1;
+      end
+      if (++w_burst_beat[0] == w_burst_beats[0]) begin
+        void'(w_burst_addr.pop_front());
+        void'(w_burst_records.pop_front());
+        void'(w_burst_beat.pop_front());
+        void'(w_burst_beats.pop_front());
+      end
+    end
+  end
+end
+
+// Reads of one address range, for the read-back of the records of view 1
+longint read_watch_lo = 0;
+longint read_watch_hi = 0;
+longint read_watch_bursts = 0;
+
+always @(posedge clk) begin : read_watch
+  if (rst_n && axi_arvalid && axi_arready && longint'(axi_araddr) >= read_watch_lo &&
+      longint'(axi_araddr) < read_watch_hi)
+    read_watch_bursts += 1;
+end
+
+// PASS-TWO COUNT DIFFERS FROM PASS ONE
+// Once the data of every 2D record of both views has reached memory, pass one is over. The
+// test then rewrites every record of view 1, which is read back only in its own bands, after
+// those of view 0, so the rewrite lands before its read-back. Variant 0 clears byte 31, which
+// holds the valid bit, so that pass two finds no splat where pass one counted keys. Variant 1
+// writes a valid splat of radius 30 at the viewport center in every record, so that pass two
+// finds keys in tiles that pass one left empty.
+localparam int StatusInternalCode = 5;
+
+import "DPI-C" function void tb_mem_poke(
+  input longint addr,
+  input int value
+);
+
+// Packed record of a round splat: u, v, z, conic a, r, e, opacity, color, radius, valid
+function automatic logic [255:0] wide_record(input int width, input int height);
+  logic [255:0] record;
+  shortreal center_x = shortreal'(width) / 2.0;
+  shortreal center_y = shortreal'(height) / 2.0;
+  record[31:0] = $shortrealtobits(center_x);
+  record[63:32] = $shortrealtobits(center_y);
+  record[95:64] = $shortrealtobits(shortreal'(5.0));
+  record[119:96] = 24'h3C23D7;  // 0.01, sigma of 10 pixels
+  record[143:120] = 24'h0;
+  record[167:144] = 24'h3C23D7;
+  record[186:168] = 19'h3F000;  // 0.5
+  record[205:187] = 19'h3F000;
+  record[224:206] = 19'h3F000;
+  record[243:225] = 19'h3F000;
+  record[254:244] = 11'd30;
+  record[255] = 1'b1;
+  return record;
+endfunction
+
+task automatic rewrite_view1_records(input int id, input longint bound, input int variant,
+                                     output bit in_window);
+  int viewport = tb_reg_shadow('h114);
+  logic [255:0] record = wide_record(viewport & 'h7FF, (viewport >> 16) & 'h7FF);
+  longint lo0;
+  longint hi0;
+  longint lo1;
+  longint hi1;
+  longint waited = 0;
+  tb_job_region(id, 1, lo0, hi0);
+  tb_job_region(id, 4, lo1, hi1);
+  read_watch_lo = lo1;
+  read_watch_hi = hi1;
+  read_watch_bursts = 0;
+  record_written.delete();
+
+  while (longint'(record_written.num()) < ((hi0 - lo0) + (hi1 - lo1)) / 32) begin
+    @(negedge clk);
+    if (++waited > bound) begin
+      fail("the 2D records of both views were never written");
+      in_window = 1'b0;
+      return;
+    end
+  end
+  in_window = read_watch_bursts == 0 && write_bursts[TrafficPlanes] == 0;
+  $display("INTERNAL records of view 1 rewritten at cycle %0d: %s, %0d reads of view 1 records",
+           cycle, traffic_text(), read_watch_bursts);
+  // The binner asserts that its two passes count alike, which holds only while software
+  // leaves the record arrays alone, so that one assertion is off until this job has posted.
+  $assertoff(0, u_dut.u_binner.count_check);
+  for (longint addr = lo1; addr < hi1; addr += 32) begin
+    if (variant == 0) tb_mem_poke(addr + 31, 0);
+    else for (int b = 0; b < 32; b++) tb_mem_poke(addr + b, int'(record[8*b+:8]));
+  end
+  $display("COVER records rewritten between pass one and pass two: %s",
+           in_window ? "hit" : "not hit");
+  if (!in_window) fail("view 1 records were read back or planes written before the rewrite");
+endtask
+
+// Counters of a job that ended after pass one: projection ran on unchanged records, so its
+// counts are the model's, and every counter holds after the post
+task automatic check_internal_perf(input int id, input status_t word);
+  longint projected;
+  longint culled;
+  longint nonfinite;
+  longint tiles;
+  longint keys_min;
+  logic [31:0] cycles_again;
+  tb_job_expected_perf(id, projected, culled, nonfinite, tiles, keys_min);
+  read_perf();
+  $display(
+      "PERF job %0d: cycles %0d pass1 %0d projected %0d culled %0d nonfinite %0d keys %0d bands %0d tiles %0d (model %0d tiles, at least %0d keys)",
+      id, perf[PerfCycles], perf[PerfPass1], perf[PerfProjected], perf[PerfCulled],
+      perf[PerfNonfinite], perf[PerfKeys], perf[PerfBands], perf[PerfTiles], tiles, keys_min);
+  if (perf[PerfProjected] != projected)
+    fail($sformatf("job %0d: PERF_PROJECTED %0d, model %0d", id, perf[PerfProjected], projected));
+  if (perf[PerfCulled] != culled)
+    fail($sformatf("job %0d: PERF_CULLED %0d, model %0d", id, perf[PerfCulled], culled));
+  if (perf[PerfNonfinite] != nonfinite)
+    fail($sformatf("job %0d: PERF_NONFINITE %0d, model %0d", id, perf[PerfNonfinite], nonfinite));
+  if (perf[PerfTiles] > tiles)
+    fail($sformatf("job %0d: PERF_TILES %0d, more than the model's %0d", id, perf[PerfTiles], tiles
+         ));
+  if (perf[PerfKeys] != word.keys)
+    fail($sformatf("job %0d: PERF_KEYS %0d, STAT_KEYS %0d", id, perf[PerfKeys], word.keys));
+  if (perf[PerfPass1] == 0 || perf[PerfPass1] > perf[PerfCycles])
+    fail(
+        $sformatf(
+        "job %0d: PERF_PASS1_CYCLES %0d with PERF_CYCLES %0d", id, perf[PerfPass1], perf[PerfCycles]
+        ));
+  repeat (100) @(negedge clk);
+  reg_read(RegPerf + 4 * PerfCycles, cycles_again);
+  if (longint'(cycles_again) != perf[PerfCycles])
+    fail($sformatf(
+         "job %0d: PERF_CYCLES moved from %0d to %0d after the post",
+         id,
+         perf[PerfCycles],
+         cycles_again
+         ));
+endtask
+
+// One job alone, then the same job with a second one queued behind it
+task automatic test_internal(input string name, input int seed, input int variant);
+  int ids[3];
+  longint bound;
+  longint reads_at_post;
+  longint writes_at_post;
+  longint reads_later;
+  longint writes_later;
+  longint waited = 0;
+  bit in_window;
+  logic [31:0] head;
+  logic [31:0] data;
+  status_t word;
+  reg_write(RegIrqEnable, IrqJobDone);
+  memory_random(1'b0);
+  load_scene(name, seed, variant);
+  if ((tb_reg_shadow(RegJobCfg) & 3) != 2) $fatal(1, "scene %s does not render two views", name);
+
+  // alone
+  tb_batch_begin();
+  submit(ids[0]);
+  traffic_watch(ids[0]);
+  bound = tb_job_cycle_bound(ids[0], 8);
+  if (tb_job_model_status(ids[0]) != StatusOkCode)
+    fail($sformatf("the model does not render job %0d", ids[0]));
+  rewrite_view1_records(ids[0], bound, variant, in_window);
+  while (!irq) begin
+    @(negedge clk);
+    if (++waited > bound)
+      $fatal(1, "WATCHDOG: job %0d did not post within %0d cycles", ids[0], bound);
+  end
+  tb_mem_counts(reads_at_post, writes_at_post);
+  $asserton(0, u_dut.u_binner.count_check);
+  if (tb_mem_idle() == 0) fail("memory transfers outstanding at the INTERNAL status post");
+  expect_reg(RegIrqStatus, '1, IrqJobDone, "IRQ_STATUS after the INTERNAL post");
+  expect_reg(RegState, 32'hFFF, 32'h100, "STATE after the INTERNAL post");
+  expect_reg(RegMemErrInfo, 32'h8000_0000, 0, "MEMERR_INFO after the INTERNAL post");
+  reg_read(RegStatHead, head);
+  reg_read(RegStatKeys, data);
+  word.code = int'(head[19:16]);
+  word.tag  = int'(head[15:0]);
+  word.keys = longint'(data);
+  if (!head[31]) fail("STAT_HEAD holds no word after the post");
+  $display("COVER status INTERNAL: %s", word.code == StatusInternalCode ? "hit" : "not hit");
+  check_job(ids[0], word, StatusInternalCode, 1'b0);
+  check_internal_perf(ids[0], word);
+  reg_write(RegStatPop, 1);
+  reg_write(RegIrqStatus, IrqJobDone);
+  expect_reg(RegStatHead, '1, 0, "STAT_HEAD after the pop");
+  if (irq) fail("irq_o still high after IRQ_STATUS was cleared");
+  tb_mem_counts(reads_later, writes_later);
+  if (reads_later != reads_at_post || writes_later != writes_at_post)
+    fail($sformatf(
+         "%0d reads and %0d writes issued after the INTERNAL status word",
+         reads_later - reads_at_post,
+         writes_later - writes_at_post
+         ));
+  $display("INTERNAL after the post: %s", traffic_text());
+  if (tb_job_check_writes(ids[0], 0) != 0) fail("the job changed bytes around its planes");
+  finish_batch(0);
+
+  // queued behind a second job, which renders the model's image
+  tb_batch_begin();
+  move_planes(tb_scene_span());
+  reg_write(RegJobTag, 'h5A0);
+  submit(ids[1]);
+  traffic_watch(ids[1]);
+  move_planes(tb_scene_span());
+  reg_write(RegJobTag, 'h5A1);
+  submit(ids[2]);
+  bound = tb_job_cycle_bound(ids[1], 8) + tb_job_cycle_bound(ids[2], 8);
+  rewrite_view1_records(ids[1], bound, variant, in_window);
+  collect_status(1, bound);
+  $asserton(0, u_dut.u_binner.count_check);
+  collect_status(2, bound);
+  word = statuses.pop_front();
+  check_job(ids[1], word, StatusInternalCode, 1'b0);
+  if (tb_job_check_writes(ids[1], 0) != 0) fail("the job changed bytes around its planes");
+  word = statuses.pop_front();
+  check_job(ids[2], word, -1, 1'b1);
+  finish_batch(0);
+endtask
+
+// ABORT WHILE AN ERROR DRAINS
+// The first job takes an error response on a fetch read or on a sorter read of the key
+// buffer, and the ABORT is written while it drains, with a second job queued. The running job
+// keeps MEM, because an ABORT changes only the code of a job without an error, and the queued
+// job posts ABORTED. The ports do not show when the design has detected an error, so the
+// ABORT waits 16 clocks after the design took the error response, and the job must not have
+// posted by then.
+localparam int AbortErrorTargets[2] = '{0, 3};
+
+task automatic test_abort_error(input int seed);
+  int clean_id;
+  reg_write(RegIrqEnable, IrqJobDone);
+  load_scene("abort_phases", seed, 0);
+  foreach (AbortErrorTargets[k]) begin
+    int target = AbortErrorTargets[k];
+    int ids[2];
+    longint lo;
+    longint hi;
+    longint bound;
+    longint error_cycle;
+    longint reads_at_post;
+    longint writes_at_post;
+    longint reads_later;
+    longint writes_later;
+    bit seen;
+    bit draining;
+    logic [31:0] info;
+    status_t word;
+    tb_mem_config(mem_seed + k, 300, 900, 300, 900, 0, 0, 0, 0, 0, 1, 0);
+    tb_batch_begin();
+    tb_mem_error_log_clear();
+    reg_write(RegMemErrInfo, 32'h8000_0000);
+    reg_write(RegJobTag, 'h6E0 + 2 * k);
+    submit(ids[0]);
+    move_planes(tb_scene_span());
+    reg_write(RegJobTag, 'h6E1 + 2 * k);
+    submit(ids[1]);
+    move_planes(tb_scene_span());
+    bound = tb_job_cycle_bound(ids[0], 8) + tb_job_cycle_bound(ids[1], 8);
+    tb_job_region(ids[0], MemErrorRegion[target], lo, hi);
+    tb_mem_inject(1, lo, hi, int'(!MemErrorWrite[target]), int'(MemErrorWrite[target]), 2, 0, 0, 0);
+
+    // abort in the drain
+    error_log_wait(1, bound, seen);
+    error_cycle = longint'(cycle);
+    if (!seen) fail($sformatf("no %s error response was taken", MemErrorNames[target]));
+    repeat (16) @(negedge clk);
+    draining = !irq;
+    reg_write(RegCmd, CmdAbort);
+    $display("ABORT %0d clocks after the first %s error response: %s",
+             longint'(last_write_cycle) - error_cycle, MemErrorNames[target],
+             draining ? "in the drain" : "after the post");
+    $display("COVER abort while a %s error drains: %s", MemErrorNames[target],
+             draining ? "hit" : "not hit");
+    if (!draining) fail("the job had posted before the ABORT");
+
+    // MEM for the running job, ABORTED for the queued one
+    collect_status(2, bound);
+    tb_mem_counts(reads_at_post, writes_at_post);
+    tb_mem_inject(0, 0, 0, 0, 0, 0, 0, 0, 0);
+    if (tb_mem_idle() == 0) fail("memory transfers outstanding after both status words");
+    word = statuses.pop_front();
+    check_job(ids[0], word, StatusMemCode, 1'b0);
+    word = statuses.pop_front();
+    check_job(ids[1], word, StatusAbortedCode, 1'b0);
+    reg_read(RegMemErrInfo, info);
+    if (info[31] != 1'b1 || info[4] != MemErrorWrite[target] ||
+        int'(info[2:0]) != MemErrorClient[target])
+      fail($sformatf(
+           "MEMERR_INFO 0x%08h, expected valid, write %0d, client %0d",
+           info,
+           MemErrorWrite[target],
+           MemErrorClient[target]
+           ));
+    repeat (200) @(negedge clk);
+    tb_mem_counts(reads_later, writes_later);
+    if (reads_later != reads_at_post || writes_later != writes_at_post)
+      fail($sformatf(
+           "%0d reads and %0d writes issued after the status words",
+           reads_later - reads_at_post,
+           writes_later - writes_at_post
+           ));
+    for (int j = 0; j < 2; j++) begin
+      if (tb_job_check_writes(ids[j], 0) != 0)
+        fail($sformatf("job %0d changed bytes around its planes", ids[j]));
+    end
+    finish_batch(0);
+    reg_write(RegMemErrInfo, 32'h8000_0000);
+  end
+
+  // the next job renders the model's image
+  memory_random(1'b0);
+  run_one(-1, 1, clean_id);
+endtask
+
+// ABORT IN THE FIRST CLOCKS OF A JOB
+// SUBMIT to an idle block, then ABORT 0 to 7 clocks after its response, both with AW and W
+// together, so that the earliest aborts meet the job before its first memory access. Every
+// job posts ABORTED and leaves nothing in flight.
+task automatic test_abort_start(input int seed);
+  int clean_id;
+  int early = 0;
+  reg_write(RegIrqEnable, IrqJobDone);
+  memory_random(1'b0);
+  load_scene("smoke", seed, 0);
+  for (int gap = 0; gap < 8; gap++) begin
+    int id;
+    longint submit_cycle;
+    longint reads_before;
+    longint writes_before;
+    longint reads_at_abort;
+    longint writes_at_abort;
+    longint reads_at_post;
+    longint writes_at_post;
+    longint reads_later;
+    longint writes_later;
+    logic [1:0] resp;
+    status_t word;
+    tb_batch_begin();
+    reg_write(RegJobTag, 'h6A0 + gap);
+    tb_mem_counts(reads_before, writes_before);
+    axil_write_raw(AxilAddrW'(RegCmd), CmdSubmit, 4'hF, 0, resp);
+    submit_cycle = longint'(last_write_cycle);
+    if (resp != RespOkay) fail($sformatf("SUBMIT: response %0d", resp));
+    id = tb_job_submitted();
+    repeat (gap) @(negedge clk);
+    axil_write_raw(AxilAddrW'(RegCmd), CmdAbort, 4'hF, 0, resp);
+    tb_mem_counts(reads_at_abort, writes_at_abort);
+    if (resp != RespOkay) fail($sformatf("ABORT: response %0d", resp));
+    if (reads_at_abort == reads_before && writes_at_abort == writes_before) early++;
+    $display("ABORT accepted %0d clocks after the SUBMIT, %0d read bursts before its response",
+             longint'(last_write_cycle) - submit_cycle, reads_at_abort - reads_before);
+
+    collect_status(1, tb_job_cycle_bound(id, 8));
+    tb_mem_counts(reads_at_post, writes_at_post);
+    if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status word");
+    word = statuses.pop_front();
+    check_job(id, word, StatusAbortedCode, 1'b0);
+    repeat (100) @(negedge clk);
+    tb_mem_counts(reads_later, writes_later);
+    if (reads_later != reads_at_post || writes_later != writes_at_post)
+      fail($sformatf(
+           "%0d reads and %0d writes issued after the status word",
+           reads_later - reads_at_post,
+           writes_later - writes_at_post
+           ));
+    expect_reg(RegState, 32'hFFF, 0, "STATE after the aborted job");
+    if (tb_job_check_writes(id, 0) != 0) fail("the aborted job changed bytes around its planes");
+    finish_batch(0);
+  end
+  $display("COVER abort before the job's first memory access: %s (%0d of 8)",
+           early > 0 ? "hit" : "not hit", early);
+  reg_write(RegJobTag, 'h6AF);
+  run_one(-1, 1, clean_id);
+endtask

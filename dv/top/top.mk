@@ -332,6 +332,22 @@ test-top-axi-backpressure: $(TOP_SO)
 test-top-axil-backpressure: $(TOP_SO)
 	$(call top_sim,79,+TEST=axil_backpressure +SCENE=smoke)
 
+# PASS-TWO COUNT CHANGED BETWEEN THE PASSES, ABORT IN AN ERROR DRAIN AND IN A JOB'S FIRST CLOCKS
+TOP_TESTS += test-top-internal test-top-internal-more test-top-abort-error test-top-abort-start
+.PHONY: test-top-internal test-top-internal-more test-top-abort-error test-top-abort-start
+
+test-top-internal: $(TOP_SO)
+	$(call top_sim,80,+TEST=internal +SCENE=abort_phases +VARIANT=0)
+
+test-top-internal-more: $(TOP_SO)
+	$(call top_sim,83,+TEST=internal +SCENE=abort_phases +VARIANT=1)
+
+test-top-abort-error: $(TOP_SO)
+	$(call top_sim,81,+TEST=abort_error)
+
+test-top-abort-start: $(TOP_SO)
+	$(call top_sim,82,+TEST=abort_start)
+
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
 # cell models and the macro models, outside the test run. Both start the block from unknown
