@@ -182,6 +182,23 @@ Weaknesses
   terminated tile drops the rest of its list, or whether one AXI4-Lite
   direction may hold its ready low while the other's response waits. The
   tests report these and do not check them.
+- The specification gives no legal way to reach status INTERNAL, since both
+  binner passes compute coverage in one block and software must leave the
+  record arrays alone while a job runs. It does not say which count is
+  compared (per tile, per band or per job), what STAT_KEYS holds for such a
+  job, or where pass two may write keys beyond the counts of pass one.
+  ``test-top-internal`` and ``test-top-internal-more`` rewrite the 2D
+  records of view 1 between the passes, take keys away and add them, and
+  check only the status, the drain, the counters of pass one and that no
+  byte outside the job's objects is written. The binner's assertion
+  ``count_check`` fires on these jobs and is turned off for them.
+- The ports do not show when the design detects an error, so the rule that
+  the first error detected sets the code is checked only with an ABORT
+  written 16 clocks after the error response was taken
+  (``test-top-abort-error``). Whether an ABORT of ``test-top-abort-start``
+  meets the job in the clocks in which it loads cannot be seen either. On
+  its seed, two of its eight aborts were accepted before the job's first
+  memory access.
 - Only the wide job of ``test-binner`` (1440 pixels) reaches the third slot
   of a binner counter word and the last fill-state column. No top-level test
   does.

@@ -197,6 +197,47 @@ interface does not say whether an aborted job issues new work after the
 abort, nor what STAT_KEYS holds for it, so the tests print the plane bursts
 written after the abort point and the keys and check neither.
 
+``test-top-abort-error`` writes ABORT while a job drains its transfers after
+an error response, once on a fetch read and once on a sorter read of the key
+buffer,
+with a second job queued. The running job must keep MEM and the queued job
+must post ABORTED. The ports do not show when the design has detected an
+error, so the ABORT is written 16 clocks after the design took the error
+response, and the test fails if the job had posted by then.
+``test-top-abort-start`` writes ABORT 0 to 7 clocks after the response of a
+SUBMIT to an idle block, so that some aborts meet the job while it loads.
+The ports cannot show which of them did, so the test reports the aborts
+accepted before the job's first memory access.
+
+Pass-two count
+~~~~~~~~~~~~~~
+
+Status INTERNAL can only be reached by breaking the rule that software leaves
+the scratch objects alone while a job runs, because both passes compute
+coverage in one block from the packed record. ``test-top-internal`` tracks
+the W beats of each burst in AW order and marks every 32-byte record that a
+beat writes. Once every 2D record of both views has reached memory, pass one
+is over, and the test rewrites every record of view 1. View 1 is read back
+only in its own bands, after those of view 0, and the test fails if any
+record of view 1 was read or any plane written before the rewrite.
+``test-top-internal`` clears byte 31 of each record, which holds the valid
+bit, so that pass two finds no splat where pass one counted keys.
+``test-top-internal-more`` writes a valid round splat of radius 30 at the
+viewport center into each record, so that pass two finds keys in tiles that
+pass one counted empty.
+
+The job must post INTERNAL with its tag, with no transfer outstanding at the
+post and none after it, no byte changed around its planes or outside its
+objects, and MEMERR_INFO clear. PERF_PROJECTED, PERF_CULLED and
+PERF_NONFINITE must equal the model's, since pass one ran on unchanged
+records, PERF_TILES may not exceed the model's, PERF_KEYS must equal
+STAT_KEYS and PERF_CYCLES must hold after the post. The same job then runs
+with a second job queued behind it, which must render the model's image.
+
+The binner's own assertion that both passes count alike (``count_check``)
+fires on this job, so the test turns that one assertion off from the
+rewrite until the job has posted.
+
 Tests
 -----
 
@@ -343,6 +384,24 @@ measured scene and the failing tests of ``TOP_KNOWN_ISSUES``, which
        outstanding or issued after the posts, no byte outside the job's
        objects or around its planes changes, then a clean job
      -
+   * - ``test-top-abort-error``
+     - ABORT while a job drains after a fetch read error and after a sorter
+       read error, with a second job queued; MEM for the running
+       job, ABORTED for the queued one, MEMERR registers, nothing
+       outstanding or issued after the posts, then a clean job
+     -
+   * - ``test-top-abort-start``
+     - eight jobs, each aborted 0 to 7 clocks after its SUBMIT to an idle
+       block; each posts ABORTED and leaves nothing in flight, then a clean
+       job
+     -
+   * - ``test-top-internal``, ``-internal-more``
+     - records of view 1 made invalid, or all made into one wide splat,
+       between pass one and pass two; status INTERNAL, the counters of pass
+       one, nothing outstanding or issued after the post, the interrupt,
+       then the same with a queued job behind it that renders the model's
+       image
+     -
    * - ``test-top-sh-degrees``
      - one scene with strong higher coefficients at SH degrees 0, 1, 2 and
        3, four jobs on the default build
@@ -394,7 +453,11 @@ The log reports these as ``COVER`` lines:
   in the same job (``test-top-memerr-clear``);
 - a memory error taken on a sorter run write and on a run read
   (``test-top-spill-mem-error``);
-- an abort taken in each phase of a job (``test-top-abort-*``);
+- an abort taken in each phase of a job (``test-top-abort-*``), and an abort
+  while a fetch or sorter error drains (``test-top-abort-error``);
+- records rewritten between pass one and pass two, and status INTERNAL
+  (``test-top-internal``, ``-internal-more``);
+- an abort before a job's first memory access (``test-top-abort-start``);
 - a job at each SH degree (``test-top-sh-degrees``);
 - 128 reads and 32 writes in flight (``test-top-axi-backpressure``);
 - register traffic in both directions under host stalls while a job runs,
@@ -766,8 +829,16 @@ Limits
   0.3, a covariance condition of at most 16 and a mean within 2^9 pixels.
   Other pixels rely on the 0.1% allowance.
 - ``test-top-one-tile-all`` renders one 1440 x 1440 view in which one tile
-  holds all 524,288 Gaussians, on the 1,024-entry build. It is not part of
-  ``TOP_TESTS`` because of its run time.
+  holds all 524,288 Gaussians, on the 1,024-entry build. Its list of 512 runs
+  needs two spill passes, and it is the only top-level test that has them.
+  It was last run before the splat fetch and setup changes, and it is not
+  part of ``TOP_TESTS`` because of its run time.
+- The shortest list that needs two spill passes holds 256 S + 1 keys, 262,145
+  on the 1,024-entry build. From the 5.1 million clocks of
+  ``test-top-one-tile-all`` we estimate about 2.5 million clocks for such a
+  tile alone in a 16 x 16 view, of which about 650,000 are pass one. A trial
+  run of that scene reached 100,000 clocks in about 210 s on the shared
+  machine, so the test would take over an hour, and no target was added.
 - The bounds of the model decide SPILL only where SPILL_SIZE is clear of the
   binner's margin, so the exact boundary is tested on scenes whose lists
   have one length by both bounds.
