@@ -198,8 +198,7 @@ abort, nor what STAT_KEYS holds for it, so the tests print the plane bursts
 written after the abort point and the keys and check neither.
 
 ``test-top-abort-error`` writes ABORT while a job drains its transfers after
-an error response, once on a fetch read and once on a sorter read of the key
-buffer,
+an error response, once on a fetch read and once on a tile writer write,
 with a second job queued. The running job must keep MEM and the queued job
 must post ABORTED. The ports do not show when the design has detected an
 error, so the ABORT is written 16 clocks after the design took the error
@@ -385,8 +384,8 @@ measured scene and the failing tests of ``TOP_KNOWN_ISSUES``, which
        objects or around its planes changes, then a clean job
      -
    * - ``test-top-abort-error``
-     - ABORT while a job drains after a fetch read error and after a sorter
-       read error, with a second job queued; MEM for the running
+     - ABORT while a job drains after a fetch read error and after a tile
+       writer write error, with a second job queued; MEM for the running
        job, ABORTED for the queued one, MEMERR registers, nothing
        outstanding or issued after the posts, then a clean job
      -
@@ -454,7 +453,7 @@ The log reports these as ``COVER`` lines:
 - a memory error taken on a sorter run write and on a run read
   (``test-top-spill-mem-error``);
 - an abort taken in each phase of a job (``test-top-abort-*``), and an abort
-  while a fetch or sorter error drains (``test-top-abort-error``);
+  while a fetch or tile writer error drains (``test-top-abort-error``);
 - records rewritten between pass one and pass two, and status INTERNAL
   (``test-top-internal``, ``-internal-more``);
 - an abort before a job's first memory access (``test-top-abort-start``);

@@ -646,13 +646,14 @@ task automatic test_internal(input string name, input int seed, input int varian
 endtask
 
 // ABORT WHILE AN ERROR DRAINS
-// The first job takes an error response on a fetch read or on a sorter read of the key
-// buffer, and the ABORT is written while it drains, with a second job queued. The running job
-// keeps MEM, because an ABORT changes only the code of a job without an error, and the queued
-// job posts ABORTED. The ports do not show when the design has detected an error, so the
-// ABORT waits 16 clocks after the design took the error response, and the job must not have
-// posted by then.
-localparam int AbortErrorTargets[2] = '{0, 3};
+// The first job takes an error response on a fetch read or on a tile writer write, and the
+// ABORT is written while it drains, with a second job queued. The running job keeps MEM,
+// because an ABORT changes only the code of a job without an error, and the queued job posts
+// ABORTED. The ports do not show when the design has detected an error, so the ABORT waits
+// 16 clocks after the design took the error response, and the job must not have posted by
+// then. IRQ_STATUS is cleared before each first job, because the post of the second job of
+// the previous round can set it again after the clear of the status collection.
+localparam int AbortErrorTargets[2] = '{0, 5};
 
 task automatic test_abort_error(input int seed);
   int clean_id;
@@ -677,6 +678,7 @@ task automatic test_abort_error(input int seed);
     tb_batch_begin();
     tb_mem_error_log_clear();
     reg_write(RegMemErrInfo, 32'h8000_0000);
+    reg_write(RegIrqStatus, IrqJobDone);
     reg_write(RegJobTag, 'h6E0 + 2 * k);
     submit(ids[0]);
     move_planes(tb_scene_span());
