@@ -63,10 +63,14 @@ Not built or not run
   The whole block is laid out only through its units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
   pass on a netlist of the 64-lane, 1,024-entry build joined from two
-  synthesis runs, made from the RTL before the binner's counters and fill
-  states were restructured. Both start from unknown values. A start from
-  random two-state values took over 12 GB of memory and was stopped, and the
-  netlist timing of the joined runs was not made.
+  synthesis runs, not on the default build. Both start from unknown values,
+  because a start from random two-state values took over 12 GB of memory and
+  was stopped. The joined netlist was not timed. The shell netlist (``make
+  sta-top_gl_shell``) misses setup by 7,813 ps on the unbuffered reset fan-out
+  and hold by 21.9 ps at macro write data, and the lane of the 64-lane build
+  (``make synth-raster_lane64``) misses setup on its netlist by 22.9 ps from
+  ``alpha_cap_i`` with the 600 ps port budget. The synthesis estimates, with
+  buffers, pass (+31 ps and +11 ps).
 - Formal proofs of sort order and exactly-once delivery for scratch tiles,
   terminations and the spill unit, of exactly-once delivery through the
   binner's combining buffer, and of the memory port's ID pool and per-client

@@ -1059,7 +1059,7 @@ nothing more of the build: 64 x 64 pixels per view, 200 Gaussians and
 lists of at most 29 keys.
 
 The netlist is joined from two runs, because a flat run of the block would
-hold about 4.2 million cells. ``make synth-top_gl`` runs the block around
+hold about 4.3 million cells. ``make synth-top_gl`` runs the block around
 black-box lanes (``synth-top_gl_shell``) and the 64-lane lane
 (``synth-raster_lane64``), gives the lane module the name that synthesis gave
 the black box, and renames the block to ``dgs_top_gl``. Every lane is the
@@ -1075,28 +1075,48 @@ delays and timing checks off) and the macro models of ``rtl/macros``.
    * - Make target
      - Cells
      - Registers
-     - Area
-     - Setup slack (ps)
+     - Area (um2)
+     - Setup estimate (ps)
+     - Netlist setup / hold (ps)
    * - ``synth-top_gl_shell``, 64 lanes as black boxes
-     - 2,021,152
-     - 375,642
-     - 491,119
-     - +10
+     - 2,193,415
+     - 427,357
+     - 486,150
+     - +31
+     - -7,813 / -21.9
    * - ``synth-raster_lane64``
-     - 33,335
+     - 33,410
      - 4,879
-     - 4,615
-     - +15
-   * - ``synth-top_gl``, the two joined
-     - 4,154,592
+     - 4,623
+     - +11
+     - -22.9 / +8.2
+   * - ``synth-top_gl``, the shell and 64 lanes
+     - 4,331,655
+     - 739,613
+     - 782,047
      -
-     -
-     -
+     - not timed
 
-``synth-top_gl_shell`` took 4,867 s on 3 threads with a peak of about 6.8 GB,
-and its netlist timing was stopped to free memory. The netlist was built
-from the RTL as it stood before the binner's counters and fill states were
-restructured.
+The netlist was built from the RTL of commit e607dc4, after the binner's
+counters and fill states were restructured. The joined row is the sum of
+the two runs. The setup figures are the synthesis estimate of the layout
+(wires, clock tree and buffers at the ports), whose latest paths in the
+shell lie inside the SH color unit, the binner and the projection unit.
+
+``synth-top_gl_shell`` took 2,654 s on 3 threads (2,488 s of CPU) with a
+peak of 7.1 GB, on a machine that carried a load of 20 to 29. The netlist
+timing inside ``make synth-top_gl`` was stopped after about a minute at 5.7
+GB, because the memory left on the machine fell under 2 GB, and the join was
+then run alone (``make synth-top_gl-join``). ``make sta-top_gl_shell`` later
+timed the shell netlist in 245 s with a peak of 7.6 GB. Its setup figure
+comes from the synchronized reset, which reaches about 12,000 loads through
+one inverter (6,910 ps) on its way to the binner's scatter banks, and its
+hold figure from the write data registers of the macros in the binner's
+group delay line. Both are the unbuffered fan-out and unrepaired hold that
+layout deals with, as in the whole-block run. ``synth-raster_lane64`` took
+12 s on 2 threads. Its netlist misses setup from ``alpha_cap_i``, with the
+600 ps port budget, to ``pass_q``. Netlist timing uses ideal clocks and no
+wires, with setup at the slow corner and hold at the fast one.
 
 .. list-table::
    :header-rows: 1
@@ -1110,20 +1130,20 @@ restructured.
      - valid and ready of every channel of both ports, both response codes
        and the interrupt, at each of the 200 clocks after reset, and the
        write last flag wherever write valid is high
-     - pass, 13 outputs known from the first clock
+     - pass, 13 outputs known from the first clock, 1 min 33 s, 5.1 GB
    * - ``test-gl-smoke``
      - unknown values
      - ``test-top-smoke``'s scene and checks against the model
-     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 5,835
-       clocks, 6,481 clocks in all, 6 min 14 s
+     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 6,172
+       clocks, 6,839 clocks in all, 4 min 44 s, 5.2 GB
 
 The write last flag is unknown for all 200 clocks while write valid is low,
-because it comes from the storage of the write-beat FIFO, which is not reset. 592
-bits of the data outputs (read data, addresses and write data) are unknown
-too. The ports give no meaning to them while valid is low. A start from
-random two-state values, as in ``test-top-smoke``, took over 12 GB of memory
-before the scene was loaded and was stopped, so both runs start from
-unknown values. The reset run needs about 5 GB.
+because it comes from the storage of the write-beat FIFO, which is not reset.
+592 bits of the data outputs (read data, addresses and write data) are
+unknown too. The ports give no meaning to them while valid is low. A start
+from random two-state values, as in ``test-top-smoke``, took over 12 GB of
+memory before the scene was loaded and was stopped, so both runs start from
+unknown values.
 
 Not run
 -------

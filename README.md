@@ -194,7 +194,7 @@ The projection, SH color, binner, sorter, tile writer and the array around
 its lanes have no layout run. The synthesized netlist of the 64-lane,
 1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
 reset from unknown values with every control output known (`make
-test-gl-reset-x`), on the RTL before the binner's RAM change.
+test-gl-reset-x`), on the RTL of commit e607dc4.
 
 ## Known issues
 
