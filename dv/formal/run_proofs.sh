@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Runs SymbiYosys proofs in parallel and prints one line per proof.
 # Usage: run_proofs.sh OUT_DIR JOBS SECONDS PROOF.sby...
+# A proof named in FORMAL_KNOWN_FAIL is a listed known issue: a FAIL with a
+# counterexample is reported and does not fail the run. Any other status does.
 set -uo pipefail
 out=$1
 jobs=$2
@@ -48,6 +50,18 @@ printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$out" "$
 
 total=$(($(date +%s) - start))
 count=$(wc -l < "$out/results.txt")
-bad=$(awk '$2 != "PASS"' "$out/results.txt" | wc -l)
-echo "formal: $((count - bad)) of $count proofs pass, $total s"
+known=""
+bad=0
+while read -r name status _; do
+  if [ "$status" = PASS ]; then
+    continue
+  elif [ "$status" = FAIL ] && [[ " ${FORMAL_KNOWN_FAIL:-} " == *" $name "* ]]; then
+    known="$known $name"
+  else
+    bad=$((bad + 1))
+  fi
+done < "$out/results.txt"
+pass=$(awk '$2 == "PASS"' "$out/results.txt" | wc -l)
+[ -z "$known" ] || echo "formal: listed known issues that failed:$known"
+echo "formal: $pass of $count proofs pass, $total s"
 [ "$count" -eq $# ] && [ "$bad" -eq 0 ]
