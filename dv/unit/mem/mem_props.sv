@@ -1,4 +1,4 @@
-// Simulation copies of the memory port's formal properties, bound into the arbiter and the shares.
+// Simulation copies of the memory port's formal properties, bound into the arbiter, the read side and the shares.
 `include "dgs_assert.svh"
 
 module dgs_mem_arb_props #(
@@ -97,8 +97,79 @@ module dgs_mem_rob_props #(
 
 endmodule
 
+module dgs_mem_rd_props
+  import dgs_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      m_axi_arvalid_o,
+    input logic                      m_axi_arready_i,
+    input logic     [    AxiIdW-1:0] m_axi_arid_o,
+    input logic                      m_axi_rvalid_i,
+    input logic                      m_axi_rready_o,
+    input logic     [    AxiIdW-1:0] m_axi_rid_i,
+    input logic                      m_axi_rlast_i,
+    input logic     [NumClients-1:0] rd_req_ready_o,
+    input rd_req_t  [NumClients-1:0] rd_req_i,
+    input logic     [NumClients-1:0] rd_valid_o,
+    input logic     [NumClients-1:0] rd_ready_i,
+    input rd_beat_t [NumClients-1:0] rd_beat_o
+);
+
+  localparam int unsigned IdCount = 1 << AxiIdW;
+  localparam int unsigned SeqW = 9;  // above the 256 single-beat requests a share can hold
+  localparam int unsigned LenW = 4;
+
+  // IDs between their AR and the last R beat
+  logic [IdCount-1:0] flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      if (m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i) flight_q[m_axi_rid_i] <= 1'b0;
+      if (m_axi_arvalid_o && m_axi_arready_i) flight_q[m_axi_arid_o] <= 1'b1;
+    end
+  end
+
+  `DGS_ASSERT_NEVER(id_reused, m_axi_arvalid_o && m_axi_arready_i && flight_q[m_axi_arid_o], clk_i,
+                    rst_ni)
+
+  // Burst lengths per client in grant order, checked against the beats returned
+  for (genvar c = 0; c < NumClients; c++) begin : g_client
+    logic [(1<<SeqW)-1:0][LenW-1:0] len_q;
+    logic [SeqW-1:0] granted_q, returned_q;
+    logic [LenW-1:0] beat_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        granted_q  <= '0;
+        returned_q <= '0;
+        beat_q     <= '0;
+      end else begin
+        if (rd_req_ready_o[c]) granted_q <= granted_q + 1'b1;
+        if (rd_valid_o[c] && rd_ready_i[c]) begin
+          beat_q <= rd_beat_o[c].last ? '0 : beat_q + 1'b1;
+          if (rd_beat_o[c].last) returned_q <= returned_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_req_ready_o[c]) len_q[granted_q] <= LenW'(rd_req_i[c].len);
+    end
+
+    `DGS_ASSERT(beat_granted, rd_valid_o[c] |-> (returned_q != granted_q), clk_i, rst_ni)
+    `DGS_ASSERT(bursts_in_order,
+                rd_valid_o[c] |-> (rd_beat_o[c].last == (beat_q == len_q[returned_q])), clk_i,
+                rst_ni)
+  end
+
+endmodule
+
 bind dgs_mem_arb dgs_mem_arb_props #(
     .Clients(Clients),
     .WeightW(WeightW)
 ) u_props (.*);
 bind dgs_mem_rob dgs_mem_rob_props #(.Beats(Beats)) u_props (.*);
+bind dgs_mem_rd dgs_mem_rd_props u_props (.*);
