@@ -1,4 +1,4 @@
-// Simulation copies of the sorter's formal properties, bound into the merge core and node.
+// Simulation copies of the sorter's formal properties, bound into the loader, the merge core, node and merger.
 `include "dgs_assert.svh"
 
 module dgs_sorter_merge_core_props
@@ -150,6 +150,93 @@ module dgs_sorter_merger_props
 
 endmodule
 
+module dgs_sorter_load_props
+  import dgs_pkg::*;
+  import dgs_sorter_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    clear_i,
+    input logic                    load_fire,
+    input logic                    last_write,
+    input logic                    first_write,
+    input logic                    run_start,
+    input group_t                  write_data_o,
+    input logic   [ListCountW-1:0] count
+);
+
+  // Keys of the tile written so far and the last key written, runs of 64 keys being sorted apart
+  logic [ListCountW-1:0] real_q, real_now;
+  logic [KeyW-1:0] last_q;
+
+  always_comb begin
+    real_now = '0;
+    for (int j = 0; j < 4; j++) real_now += ListCountW'(write_data_o[j] != PadKey);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      real_q <= '0;
+    end else if (clear_i) begin
+      real_q <= '0;
+    end else if (load_fire) begin
+      real_q <= last_write ? '0 : (first_write ? '0 : real_q) + real_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_fire) last_q <= write_data_o[3];
+  end
+
+  `DGS_ASSERT(
+      group_sorted,
+      load_fire |-> ((write_data_o[0] <= write_data_o[1]) && (write_data_o[1] <= write_data_o[2]) && (write_data_o[2] <= write_data_o[3])),
+      clk_i, rst_ni)
+  `DGS_ASSERT(run_sorted, (load_fire && !run_start) |-> (last_q <= write_data_o[0]), clk_i, rst_ni)
+  `DGS_ASSERT(keys_written_once,
+              (load_fire && last_write) |-> (((first_write ? '0 : real_q) + real_now) == count),
+              clk_i, rst_ni)
+
+endmodule
+
+module dgs_sorter_stream_props
+  import dgs_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     clear_i,
+    input logic     key_valid_o,
+    input logic     key_ready_i,
+    input key_tok_t key_tok_o
+);
+
+  // Last item of the tile on the stream
+  logic have_last_q;
+  logic [KeyW-1:0] last_q;
+  logic fire;
+
+  assign fire = key_valid_o && key_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      have_last_q <= 1'b0;
+    end else if (clear_i) begin
+      have_last_q <= 1'b0;
+    end else if (fire) begin
+      have_last_q <= (key_tok_o.kind == TokItem);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) last_q <= key_tok_o.key;
+  end
+
+  `DGS_ASSERT(stream_order,
+              (fire && have_last_q && (key_tok_o.kind == TokItem)) |-> (last_q <= key_tok_o.key),
+              clk_i, rst_ni)
+
+endmodule
+
 bind dgs_sorter_merge_core dgs_sorter_merge_core_props u_props (.*);
 bind dgs_sorter_merge_node dgs_sorter_merge_node_props u_props (.*);
 bind dgs_sorter_merger dgs_sorter_merger_props u_props (
@@ -159,3 +246,11 @@ bind dgs_sorter_merger dgs_sorter_merger_props u_props (
     .to_runs(cur_q.to_runs),
     .*
 );
+bind dgs_sorter_load dgs_sorter_load_props u_load_props (
+    .load_fire(stage_ready[4]),
+    .first_write(written_q == '0),
+    .run_start(written_q[3:0] == '0),
+    .count(head.info.count),
+    .*
+);
+bind dgs_sorter_merger dgs_sorter_stream_props u_stream_props (.*);
