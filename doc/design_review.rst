@@ -63,7 +63,7 @@ known-issues list of the README.
      - high
      - Beats issued for a tile are counted and discarded after an abort, and
        a half is released only when nothing of it is outstanding.
-     - ``test-sorter`` terminates tiles at random points of a merge from memory runs and of a spill pass, and flushes in both. ``test-top-spill-term`` and ``test-top-spill-term-passes`` (1,024-entry build) terminate a tile of 3S + 171 or 20S + 160 keys after 76 splats while it streams from memory runs, between long tiles and before a further band, and compare the image and a clean next job with the model. No formal proof covers the termination. The merger proof of ``make formal`` drives no term and no kill, and the spill unit has no proof.
+     - ``test-sorter`` terminates tiles at random points of a merge from memory runs and of a spill pass, and flushes in both. ``test-top-spill-term`` and ``test-top-spill-term-passes`` (1,024-entry build) terminate a tile of 3S + 171 or 20S + 160 keys after 76 splats while it streams from memory runs, between long tiles and before a further band, and compare the image and a clean next job with the model. No formal proof covers the termination. The merger proofs of ``make formal`` (``sorter_merger`` on memory jobs, ``sorter_scratch_merge`` on scratch tiles) drive no term and no kill, and the spill unit has no proof.
    * - R8
      - Eight queued jobs and one running job were aborted into a status FIFO
        of eight entries.
@@ -119,7 +119,7 @@ known-issues list of the README.
        about 4.8 ns against 2.08 ns.
      - high
      - A tree of 15 two-input merge nodes with small FIFOs.
-     - ``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``).
+     - ``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``) and on a scratch tile of one run of up to 4 keys to depth 17 (``sorter_scratch_merge``).
    * - S1
      - A 45-degree needle with variances 90,000 and 0.5 px^2 has a conic of
        1.0000056, -0.9999944, 1.0000056. With 16-bit significands it becomes
@@ -135,7 +135,7 @@ known-issues list of the README.
      - high
      - When a list exceeds S, no list of a later tile is read until that
        tile has issued its last run read or has terminated.
-     - ``test-sorter`` runs the shape scaled to S. ``test-top-read-ahead`` (1,250 then 100 keys at S = 1,024) and ``test-top-read-ahead-default`` (5,000 then 400 keys at S = 4,096) render the model's image under random latency and backpressure with no watchdog expiry. The read ordering is not proved formally. ``make formal`` proves the sorter's share of the reorder buffer (``mem_rob``, a 4-beat share, bmc depth 16): a slot is not reserved again before its beat has been read, and beats reach the client in request order.
+     - ``test-sorter`` runs the shape scaled to S. ``test-top-read-ahead`` (1,250 then 100 keys at S = 1,024) and ``test-top-read-ahead-default`` (5,000 then 400 keys at S = 4,096) render the model's image under random latency and backpressure with no watchdog expiry. The sorter's rule against reading ahead is not proved formally. ``make formal`` proves the port's part of in-order return: ``mem_rd`` (the whole read side, bmc depth 10) shows that no ID in flight is issued again and that each beat fills the share slot reserved for it, and ``mem_rob`` (a 4-beat share, bmc depth 16) shows that a share drains its slots in reservation order, so a client receives its requests' beats in request order.
    * - S3
      - Tiles of 414 keys that terminate after 177 cycles leave only 73 cycles
        between the first lookup of tile t+2 and its turn, against a 150-cycle

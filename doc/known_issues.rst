@@ -3,8 +3,9 @@ Known issues
 
 This is the one list of failing tests, missed targets, features not yet built
 and known weaknesses. A ``test-...`` name under "Failing tests" runs in ``make
-test`` and a ``cov-run-...`` name in ``make coverage``. Each is reported there,
-and its failure does not fail the target.
+test``, a ``cov-run-...`` name in ``make coverage`` and a ``formal-...`` name
+in ``make formal``. Each is reported there, and its failure does not fail the
+target.
 
 Failing tests
 -------------
@@ -19,6 +20,18 @@ Failing tests
 - ``cov-run-top-spill-small``: the same assertion stops the Verilator run of
   spill_small (seed 59) at 638,265 ns, in its second job, which ends with
   SPILL and has no tiles.
+- ``formal-binner_wcb``: the combining buffer loses keys when two tiles of one
+  bank and one set have lists in the same 256-byte block. A slot hit checks
+  the block and not the tile, and a hit sets the slot's high end to the new
+  position, so the range can shrink or turn empty. The counterexample (step 8)
+  has tiles (0, 0) and (16, 0) of bank 0, with tiles 1 to 15 of the row empty,
+  so the lists sit at key index 40 (one key) and 48 (three keys) of block 1.
+  The keys arrive as (16, 0), (0, 0), (16, 0). The first opens the slot at
+  position 48, the second hits, is the tile's last key and pushes the slot
+  with range 48 to 40, and the flush writes no lane. Keys 40 and 48 are never
+  written, and the next key of (16, 0) opens a new slot at 49. ``test-binner``
+  passes because none of its scenes has two such tiles sharing a block. The
+  same harness with lists in different blocks passes (``binner_wcb_own_block``).
 
 Missed targets
 --------------
@@ -71,13 +84,13 @@ Not built or not run
   (``make synth-raster_lane64``) misses setup on its netlist by 22.9 ps from
   ``alpha_cap_i`` with the 600 ps port budget. The synthesis estimates, with
   buffers, pass (+31 ps and +11 ps).
-- Formal proofs of sort order and exactly-once delivery for scratch tiles,
-  terminations and the spill unit, of exactly-once delivery through the
-  binner's combining buffer, and of the memory port's ID pool and per-client
-  order across IDs. ``make formal`` covers the merge node, the merge core,
-  the merger on memory jobs of up to two one-word runs, the run writer, the
-  reorder buffer share and the arbiter, at the sizes and depths in the
-  verification plan.
+- Formal proofs of terminations, the spill unit and the merge passes, of
+  scratch tiles of more than one run, of the memory port's write side and of
+  the grant bound while eligibility changes. The scratch path is proved in two
+  parts that do not fully meet: ``sorter_load`` covers the loader's first
+  group of a tile of up to four keys, while ``sorter_scratch_merge`` assumes
+  the whole run, pad groups included. Both stop at four keys. Per-client
+  order across IDs rests on two proofs as well (``mem_rd`` and ``mem_rob``).
 - ``make coverage`` has not run end to end and is not part of ``.ci/run``.
   On the shared machine its Verilator builds of the raster testbench (256,
   128 and 64 lanes) and the sorter testbench (three sizes) and the top-level
@@ -207,7 +220,7 @@ Weaknesses
   of a binner counter word and the last fill-state column. No top-level test
   does.
 - The bind modules of the formal properties in ``dv/unit/sorter`` and
-  ``dv/unit/mem`` hold two or three modules per file, so that each unit's
+  ``dv/unit/mem`` hold three to five modules per file, so that each unit's
   file list takes one more line.
 - The second output bank is 73,728 bits of registers spread over the lanes,
   at most 1,152 bits per lane, outside the RAM wrappers.
@@ -236,13 +249,16 @@ Weaknesses
   pixels. Other pixels rely on the 0.1% allowance. At DILATION = 2^-10 the
   alpha budget is 1.1e-2 relative, mostly from the binary32 mean, and no
   test of the suite renders FP16 output at that dilation.
-- The formal proofs run at small sizes, and those of the reorder buffer, the
-  merge core, the merger and the run writer are bounded (depths 10 to 19).
-  The merger and run writer proofs start every register and RAM word at
-  zero, and the merge core proof its data registers, so a fault that reads
-  a word before it was written is outside them. The reorder buffer proof
-  assumes the ID table's fill rule. See the formal section of the
-  verification plan for what each proof leaves out.
+- The formal proofs run at small sizes, and those of the combining buffer,
+  the read side, the reorder buffer, the merge core, the loader, the merger
+  and the run writer are bounded (depths 10 to 35). Within depth 13 the
+  combining buffer writes no key out, so its band-end check is not reached.
+  The bounded proofs other than the reorder buffer's start every register
+  and RAM word at zero (the merge core proof its data registers), so a fault
+  that reads a word before it was written is outside them. ``mem_rd`` runs
+  ``dgs_mem_rd`` at its one size, which has no size parameters, and the
+  combining buffer proof fixes the two tiles' coordinates. See the formal
+  section of the verification plan for what each proof leaves out.
 - Several RAM wrappers have depths that are not powers of two, so synthesis
   lint warns that a read past the end is undefined. Assertions check every
   address in simulation.

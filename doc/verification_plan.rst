@@ -513,15 +513,20 @@ per proof with a harness and its ``.sby`` file, two at a time with a limit
 of 900 s each (``FORMAL_JOBS``, ``FORMAL_SECONDS``). It prints one line per
 proof with its status, its mode and its run time, and fails unless every
 proof ends in PASS. A failed, undecided or timed-out proof fails the target,
-and so does a proof that leaves no status. The splat fetch proofs
-(``dv/formal/splat_*``) run in the same target.
+and so does a proof that leaves no status. The one exception is a proof that
+fails with a counterexample and is listed as ``formal-<proof>`` under the
+failing tests of the known issues (``FORMAL_KNOWN_FAIL``). It is reported
+and does not fail the target. The splat fetch proofs (``dv/formal/splat_*``)
+run in the same target.
 
 Each harness instantiates the unit's own RTL with ``SYNTHESIS`` defined, so
 the concurrent assertions of the RTL are left out, and restates what it
 proves as immediate assertions. The same properties run as concurrent
-assertions in the unit tests, from bind modules in ``dv/unit/sorter`` and
-``dv/unit/mem`` that ``test-sorter`` and ``test-mem`` load through their
-file lists. Reset is asserted in the first clock of every trace.
+assertions in the unit tests, from bind modules in ``dv/unit/sorter``,
+``dv/unit/mem`` and ``dv/unit/binner`` that ``test-sorter``, ``test-mem``
+and ``test-binner`` load through their file lists. Where a proof watches one
+key chosen by the solver, the bind module counts every key instead. Reset is
+asserted in the first clock of every trace.
 
 .. list-table::
    :header-rows: 1
@@ -530,6 +535,18 @@ file lists. Reset is asserted in the first clock of every trace.
      - Unit and size
      - Property
      - Mode
+   * - ``binner_wcb``
+     - ``dgs_binner_wcb``, bank 0, 2 sets, key positions 0 to 63, two tiles
+       of 1 to 3 keys, key values 0 to 7
+     - a key placed by the bank gets a position in its own tile's list and
+       stays inside the range of its slot or of a queued flush until a
+       strobed lane writes it (the harness also checks that the position
+       holds the key after the band-end flush, which lies beyond the depth)
+     - bmc depth 13, fails at step 8 (known issue)
+   * - ``binner_wcb_own_block``
+     - as ``binner_wcb``, with the two lists in different 256-byte blocks
+     - as ``binner_wcb``
+     - bmc depth 13
    * - ``mem_arb``
      - ``dgs_mem_arb``, five clients, 2-bit weights
      - one-hot grant to a requester, a grant in every clock with a request,
@@ -542,6 +559,14 @@ file lists. Reset is asserted in the first clock of every trace.
        filled slot is drained, free count and reserved slots never exceed
        the share, and the client receives the beats in request order
      - bmc depth 16
+   * - ``mem_rd``
+     - ``dgs_mem_rd`` at its one size: 128 IDs, shares of 256, 256, 128 and
+       128 beats, 4-bit weights
+     - an AR never carries an ID that is still in flight, and every R beat is
+       written to the share slot that the grant reserved for its request and
+       beat number, of its own client, marked last on the request's last
+       beat
+     - bmc depth 10
    * - ``sorter_merge_node``
      - ``dgs_sorter_merge_node``
      - with sorted input streams the output is nondecreasing between clears,
@@ -567,17 +592,52 @@ file lists. Reset is asserted in the first clock of every trace.
        order at the run's addresses, and the W beats carry every key of the
        run once in merge order, then pad keys
      - bmc depth 14
+   * - ``sorter_load``
+     - ``dgs_sorter_load``, 128 sort entries, one tile of one beat with 1 to
+       4 keys, key values 0 to 7
+     - the run's groups are written in order to the tile's region, each
+       group sorted and none below the one before, and once the groups
+       written cover the count, exactly the count of keys has been written
+       and a watched value as often as it came in
+     - bmc depth 35
+   * - ``sorter_scratch_merge``
+     - ``dgs_sorter_merger``, 128 sort entries, a scratch tile of one run of
+       1 to 4 keys in any of the four regions, key values 0 to 7
+     - TokStart, exactly the tile's count of items and TokEnd, items strictly
+       increasing, no pad key among them, a watched key delivered exactly
+       once, reads only in the run's words of the tile's bank, and the
+       tile's regions freed at its end
+     - bmc depth 17
 
 The environment of each harness is its assumptions:
 
+- ``binner_wcb``: two tiles of bank 0, (0, 0) and either (16, 0) in the
+  same set or (29, 1) in the other, as the solver picks. Their lists follow
+  in tile order on 64-byte boundaries, and in ``binner_wcb_own_block`` they
+  also lie in different 256-byte blocks. The tile states are set up in the
+  first clocks. Keys then come for either tile up to its count, and the
+  band-end flush comes only once every tile has all its keys and the bank
+  pipeline is empty, as ``dgs_binner`` starts it. The watched value is taken
+  at most once, and the other keys are free. The bank never compares key
+  bits, so three bits of key value lose nothing. Write requests and beats
+  are accepted at random, and ``stop``, ``clear`` and the count check are
+  not driven. The watched key's position is read from the bank's fourth
+  stage. Every register and RAM word starts at zero.
 - ``mem_arb``: weights are constant during the proof and requests are free.
   The bound holds while the client stays eligible. In the port a client
   can lose eligibility (share, IDs or AR queue full), and the wait then
   starts again.
+- ``mem_rd``: clients 0 to 3 hold a request until it is granted, with
+  bursts of 1, 2, 4, 8 or 16 beats at 4 KB-aligned addresses whose upper
+  bits carry the client, a sequence number and the length. The writer reads
+  nothing. The memory takes ARs at random and answers the IDs in flight in
+  any order, interleaved, with that tag and the beat number as data and an
+  OKAY response. Weights are constant. Every register starts at zero. No
+  property reads the shares' data, so their RAMs drop out of the model.
 - ``mem_rob``: reservations of 1, 2 or 4 beats are made only when they fit
   the free count, as ``dgs_mem_rd`` does, and fills go to reserved slots
-  that are not yet filled, in any order. That rule is the ID table's and is
-  not proved here.
+  that are not yet filled, in any order. That rule is the ID table's, and
+  ``mem_rd`` proves it for the read side.
 - ``sorter_merge_node``: each input key holds until it is popped, and the
   next key of a stream is not smaller. A clear starts new streams.
 - ``sorter_merge_core``: the groups count is constant and both runs of a
@@ -594,22 +654,67 @@ The environment of each harness is its assumptions:
   word starts at zero in this proof, including the leaf buffers, which
   keeps the solver on the low key bits. Reset still clears what it clears
   in the RTL.
+- ``sorter_load``: one tile and then its one beat, each offered at a time
+  the solver picks and held until taken, all four regions free, scratch
+  write grants and the merger's ready at random, no clear. Every register
+  starts at zero.
+- ``sorter_scratch_merge``: the tile is offered once. The scratch returns
+  the run's word one clock after each grant, with distinct keys in
+  increasing order and pad keys after the count. No term, clear or memory
+  job is driven. Every register starts at zero.
 - ``sorter_run_writer``: one run descriptor at a time, keys numbered in
   order, write responses only for bursts already sent, no flush and no job
   start. Every register and the beat ring start at zero, as in the merger
   proof.
 
-Each bounded sorter proof has a second file, ``<proof>_reach.sby``, that
-runs the same harness in cover mode to the same depth. It must reach a pair
-of two-group runs merged out (``sorter_merge_core``), the end of a job of two
-runs (``sorter_merger``) and a run of five or more keys written out
-(``sorter_run_writer``). This shows that the assumptions leave such traces
-within the bounded depth. The depths are short of the largest cases. A full
+Each bounded proof but ``mem_rob`` has a second file, ``<proof>_reach.sby``,
+that runs the same harness in cover mode to the same depth. It must reach a
+pair of two-group runs merged out (``sorter_merge_core``), the end of a job
+of two runs (``sorter_merger``), a run of five or more keys written out
+(``sorter_run_writer``), a group of four keys written to the scratch
+(``sorter_load``), the end of a scratch tile of four keys
+(``sorter_scratch_merge``), an ID issued again after its last beat and a
+beat of a later request filled while an earlier request of the client is
+open (``mem_rd``), and the watched key's slot evicted, and a band-end flush
+started with the key still queued (``binner_wcb``, on the own-block harness).
+This shows that the assumptions leave such traces within the bounded
+depth. The depths are short of the largest cases. A full
 job of 8 keys first ends at step 21 in the merger harness, so at depth 19
 the item count and the watched key are checked at TokEnd only for smaller
 jobs, while order and the pad check apply to every item. A run of 9 keys is
 first written out at step 15, so at depth 14 no run of two beats is written
 out whole.
+
+The new depths were chosen the same way. In ``binner_wcb`` a key is placed
+at step 6 at the earliest and first written at step 15, so at depth 13 the
+slot and queue check applies to every step but no key is written and the
+band-end check is never reached. Its loss case needs only step 8. In
+``mem_rd`` an ID comes back after its last beat at step 9 and a later
+request's beat is filled ahead of an earlier one at step 8, which depth 10
+covers. The loader writes its first group at step 34, so ``sorter_load`` runs to
+depth 35 with at most four keys, which all sort into that group. The order
+of later groups and the hand-off of the tile, whose descriptor the harness
+also checks, lie beyond it. The hand-off first comes at step 49 (a cover run
+to depth 52 reached it in 213 s), and bounded runs to depths 52 and 37 with
+up to eight keys were stopped unfinished after 330 s and 390 s. A
+scratch tile of four keys ends at step 16 in ``sorter_scratch_merge``, so it
+runs to depth 17. The same harness with up to eight keys ends a tile at step
+20, and its bounded run to depth 21 was stopped unfinished after 574 s.
+
+The scratch path is proved in two parts that do not fully meet.
+``sorter_load`` proves the first group that the loader writes for a tile of
+up to four keys: sorted, every key once and pad keys after them.
+``sorter_scratch_merge`` assumes a whole run of that form, with distinct
+keys as the (depth, index) keys of a tile are, and proves the stream. The
+pad groups after the first are assumed by the merger proof but not proved
+of the loader, and the scratch arbitration of ``dgs_sorter`` between the
+two is in neither proof. Per-client order across IDs is also proved in two parts:
+``mem_rd`` proves that each beat fills the slot reserved for it, which is
+the rule ``mem_rob`` assumes, and ``mem_rob`` proves that a share drains
+its slots in reservation order. The grant bound of ``mem_arb`` holds while
+a client stays eligible. In ``dgs_mem_rd`` a client is eligible only with a
+free ID, room in the AR queue and room in its share, and the wait starts
+again when one of these runs out.
 
 Results of one ``make formal`` run on the shared 8-core machine, with other
 jobs running:
@@ -621,6 +726,18 @@ jobs running:
      - Result
      - Mode
      - Time
+   * - ``binner_wcb``
+     - FAIL (known issue)
+     - bmc depth 13
+     - 73 s
+   * - ``binner_wcb_own_block``
+     - PASS
+     - bmc depth 13
+     - 140 s
+   * - ``binner_wcb_reach``
+     - PASS
+     - cover depth 13
+     - 13 s
    * - ``mem_arb``
      - PASS
      - prove, k-induction depth 3
@@ -628,64 +745,97 @@ jobs running:
    * - ``mem_rob``
      - PASS
      - bmc depth 16
-     - 58 s
+     - 69 s
+   * - ``mem_rd``
+     - PASS
+     - bmc depth 10
+     - 105 s
+   * - ``mem_rd_reach``
+     - PASS
+     - cover depth 10
+     - 49 s
    * - ``sorter_merge_node``
      - PASS
      - prove, k-induction depth 4
-     - 10 s
+     - 14 s
    * - ``sorter_merge_core``
      - PASS
      - bmc depth 10
-     - 60 s
+     - 68 s
    * - ``sorter_merge_core_reach``
      - PASS
      - cover depth 10
-     - 4 s
+     - 6 s
    * - ``sorter_merger``
      - PASS
      - bmc depth 19
-     - 133 s
+     - 163 s
    * - ``sorter_merger_reach``
      - PASS
      - cover depth 19
-     - 47 s
+     - 67 s
+   * - ``sorter_load``
+     - PASS
+     - bmc depth 35
+     - 147 s
+   * - ``sorter_load_reach``
+     - PASS
+     - cover depth 35
+     - 123 s
    * - ``sorter_run_writer``
      - PASS
      - bmc depth 14
-     - 99 s
+     - 121 s
    * - ``sorter_run_writer_reach``
      - PASS
      - cover depth 14
-     - 10 s
+     - 9 s
+   * - ``sorter_scratch_merge``
+     - PASS
+     - bmc depth 17
+     - 91 s
+   * - ``sorter_scratch_merge_reach``
+     - PASS
+     - cover depth 17
+     - 127 s
    * - ``splat_queue``
      - PASS
      - prove, ``abc pdr``
-     - 474 s
+     - 258 s
    * - ``splat_victim``
      - PASS
      - prove, k-induction depth 1
-     - 232 s
+     - 153 s
 
-The sorter and memory port proofs took 219 s with two proofs at a time. Of
-those, most of the time goes to the two bounded merger and run writer proofs,
-whose cost grows about twofold with each further clock of depth. The two
-splat fetch proofs, which the unit note describes, were run apart with the
-mutants beside them, and ``splat_queue`` is the longest proof of the target.
-In ``.ci/run`` the proofs run four at a time beside ``make mutants``.
+The whole target took 924 s with two proofs at a time and reported
+``binner_wcb`` as a listed known issue. The longest proof was
+``splat_queue`` (258 s), and the others took at most 163 s. The cost of a
+bounded proof grows about twofold with each further clock of depth, which
+set the depths above. The splat fetch proofs are described in the unit
+note. In ``.ci/run`` the proofs run four at a time beside ``make mutants``.
 
 What the proofs do not cover:
 
-- The merger on scratch tiles (a scratch run is 64 keys, beyond the depth
-  that could be run), its termination, and jobs larger than two runs of one
-  word. The loader, the pass engine and the spill unit have no proof. Sort
-  order of a list sorted in the scratch rests on the node and core proofs
-  and on ``test-sorter``, and exactly-once delivery through the whole key
-  path (load, passes, write-back, prefetch, merge) is not proved end to end.
-- The binner's combining buffer (``dgs_binner_wcb``). Its state RAM has 510
-  entries at any bank size, and no harness was written.
-- The ID pool, ID table and per-client order across IDs of ``dgs_mem_rd``,
-  and the write side. The proof of the reorder buffer assumes the ID
-  table's fill rule.
+- In the loader, tiles of more than four keys, the groups after the first
+  and the hand-off of a tile. In the merger, scratch tiles of more than four
+  keys. Neither proof takes scratch tiles of more than one run (the first
+  run alone is 64 keys) or of more than one beat, the merge passes (a pass
+  starts at 17 runs, 1,025 keys), the scratch arbitration, terminations or
+  clears. Memory jobs larger than two runs of one word, run write-back and
+  the spill unit have no proof, and exactly-once delivery through the whole
+  key path of a long list (load, passes, write-back, prefetch, merge) is not
+  proved end to end.
+- In the combining buffer, tiles of more than three keys, which leaves out
+  a slot that fills at position 31 and a tile that crosses a block. The
+  proof has two tiles and does not drive stop, clear or the count check.
+  Within depth 13 no key is written out, so the written data and the
+  band-end check are covered only by the bind module in ``test-binner``. In
+  a band whose tiles have all their keys, each tile's last key pushes its
+  slot, so the band-end sweep finds no valid slot and its push is not
+  exercised.
+- The write side of the memory port, error responses, the grant bound while
+  eligibility changes, and the beats' data through the share RAMs (the data
+  path of ``mem_rd`` stops at the fill stage).
 - Weights of 3 and 4 bits in the arbiter proof were not run to completion.
 
 Mutant M34
