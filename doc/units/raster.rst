@@ -187,6 +187,11 @@ This is exact integer arithmetic, so every pixel sees the same integer value of
 the polynomial in every build, and everything after it is the same sequence of
 operations. Output is bit-identical for 64, 128 and 256 lanes.
 
+The setup takes a slot's record in phase 0 only, and the array holds that
+setup for the later groups. Its valid is low in the other phases, because the
+stream head then shows the next token or, with the stream empty, an undefined
+payload that an unwritten queue word can make look like a valid record.
+
 Lane datapath
 -------------
 
@@ -547,7 +552,9 @@ empty and one splat. Records are packed from random splats with the float24
 and ufloat19 rounding of the specification, and a float64 reference computed
 from the packed values gives the expected colour, transmittance and depth sum
 of every pixel. After a termination, upstream drops the rest of the tile on
-two tiles in three and keeps sending on the third.
+two tiles in three and keeps sending on the third. While a stream's valid is
+low, its payload is a valid item whose conic is beyond the splat scale, so
+that a setup taking it fails ``ConicBeyondScale``.
 
 The checks are: every row in order, the outputs of the three builds equal bit
 for bit, composited RGBA8 and binary16 values against the targets with a

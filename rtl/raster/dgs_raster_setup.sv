@@ -116,11 +116,13 @@ module dgs_raster_setup
     depth_q   <= rec_i.depth;
   end
 
+  // The record is taken in phase 0 only. Item stays high through the later phases of a
+  // multi-clock slot, while the stream head is then the next token or an undefined payload.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
     end else begin
-      valid_q <= rec_i.valid && ctl_i.item;
+      valid_q <= rec_i.valid && ctl_i.item && (ctl_i.phase == '0);
     end
   end
 
