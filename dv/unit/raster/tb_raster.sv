@@ -339,6 +339,20 @@ module tb_raster;
     return tok;
   endfunction
 
+  // Payload while valid is low, as from an unwritten queue word after a random start: a valid
+  // item whose conic is beyond the splat scale, which ConicBeyondScale flags if the setup takes
+  // it. It draws no random number, so every seed keeps its stimulus.
+  function automatic splat_tok_t idle_token();
+    splat_tok_t tok;
+    tok = '0;
+    tok.kind = TokItem;
+    tok.rec.valid = 1'b1;
+    tok.rec.conic_a = to_f24(1.0e12);
+    tok.rec.conic_r = to_f24(0.0);
+    tok.rec.conic_e = to_f24(1.0e12);
+    return tok;
+  endfunction
+
   task automatic advance(input int d, input int h);
     drv_pos[d][h]++;
     if (drv_pos[d][h] > tile_count[drv_tile[d][h]] + 1 ||
@@ -357,6 +371,7 @@ module tb_raster;
           if (splat_valid[d][h] && splat_ready[d][h]) begin
             advance(d, h);
             splat_valid[d][h] <= 1'b0;
+            splat_tok[d][h]   <= idle_token();
           end
           if ((!splat_valid[d][h] || splat_ready[d][h]) && drv_tile[d][h] < num_tiles &&
               ($urandom_range(
@@ -620,8 +635,10 @@ module tb_raster;
     job_start   = 1'b0;
     job_flush   = 1'b0;
     splat_valid = '0;
-    splat_tok   = '0;
-    pix_ready   = '0;
+    for (int d = 0; d < Builds; d++) begin
+      for (int h = 0; h < 2; h++) splat_tok[d][h] = idle_token();
+    end
+    pix_ready = '0;
 
     // directed tiles first, then random kinds
     add_tile(1);
