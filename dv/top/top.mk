@@ -287,12 +287,21 @@ $(TOP_BUILD)/vl_lanes64/Vtb_top: $(TOP_VL_DEPS)
 	@mkdir -p $(TOP_BUILD)
 	$(call top_verilate,lanes64,+define+DGS_LANES=64)
 
+$(TOP_BUILD)/vl_lanes64_sort1024/Vtb_top: $(TOP_VL_DEPS)
+	@mkdir -p $(TOP_BUILD)
+	$(call top_verilate,lanes64_sort1024,+define+DGS_LANES=64 +define+DGS_SORT_ENTRIES=1024)
+
 .PHONY: test-top-verilator-smoke test-top-verilator-smoke-lanes64
 test-top-verilator-smoke: $(TOP_BUILD)/vl_default/Vtb_top
 	$(call top_vl_run,default,1,+TEST=smoke)
 
 test-top-verilator-smoke-lanes64: $(TOP_BUILD)/vl_lanes64/Vtb_top
 	$(call top_vl_run,lanes64,40,+TEST=smoke)
+
+# Random start states at which an empty splat stream's payload reached the raster setup
+.PHONY: test-top-verilator-spill-small
+test-top-verilator-spill-small: $(TOP_BUILD)/vl_lanes64_sort1024/Vtb_top
+	$(call top_vl_run,lanes64_sort1024,59,+TEST=spill_small +SCENE=exact_lists +VARIANT=0)
 
 # ABORT AT EACH PHASE, SH DEGREES, OUTPUT FORMATS, TERMINATION POINTS AND BACKPRESSURE
 TOP_TESTS += test-top-abort-fetch test-top-abort-pass1 test-top-abort-pass2
