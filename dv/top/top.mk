@@ -299,7 +299,10 @@ test-top-verilator-smoke-lanes64: $(TOP_BUILD)/vl_lanes64/Vtb_top
 	$(call top_vl_run,lanes64,40,+TEST=smoke)
 
 # Random start states at which an empty splat stream's payload reached the raster setup
-.PHONY: test-top-verilator-spill-small
+.PHONY: test-top-verilator-fp16-out test-top-verilator-spill-small
+test-top-verilator-fp16-out: $(TOP_BUILD)/vl_lanes64_sort1024/Vtb_top
+	$(call top_vl_run,lanes64_sort1024,36,+TEST=scene +SCENE=fp16_out)
+
 test-top-verilator-spill-small: $(TOP_BUILD)/vl_lanes64_sort1024/Vtb_top
 	$(call top_vl_run,lanes64_sort1024,59,+TEST=spill_small +SCENE=exact_lists +VARIANT=0)
 
