@@ -10,16 +10,6 @@ target.
 Failing tests
 -------------
 
-- ``cov-run-top-fp16-out``: in the Verilator build (64 lanes, 1,024 entries)
-  the raster assertion ``ConicBeyondScale`` of ``dgs_raster_scale`` stops the
-  run of the fp16_out scene at 28,385 ns, during the job, with Verilator's
-  random start state of seed 8. The scene passes with seeds 1 and 2 and with
-  a zero start state, so a register without reset appears to reach the
-  assertion or the scale path. A run with seed 1 is kept beside the failing
-  one so that the FP16 planes are counted.
-- ``cov-run-top-spill-small``: the same assertion stops the Verilator run of
-  spill_small (seed 59) at 638,265 ns, in its second job, which ends with
-  SPILL and has no tiles.
 - ``formal-binner_wcb``: the combining buffer loses keys when two tiles of one
   bank and one set have lists in the same 256-byte block. A slot hit checks
   the block and not the tile, and a hit sets the slot's high end to the new
