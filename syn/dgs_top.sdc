@@ -17,17 +17,37 @@ set_input_delay -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
-# Ports of a unit that the block drives straight from a register of the
-# control unit take that register's clock-to-output and its fan-out tree
-# across the block (reg_max) in place of the 600 ps budget, which assumes
-# logic on both sides. These are the job fields (job_q) and the arbitration
-# weights. The other unit ports keep the budget. make synth-top_shell times
-# the same paths between the units.
+# REGISTERED UNIT PORTS
+# A unit run stands for one unit inside the block. Where the block connects a
+# unit input straight to the output of a register in the neighbouring unit,
+# or a unit output straight to the D input of one (its own load enable
+# allowed), the port takes that register's clock-to-output or setup time and
+# the buffer tree across the block (reg_max) in place of the 600 ps budget,
+# which assumes logic on both sides. The minimum delay stays at 50 ps. Each
+# pattern below was checked against the RTL of the driving or capturing unit.
+# make synth-top_shell times the same paths between the units.
 set reg_max 250
-foreach pattern {job_i* rd_weight_i* wr_weight_i*} {
+
+# Inputs and their source registers in the block
+#   job_i                   job_q of the control unit
+#   rd_weight_i wr_weight_i weight registers of the control unit
+#   term_seq_i              tile register cur_tile_q of the blend array
+set registered_inputs {job_i* rd_weight_i* wr_weight_i* term_seq_i*}
+
+# Outputs and their capture registers in the block
+#   perf_gather_o           event register of the performance counters
+set registered_outputs {perf_gather_o}
+
+foreach pattern $registered_inputs {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports] > 0} {
     set_input_delay -clock clk -max $reg_max $ports
+  }
+}
+foreach pattern $registered_outputs {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] > 0} {
+    set_output_delay -clock clk -max $reg_max $ports
   }
 }
 
