@@ -45,6 +45,12 @@ export CORE_UTILIZATION = $(word 1,$(PNR_SETTINGS))
 export PLACE_DENSITY = $(word 2,$(PNR_SETTINGS))
 export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 4,$(PNR_SETTINGS))
 
+# Hold repair margin in picoseconds, 0 unless a run sets one. In splat fetch
+# the router took back up to 5.3 ps of the hold left by the repair after global
+# routing, at a RAM macro's write data input, so that run repairs to 10 ps.
+PNR_HOLD_MARGIN_splat_fetch := 10
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_RUN)),0)
+
 # FLOW
 export TNS_END_PERCENT = 100
 
