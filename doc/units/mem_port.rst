@@ -115,10 +115,13 @@ the blocked client.
 Write side
 ----------
 
-A client raises a write request only with its whole burst buffered. A grant
-needs fewer than 32 writes outstanding and room in the AW queue (2 entries)
-and in the W order FIFO (32 entries). The grant pushes the AW with AWID equal
-to the client number and pushes {client, len} into the W order FIFO. The head
+A client raises a write request only with its whole burst buffered, and the
+grant is its ready. A grant needs fewer than 32 writes outstanding and room in
+the AW queue (3 entries), counting a grant in the issue stage. The grant is
+registered in that stage, so that a client's valid passes only the arbiter in
+its clock. In the next clock the issue stage pushes the AW with AWID equal to
+the client number and pushes {client, len} into the W order FIFO (32
+entries), which the limit of 32 writes keeps from filling. The head
 of that FIFO selects which client's W beats are forwarded, so W beats leave in
 AW order at up to one per clock through a two-entry W FIFO. WLAST comes from
 the port's beat count, and an assertion checks the client's ``last`` against
@@ -128,8 +131,8 @@ allows.
 AWID equal to the client keeps each client's responses in order, so BREADY is
 high outside reset and a response is routed by BID alone. The request address
 is used only for error capture. It is kept in a 32 x 40-bit array, one slot
-per write in flight. The grant takes the lowest free slot and appends it to
-the client's chain of slots in issue order (a head, a tail and a next index
+per write in flight. The issue stage takes the lowest free slot and appends it
+to the client's chain of slots in issue order (a head, a tail and a next index
 per slot). BID selects the head of its client's chain, which is read and then
 freed in the response clock. ``wr_outstanding_o`` counts a client's
 accepted requests without a response. It rises in the clock after the grant

@@ -83,9 +83,15 @@ module dgs_mem_wr
     end
   end
 
+  // The AW queue is checked for room with the staged grant counted, and
+  // total_q already counts it, which also leaves room in the W order FIFO
+  logic issue_valid_q;
+
+  assign aw_room = (3'(aw_count) + 3'(issue_valid_q)) < 3'd3;
+
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
-      eligible[c] = active_q && wr_req_valid_i[c] && aw_room && order_room &&
+      eligible[c] = active_q && wr_req_valid_i[c] && aw_room &&
           (total_q < TotalW'(MaxWritesInFlight));
     end
   end
@@ -112,21 +118,49 @@ module dgs_mem_wr
     end
   end
 
+  // ISSUE STAGE
+  // The grant is registered before it reaches the AW queue, the W order FIFO
+  // and the slot chains, so that a client's valid only has to pass the
+  // arbiter in its clock. The ready and the outstanding counts stay on the grant.
+  logic [NumClients-1:0] issue_grant_q;
+  logic [ClientW-1:0] issue_client_q;
+  addr_t issue_addr_q;
+  logic [BeatIdxW-1:0] issue_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_grant_q <= '0;
+    end else begin
+      issue_valid_q <= grant_valid;
+      issue_grant_q <= grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_valid) begin
+      issue_client_q <= grant_idx;
+      issue_addr_q <= granted_req.addr;
+      issue_len_q <= BeatIdxW'(granted_req.len);
+    end
+  end
+
   // AW QUEUE, the client index is the AXI ID so that responses of a client stay in order
   aw_entry_t aw_in, aw_out;
   logic aw_fifo_valid;
+  logic aw_space;
 
-  assign aw_in = '{client: grant_idx, addr: granted_req.addr, len: BeatIdxW'(granted_req.len)};
+  assign aw_in = '{client: issue_client_q, addr: issue_addr_q, len: issue_len_q};
 
   dgs_fifo #(
       .Width($bits(aw_entry_t)),
-      .Depth(2)
+      .Depth(3)
   ) u_aw_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (grant_valid),
-      .in_ready_o (aw_room),
+      .in_valid_i (issue_valid_q),
+      .in_ready_o (aw_space),
       .in_data_i  (aw_in),
       .out_valid_o(aw_fifo_valid),
       .out_ready_i(m_axi_awready_i),
@@ -150,7 +184,7 @@ module dgs_mem_wr
   w_entry_t w_in, w_out;
   logic w_fifo_valid;
 
-  assign order_in = '{client: grant_idx, len: BeatIdxW'(granted_req.len)};
+  assign order_in = '{client: issue_client_q, len: issue_len_q};
 
   dgs_fifo #(
       .Width($bits(w_order_t)),
@@ -159,7 +193,7 @@ module dgs_mem_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (grant_valid),
+      .in_valid_i (issue_valid_q),
       .in_ready_o (order_room),
       .in_data_i  (order_in),
       .out_valid_o(order_valid),
@@ -250,15 +284,16 @@ module dgs_mem_wr
     for (int unsigned c = 0; c < NumClients; c++) begin
       logic pop, push, empty_after_pop;
       pop = b0_valid_q && (b0_client_q == ClientW'(c));
-      push = grant[c];
-      empty_after_pop = (outstanding_q[c] == WrOutstandingW'(pop));
+      push = issue_grant_q[c];
+      // The outstanding count already holds the staged write
+      empty_after_pop = ((outstanding_q[c] - WrOutstandingW'(push)) == WrOutstandingW'(pop));
       if (pop) begin
         done_slot = head_q[c];
         slot_free_d[head_q[c]] = 1'b1;
         head_d[c] = slot_next_q[head_q[c]];
       end
-      // A response never belongs to a write granted in the same clock, so the
-      // read address leaves out the grant to keep the arbiter off its path
+      // A response never belongs to a write issued in the same clock, so the
+      // read address leaves out the issue stage
       if (m_axi_bid_i[ClientW-1:0] == ClientW'(c)) begin
         bid_slot = head_d[c];
       end
@@ -294,9 +329,9 @@ module dgs_mem_wr
   ) u_addr_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (grant_valid),
+      .we_i   (issue_valid_q),
       .waddr_i(alloc_slot),
-      .wdata_i(granted_req.addr),
+      .wdata_i(issue_addr_q),
       .re_i   (m_axi_bvalid_i && active_q),
       .raddr_i(bid_slot),
       .rdata_o(resp_addr)
@@ -443,9 +478,10 @@ module dgs_mem_wr
   `DGS_ASSERT(bid_range, (m_axi_bvalid_i && active_q) |-> (int'(m_axi_bid_i) < NumClients), clk_i,
               rst_ni)
   `DGS_ASSERT(total_in_range, total_q <= TotalW'(MaxWritesInFlight), clk_i, rst_ni)
-  `DGS_ASSERT(slot_count, $countones(slot_free_q) == (MaxWritesInFlight - int'(total_q)), clk_i,
-              rst_ni)
-  `DGS_ASSERT(alloc_slot_free, grant_valid |-> slot_free_q[alloc_slot], clk_i, rst_ni)
+  `DGS_ASSERT(slot_count, $countones(slot_free_q)
+              == (MaxWritesInFlight - int'(total_q) + int'(issue_valid_q)), clk_i, rst_ni)
+  `DGS_ASSERT(alloc_slot_free, issue_valid_q |-> slot_free_q[alloc_slot], clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(issue_overflow, issue_valid_q && !(aw_space && order_room), clk_i, rst_ni)
   `DGS_ASSERT(done_slot_busy, b0_valid_q |-> !slot_free_q[done_slot], clk_i, rst_ni)
 
 endmodule
