@@ -32,11 +32,22 @@ set reg_max 250
 #   job_i                   job_q of the control unit
 #   rd_weight_i wr_weight_i weight registers of the control unit
 #   term_seq_i              tile register cur_tile_q of the blend array
+#   rd_req_valid_i rd_req_i req_valid_q and req_q of fetch (client 0) and
+#                           the sorter (client 2), bits of those clients only
 set registered_inputs {job_i* rd_weight_i* wr_weight_i* term_seq_i*}
+set rd_req_width 49
+foreach client {0 2} {
+  lappend registered_inputs "rd_req_valid_i\[$client\]"
+  for {set bit 0} {$bit < $rd_req_width} {incr bit} {
+    lappend registered_inputs "rd_req_i\[[expr {$client * $rd_req_width + $bit}]\]"
+  }
+}
 
 # Outputs and their capture registers in the block
 #   perf_gather_o           event register of the performance counters
-set registered_outputs {perf_gather_o}
+#   mem_err_client_o, mem_err_write_o, mem_err_addr_o
+#                           error capture registers of the control unit
+set registered_outputs {perf_gather_o mem_err_client_o* mem_err_write_o mem_err_addr_o*}
 
 foreach pattern $registered_inputs {
   set ports [get_ports -quiet $pattern]
