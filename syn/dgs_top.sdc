@@ -47,7 +47,13 @@ foreach client {0 2} {
 #   perf_gather_o           event register of the performance counters
 #   mem_err_client_o, mem_err_write_o, mem_err_addr_o
 #                           error capture registers of the control unit
+#   rd_beat_o               beat registers beat0_q and raw_q of fetch, the
+#                           data bits of client 0 only
 set registered_outputs {perf_gather_o mem_err_client_o* mem_err_write_o mem_err_addr_o*}
+set rd_beat_width 514
+for {set bit 2} {$bit < $rd_beat_width} {incr bit} {
+  lappend registered_outputs "rd_beat_o\[$bit\]"
+}
 
 foreach pattern $registered_inputs {
   set ports [get_ports -quiet $pattern]
