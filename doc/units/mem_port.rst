@@ -117,7 +117,7 @@ Write side
 
 A client raises a write request only with its whole burst buffered, and the
 grant is its ready. A grant needs fewer than 32 writes outstanding and room in
-the AW queue (3 entries), counting a grant in the issue stage. The grant is
+the AW queue (4 entries), counting a grant in the issue stage. The grant is
 registered in that stage, so that a client's valid passes only the arbiter in
 its clock. In the next clock the issue stage pushes the AW with AWID equal to
 the client number and pushes {client, len} into the W order FIFO (32

@@ -68,7 +68,8 @@ module dgs_mem_wr
   logic [TotalW-1:0] total_d, total_q;
   logic aw_room, order_room;
   wr_req_t granted_req;
-  logic [1:0] aw_count, w_count;
+  logic [2:0] aw_count;
+  logic [1:0] w_count;
   logic [$clog2(MaxWritesInFlight+1)-1:0] order_count;
   logic unused_inputs;
 
@@ -87,7 +88,7 @@ module dgs_mem_wr
   // total_q already counts it, which also leaves room in the W order FIFO
   logic issue_valid_q;
 
-  assign aw_room = (3'(aw_count) + 3'(issue_valid_q)) < 3'd3;
+  assign aw_room = (aw_count + 3'(issue_valid_q)) < 3'd4;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -154,7 +155,7 @@ module dgs_mem_wr
 
   dgs_fifo #(
       .Width($bits(aw_entry_t)),
-      .Depth(3)
+      .Depth(4)
   ) u_aw_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
