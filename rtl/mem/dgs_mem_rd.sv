@@ -67,8 +67,6 @@ module dgs_mem_rd
   logic ar_room;
   logic ar_fifo_valid;
   ar_entry_t ar_in, ar_out;
-  rd_req_t granted_req;
-  logic [SlotW-1:0] granted_slot;
   logic [$clog2(ArDepth+1)-1:0] ar_count;
   logic ar_in_ready;
   logic unused_inputs;
@@ -106,12 +104,19 @@ module dgs_mem_rd
 
   assign rd_req_ready_o = grant;
 
-  always_comb begin
-    granted_req  = '0;
-    granted_slot = '0;
+  // Each client's request and share slot are registered as they stand, and the
+  // issue stage selects the granted one behind the registers. The grant, which
+  // a request length reaches through the share check and the arbiter, then
+  // only has to reach the one-hot grant register in its clock.
+  rd_req_t [NumClients-1:0] req_q;
+  logic [NumClients-1:0][SlotW-1:0] slot_q;
+
+  always_ff @(posedge clk_i) begin
+    slot_q <= alloc_slot;
     for (int unsigned c = 0; c < NumClients; c++) begin
-      granted_req  = granted_req | (grant[c] ? rd_req_i[c] : '0);
-      granted_slot = granted_slot | (grant[c] ? alloc_slot[c] : '0);
+      if (rd_req_valid_i[c]) begin
+        req_q[c] <= rd_req_i[c];
+      end
     end
   end
 
@@ -138,14 +143,17 @@ module dgs_mem_rd
   logic issue_valid_q;
   logic [IdxW-1:0] issue_id_q;
   logic [ClientW-1:0] issue_client_q;
-  logic [SlotW-1:0] issue_slot_q;
-  rd_req_t issue_req_q;
+  logic [NumClients-1:0] issue_grant_q;
+  logic [SlotW-1:0] issue_slot;
+  rd_req_t issue_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
+      issue_grant_q <= '0;
     end else begin
       issue_valid_q <= grant_valid;
+      issue_grant_q <= grant;
     end
   end
 
@@ -153,8 +161,15 @@ module dgs_mem_rd
     if (grant_valid) begin
       issue_id_q <= alloc_id;
       issue_client_q <= grant_idx;
-      issue_slot_q <= granted_slot;
-      issue_req_q <= granted_req;
+    end
+  end
+
+  always_comb begin
+    issue_req  = '0;
+    issue_slot = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      issue_req  = issue_req | (issue_grant_q[c] ? req_q[c] : '0);
+      issue_slot = issue_slot | (issue_grant_q[c] ? slot_q[c] : '0);
     end
   end
 
@@ -167,9 +182,9 @@ module dgs_mem_rd
   // AR QUEUE, with room for the request in the issue stage
   assign ar_in = '{
           id: issue_id_q,
-          addr: issue_req_q.addr,
-          len: BeatIdxW'(issue_req_q.len),
-          narrow: issue_req_q.narrow
+          addr: issue_req.addr,
+          len: BeatIdxW'(issue_req.len),
+          narrow: issue_req.narrow
       };
   assign ar_room = (int'(ar_count) + int'(issue_valid_q)) < ArDepth;
 
@@ -209,7 +224,7 @@ module dgs_mem_rd
       .rst_ni (rst_ni),
       .we_i   (issue_valid_q),
       .waddr_i(issue_id_q),
-      .wdata_i(issue_req_q.addr),
+      .wdata_i(issue_req.addr),
       .re_i   (m_axi_rvalid_i && active_q),
       .raddr_i(m_axi_rid_i[IdxW-1:0]),
       .rdata_o(id_addr)
@@ -278,8 +293,8 @@ module dgs_mem_rd
   always_ff @(posedge clk_i) begin
     if (issue_valid_q) begin
       id_client_q[issue_id_q] <= issue_client_q;
-      id_slot_q[issue_id_q] <= issue_slot_q;
-      id_len_q[issue_id_q] <= BeatIdxW'(issue_req_q.len);
+      id_slot_q[issue_id_q] <= issue_slot;
+      id_len_q[issue_id_q] <= BeatIdxW'(issue_req.len);
       id_beat_q[issue_id_q] <= '0;
     end
     if (r0_valid_q) begin
