@@ -41,7 +41,10 @@ pointer of the client's share. One clock later the issue stage:
 - pushes the AR into the queue that drives the AR channel.
 
 The issue stage keeps the fanout of the table writes off the path from the
-client's request through the arbiter.
+client's request through the arbiter. Every client's request and allocation
+slot are registered in each clock, and the issue stage selects the granted
+client's pair behind those registers, so that the grant reaches only a
+one-hot register in its clock and not the request data.
 
 RREADY is high outside reset, because every beat that can arrive already has
 a slot. An R beat is registered, then the ID table gives the client and the slot of
