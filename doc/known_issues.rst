@@ -40,13 +40,6 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-- Layout of the memory port (``make pnr-mem_port``) routes with no DRC
-  violation but misses setup at WC by 27.9 ps (TNS -317.8 ps), on paths
-  from the port ``wr_req_valid_i`` into the write path's order FIFO.
-- Layout of splat fetch (``make pnr-splat_fetch``), made without the V4
-  blockage, routes with no DRC violation but misses setup at WC by 37.2 ps
-  (from the port ``term_seq_i``) and hold at BC by 5.3 ps (at a RAM macro's
-  write data input). Its equivalence check has not been completed.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
@@ -115,21 +108,30 @@ Weaknesses
   synth-project`` and 20.7 ps in ``make synth-tile_writer``, where the RAM
   wrappers' write registers drive them). The synthesis estimate, which
   includes repair, meets the clock in those runs but the tile writer's.
-  Layout repairs both in the control unit (``make pnr-ctrl``). The memory
-  port and splat fetch route but miss setup at port paths, splat fetch also
-  misses hold at BC, and the other units with macros have not been laid out.
+  Layout repairs both in the control unit (``make pnr-ctrl``), the memory
+  port (``make pnr-mem_port``) and splat fetch (``make pnr-splat_fetch``).
+  The other units with macros have not been laid out.
+- The memory port meets setup at WC with only 1.8 ps to spare (``make
+  pnr-mem_port``), on a path from the length of splat fetch's read request,
+  a port that is constant in the block, to that client's share allocation
+  pointer. The binner's request length, which is not constant, has a path of
+  the same form to its own share.
 - The minimum port delay of 50 ps is counted from the ideal clock edge, while
-  the registers behind a unit input sit behind the built clock tree (449 ps
-  at WC in ``make pnr-mem_port``). Layout closes hold at the inputs with
-  hold buffers, about 27,000 in the memory port, where the first repair
-  stopped at its buffer limit, and 15,000 in splat fetch. In the block the register that drives the input
-  sits behind the same tree, so we expect most of these buffers to be
-  unneeded there (not measured). Port
-  delays referred to a clock whose latency follows the tree would remove
-  them, which has not been tried.
-- The SDC gives the registered job fields and weights a 250 ps input budget
-  in unit runs, and no other port is marked as registered. The budget has not
-  been checked against ``make synth-top_shell`` with the current SDC.
+  the registers behind a unit input sit behind the built clock tree (about
+  670 ps at WC in ``make pnr-splat_fetch``). Layout closes hold at the inputs
+  with hold buffers. In splat fetch the repair after clock tree synthesis
+  stopped at 34,640 buffers with hold missed by up to 455.7 ps at
+  ``mem_rd_beat_i``, and the repair after global routing closed it with 7,013
+  more. In the memory port the two repairs inserted 20,282 and 8,950. In the
+  block the register that drives the input sits behind the same tree, so we
+  expect most of these buffers to be unneeded there (not measured). The registered-port rule of the SDC sets only maximum delays.
+  Port delays referred to a clock whose latency follows the tree would remove
+  the buffers, which has not been tried.
+- The SDC marks as registered only the unit ports listed in
+  ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
+  Ports that we did not trace to a register keep the pessimistic budget. The
+  250 ps has not been checked against ``make synth-top_shell`` with the
+  current SDC.
 - The control unit is proved equal to its routed netlist only with an x of
   the RTL taken as any value (``make pnr-ctrl``), because the reference holds
   x for reads past the end of the status FIFO (9 entries) and of the queue's

@@ -62,18 +62,58 @@ maximum delay of 600 ps and a minimum delay of 50 ps. Inputs are driven by
 ``BUFx2`` and outputs carry 2 fF. The reset input goes to the asynchronous
 pins of the reset synchronizer and is cut from timing.
 
-Unit runs use the same file. A unit input that the block drives straight
-from a register of another unit gets a maximum delay of 250 ps in place of
-600 ps, which covers the clock-to-output time of that register and the buffer
-tree that carries it across the block. The rule is stated once in the SDC and
-applies to ``job_i`` (the job register ``job_q`` of the control unit) and to
-``rd_weight_i`` and ``wr_weight_i`` of the memory port (the weight registers
-of the register file). All other unit ports keep the 600 ps budget, which
-assumes logic on both sides, so they stay pessimistic. The paths between the
-units are timed end to end in ``make synth-top_shell``, which has not been
-run again since the rule was added, so the 250 ps is not yet confirmed there.
-Unit rows measured before the rule are marked (port) where they start at
-``job_i``.
+Unit runs use the same file. Where the block connects a unit port straight
+to a register of the neighbouring unit, the port takes a maximum delay of
+250 ps in place of 600 ps. For an input this covers the clock-to-output time
+of the source register and the buffer tree that carries it across the block,
+and for an output the same tree and the setup time of the capture register.
+A load enable of that register still counts as straight, but any other gate
+between the port and the register does not. The SDC states the rule once and
+lists the ports below, each checked against the RTL of the unit on the other
+side. The minimum delay stays at 50 ps on every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Unit run
+     - Register in the block
+   * - ``job_i``
+     - every unit
+     - ``job_q`` of the control unit's sequencer
+   * - ``rd_weight_i``, ``wr_weight_i``
+     - memory port
+     - weight registers of the control unit
+   * - ``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2 only)
+     - memory port
+     - ``req_valid_q`` and ``req_q`` of fetch and the sorter
+   * - ``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``
+     - memory port
+     - error capture registers of the control unit (captured under an enable)
+   * - ``rd_beat_o``, data bits of client 0 only
+     - memory port
+     - beat registers ``beat0_q`` and ``raw_q`` of fetch (captured under an enable)
+   * - ``term_seq_i``
+     - splat fetch, sorter
+     - ``cur_tile_q`` of the blend array's control
+   * - ``perf_gather_o``
+     - splat fetch
+     - event register of the performance counters
+
+All other ports of these two units keep the 600 ps budget, because logic lies
+between them and the register on the other side, or because we did not
+trace them to one. These are the write requests and beats of every client
+(the binner selects among three sources, and the tile writer gates its
+request with the flush), the read requests of the binner and splat fetch, the
+read beats of the binner (into a RAM), the sorter and splat fetch (through
+selects), every ready and response port, ``idle_o``,
+``mem_err_o``, ``job_start_i`` and ``job_flush_i`` (a decode of the
+sequencer state), and the key, splat and ``term_valid_i`` ports of splat
+fetch. The AXI ports of the memory port are pins of the block and keep the
+budget too. The paths between the units are timed end to end in ``make
+synth-top_shell``, which has not been run again since the rule was added, so
+the 250 ps is not yet confirmed there. Unit rows measured before the rule are
+marked (port) where they start at ``job_i``.
 
 The RAM macros are timed by their own Liberty files, which give 218 ps from
 the clock to the read data, and 50 ps of setup and of hold on every input.
@@ -856,7 +896,8 @@ default build as before.
 
 The settings that differ between runs (core utilization, placement density
 and the macro halo, left and right apart from above and below) are one line
-per run in ``syn/config.mk``. The platform's ``fakeram7_*`` and
+per run in ``syn/config.mk``, where a run can also set a hold repair margin
+(10 ps in splat fetch, 0 elsewhere). The platform's ``fakeram7_*`` and
 ``fakeregfile_*`` LEF and Liberty files are read where the platform keeps
 them. The macro files have one corner, so the same macro timing serves WC and
 BC. The flow places the macros with a halo of 2 um, widened to 5 um on the
@@ -918,12 +959,14 @@ reaches the strap. The V4 blockage over that track removed them, and
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below come from RTL commit 1256976 with the layout files of this
-change. Slacks are in picoseconds and area in square micrometres, with the
-macros included and fill, tap and end cells left out. Setup is given as worst
-slack and total negative slack, hold as worst slack. Time is the wall time of
-layout and of the equivalence check on 3 threads, on a machine with a load of
-40 to 70.
+The rows of fetch, the lane and the control unit come from RTL commit
+1256976, on a machine with a load of 40 to 70. The rows of the memory port
+and splat fetch come from RTL commits 5e55d76 and eb3f029 with the
+registered-port rule of "Constraints", on a machine with a load of 8 to 20.
+Slacks are in picoseconds and area in square micrometres, with the macros
+included and fill, tap and end cells left out. Setup is given as worst slack
+and total negative slack, hold as worst slack. Time is the wall time of
+layout and of the equivalence check on 3 threads.
 
 .. list-table::
    :header-rows: 1
@@ -973,27 +1016,27 @@ layout and of the equivalence check on 3 threads, on a machine with a load of
      - proved, x as any value
      - 664 + 625
    * - ``pnr-mem_port``
-     - n/a
-     - n/a
+     - 115,891
+     - 27,980.7
      - 49
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - n/a, 4,989
-     - not run
-     - 3,685
+     - +1.8, 0
+     - +32.4
+     - +451.2, 0
+     - +3.7
+     - 0, 0
+     - proved
+     - 1,344 + 61
    * - ``pnr-splat_fetch``
-     - n/a
-     - n/a
-     - 110
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - n/a, 8,067
-     - not run
-     - 4,246
+     - 176,725
+     - 62,239.1
+     - 268
+     - +70.5, 0
+     - +19.2
+     - +466.2, 0
+     - +11.5
+     - 0, 0
+     - proved, x as any value
+     - 3,548 + 279
 
 ``pnr-fetch``, ``pnr-raster_lane`` and ``pnr-ctrl`` route with no DRC
 violation and meet setup and hold at both corners. Hold is closed with hold
@@ -1011,7 +1054,7 @@ pins of ``fakeregfile_128x64`` (49 in the memory port, and 70 with 40 of
 ``fakeregfile_64x64`` in splat fetch). The control unit, whose 20 macros are
 ``fakeregfile_32x46``, routes clean. "Macro pin access" gives the cause and
 the two changes made for it. The rows of both runs in the table above are
-those of the first runs.
+those of the latest runs, described at the end of this section.
 
 The memory port was laid out again from RTL commit 001255f, where synthesis
 gives 70,170 cells and 49 macros. The router ended with 399 violations after
@@ -1040,6 +1083,63 @@ buffers with hold still missed by up to 295 ps at the AXI read inputs, and
 the repair after global routing added 10,824 more and closed setup (+1.2 ps)
 and hold (+0.01 ps) on global-route estimates. Splat fetch took 15,052.
 Global routing began 43,838 and 102,247 tracks over capacity.
+
+Both runs were laid out once more with the registered-port rule of
+"Constraints". This gives ``term_seq_i`` of splat fetch, which comes straight
+from the blend array's tile register, 250 ps in place of 600 ps, and its RTL
+is unchanged. ``wr_req_valid_i`` of the memory port comes from logic in
+every client that writes (the binner's source select, the count compare of
+the sorter's request FIFO and the tile writer's flush gate), so the rule
+does not cover it and the RTL was changed instead. The write grant is now registered in an issue
+stage before it reaches the AW queue, the W order FIFO, the address RAM and
+the slot chains, as on the read side. A client's request ready is still the
+grant, and its outstanding count still rises in the clock after it. The AW
+queue has 4 entries in place of 2, so that one write per clock still issues
+with the stage counted (RTL commit 91d31ce).
+
+The memory port laid out from that commit routed with no DRC violation and
+was proved equal to its RTL (996 s of layout, 96 s of proof), but missed
+setup at WC by 32.5 ps (TNS -253.8 ps). Hold had 14.4 ps at WC and 5.6 ps at
+BC, and BC setup 446.2 ps. All 25 failing endpoints were data registers of
+the read issue stage (``u_rd.issue_req_q``), reached from the length of
+splat fetch's read request (``rd_req_i[148]``, port) through the share
+check, the arbiter and the grant's select of the request data. That bit is a
+constant in the block, but the binner's length (``rd_req_i[50]``), which is
+not, missed by 24.8 ps on the same routed netlist in a diagnostic timer run
+with the splat fetch bits cut from timing. The read side therefore now registers every client's
+request and allocation slot in each clock and selects the granted pair behind
+those registers, so that the grant reaches only a one-hot register in its
+clock (RTL commit 5e55d76). Read latency and rates are unchanged.
+
+``make test-mem``, ``make test-top-smoke``, ``make test-top-mem-error`` and
+``make lint`` (all six builds) pass on RTL commit 5e55d76, and ``make
+test-splat`` passes on the unchanged splat fetch. The smoke scene takes
+5,857 clocks against 6,046 before both changes.
+
+The hold miss of splat fetch at BC was repaired in layout, not in the RTL.
+The run repairs hold to a margin of 10 ps in place of 0 (``syn/config.mk``),
+which covers what the router took back after the repair on global-route
+estimates. The repair after clock tree synthesis inserted 34,640 hold
+buffers and stopped with hold missed by up to 455.7 ps, from
+``mem_rd_beat_i`` (port) through the lane select to the write data register
+of a record RAM wrapper (``g_data[0].u_data``), whose clock arrives about
+670 ps after the clock edge at WC. The repair after global routing added
+7,013 buffers and met the margin. Global routing began 133,564 tracks over
+capacity. The routed layout meets setup and hold at both corners, and its
+worst setup path (+70.5 ps) runs inside the unit, from the fill queue's read
+pointer to ``beat_rec_q``. The equivalence tool proved it equal to the RTL
+in 279 s, with an x of the RTL taken as any value, because the reference
+holds x where the reads of ``ended_q`` and ``used`` can pass the end of their
+three entries.
+
+The memory port laid out from RTL commit 5e55d76 meets setup and hold at
+both corners, with no unrouted net and no DRC violation, and the equivalence
+tool proved it equal to the RTL in 61 s with no x rule. Its WC setup margin
+is small (+1.8 ps). The worst path runs from the length of splat fetch's
+read request (``rd_req_i[149]``, port), a constant in the block, to the
+allocation pointer of that client's share (``u_rd.g_share[3].g_rob``). Hold
+repair inserted 20,282 buffers after clock tree synthesis and 8,950 after
+global routing, which began 27,563 tracks over capacity.
 
 The reference of the control unit holds x where a read can pass the end of
 an array (the status FIFO of 9 entries and the queue's submit entry), so its

@@ -179,16 +179,17 @@ synth-tile_writer`). Per-unit figures are in `doc/timing.rst`.
 Layout (`make pnr-<run>`, at both corners). The fetch, lane and control unit
 runs are from the RTL before this landing's splat fetch, blend array, binner
 and RAM wrapper changes, and the memory port and splat fetch runs from the
-RTL after them. The memory port and splat fetch miss setup at WC on paths
-from input ports, and splat fetch misses hold at BC:
+RTL after them, with the registered-port rule of the SDC and the memory
+port's registered write grant and read requests. Every run meets setup and
+hold at both corners:
 
 | Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
 |---|---|---|---|---|---|---|
 | `pnr-fetch` | 32,647 | 0 | +23.4 / +50.8 | +664.4 / +12.0 | 0, 0 | proved |
 | `pnr-raster_lane` | 30,945 | 0 | +23.6 / +40.8 | +746.5 / +6.6 | 0, 0 | proved |
 | `pnr-ctrl` | 52,038 | 20 | +449.8 / +44.4 | +958.9 / +13.4 | 0, 0 | proved, with an x of the RTL as any value |
-| `pnr-mem_port` | 106,447 | 49 | -27.9 / +3.9 | +456.3 / +3.1 | 0, 0 | proved |
-| `pnr-splat_fetch` | 188,761 | 268 | -37.2 / +28.4 | +532.7 / -5.3 | 0, 0 | not finished |
+| `pnr-mem_port` | 115,891 | 49 | +1.8 / +32.4 | +451.2 / +3.7 | 0, 0 | proved |
+| `pnr-splat_fetch` | 176,725 | 268 | +70.5 / +19.2 | +466.2 / +11.5 | 0, 0 | proved, with an x of the RTL as any value |
 
 The projection, SH color, binner, sorter, tile writer and the array around
 its lanes have no layout run. The synthesized netlist of the 64-lane,
