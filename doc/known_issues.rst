@@ -10,18 +10,7 @@ target.
 Failing tests
 -------------
 
-- ``formal-binner_wcb``: the combining buffer loses keys when two tiles of one
-  bank and one set have lists in the same 256-byte block. A slot hit checks
-  the block and not the tile, and a hit sets the slot's high end to the new
-  position, so the range can shrink or turn empty. The counterexample (step 8)
-  has tiles (0, 0) and (16, 0) of bank 0, with tiles 1 to 15 of the row empty,
-  so the lists sit at key index 40 (one key) and 48 (three keys) of block 1.
-  The keys arrive as (16, 0), (0, 0), (16, 0). The first opens the slot at
-  position 48, the second hits, is the tile's last key and pushes the slot
-  with range 48 to 40, and the flush writes no lane. Keys 40 and 48 are never
-  written, and the next key of (16, 0) opens a new slot at 49. ``test-binner``
-  passes because none of its scenes has two such tiles sharing a block. The
-  same harness with lists in different blocks passes (``binner_wcb_own_block``).
+No test or proof fails at present.
 
 Missed targets
 --------------

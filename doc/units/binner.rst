@@ -239,8 +239,8 @@ A bank is a four-stage pipeline:
 4. Place the key in the slot of its set. The bank has 16 sets, indexed by
    ``ty mod 16``, of one slot each (256 slots in all). A band holds one view,
    so the view needs no place in the index. A slot covers one
-   256-byte-aligned block of one tile's list and keeps the range of key
-   positions written.
+   256-byte-aligned block of the key buffer and keeps a mask of the key
+   positions written, with the lowest and highest of them.
 
 The fill states of a bank sit in one RAM of 510 words of 49 bits, the 29-bit
 next position over the 20-bit count of keys to come. A bank holds the tiles
@@ -252,13 +252,25 @@ is the place of ``ty mod 16`` among those ten rows, from a constant table of
 sixteen entries per bank. The 506 or 507 tiles of a bank then fit four
 register-file macros.
 
-A slot is pushed to the bank's 8-entry flush queue when its last key position
-(31) is written or the tile's last key arrives. A key for another block of the
-set evicts the slot, which costs one clock. Each set has two key buffers, so a
-flush can drain while the set refills. Even and odd key positions sit in two
-RAMs, so a flush reads two keys per clock and only the lines it touched. It
-writes the smallest aligned burst of 1, 2 or 4 beats that holds those lines,
-with strobes for its keys. The burst address is registered while the lines
+Lists start on 64-byte lines, so where the tiles between two tiles of a set are
+empty or short, both lists can lie in one block (tiles (0, 0) and (16, 0)
+with tiles 1 to 15 empty, for example). A slot is therefore matched by block
+alone and takes the keys of every tile of its set that land in the block, in
+any order. A hit sets the key's bit in the mask and widens the range to
+include the key, so the range never narrows. The flush reads and bursts the
+lines of the range, but the strobes follow the mask, because the lines
+between two lists can hold the lists of other banks' tiles. The
+``slot_range_grows``, ``slot_ends_written``, ``slot_written_outside`` and
+``key_written_twice`` assertions hold these rules. The mask adds 32 flops per
+slot and per flush queue entry.
+
+A slot is pushed to the bank's 8-entry flush queue when its last key
+position (31) is written or the last key of any of its tiles arrives. A key
+for another block of the set evicts the slot, which costs one clock. Each set
+has two key buffers, so a flush can drain while the set refills. Even and odd
+key positions sit in two RAMs, so a flush reads two keys per clock and only
+the lines of its range. It writes the smallest aligned burst of 1, 2 or 4
+beats that holds those lines, with strobes for its keys. The burst address is registered while the lines
 are read.
 
 A round-robin arbiter moves one bank's request per clock into a request

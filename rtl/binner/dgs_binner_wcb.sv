@@ -73,19 +73,22 @@ module dgs_binner_wcb
   } state_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [BlockW-1:0] block;
-    logic [PosW-1:0]   lo;
-    logic [PosW-1:0]   hi;
-    logic              buffer;
+    logic                valid;
+    logic [BlockW-1:0]   block;
+    logic [PosW-1:0]     lo;
+    logic [PosW-1:0]     hi;
+    logic [SlotKeys-1:0] written;  // positions holding a key
+    logic                buffer;
   } slot_t;
 
+  // The mask leads, so the fields below it keep their bit positions
   typedef struct packed {
-    logic [BlockW-1:0] block;
-    logic [PosW-1:0]   lo;
-    logic [PosW-1:0]   hi;
-    logic              buffer;
-    logic [SetW-1:0]   set;
+    logic [SlotKeys-1:0] written;
+    logic [BlockW-1:0]   block;
+    logic [PosW-1:0]     lo;
+    logic [PosW-1:0]     hi;
+    logic                buffer;
+    logic [SetW-1:0]     set;
   } flush_t;
 
   // STATE ADDRESS
@@ -264,6 +267,8 @@ module dgs_binner_wcb
   logic [Sets-1:0][1:0] pend_q;
   slot_t cur;
   logic [BlockW-1:0] s2_block;
+  logic [PosW-1:0] s2_offset, merged_lo, merged_hi;
+  logic [SlotKeys-1:0] s2_bit, merged_written;
   logic hit, evict, full, stall, take_key;
   logic new_buffer, use_buffer;
   logic queue_ready, queue_push;
@@ -272,11 +277,20 @@ module dgs_binner_wcb
 
   assign cur = slot_q[s2_set_q];
   assign s2_block = s2_pos_q[KeyIdxW-1:PosW];
+  assign s2_offset = s2_pos_q[PosW-1:0];
+  assign s2_bit = SlotKeys'(1) << s2_offset;
   assign hit = cur.valid && (cur.block == s2_block);
   assign evict = s2_valid_q && cur.valid && !hit;
   assign new_buffer = cur.valid ? !cur.buffer : pend_q[s2_set_q][0];
   assign use_buffer = hit ? cur.buffer : new_buffer;
-  assign full = (s2_pos_q[PosW-1:0] == PosW'(SlotKeys - 1)) || s2_last_q;
+  assign full = (s2_offset == PosW'(SlotKeys - 1)) || s2_last_q;
+
+  // A slot can hold the keys of several tiles of its set whose lists share the block, and they
+  // arrive in any order. The range therefore only widens and the mask marks the keys written,
+  // because the lines between two lists may belong to other banks' tiles.
+  assign merged_lo = (hit && cur.lo < s2_offset) ? cur.lo : s2_offset;
+  assign merged_hi = (hit && cur.hi > s2_offset) ? cur.hi : s2_offset;
+  assign merged_written = (hit ? cur.written : '0) | s2_bit;
 
   // An eviction takes its own clock and the key retries as a plain install
   assign stall = s2_valid_q && (evict ? !queue_ready :
@@ -295,21 +309,30 @@ module dgs_binner_wcb
 
   always_comb begin
     queue_push = 1'b0;
-    queue_in   = '{block: cur.block, lo: cur.lo, hi: cur.hi, buffer: cur.buffer, set: s2_set_q};
+    queue_in = '{
+        written: cur.written,
+        block: cur.block,
+        lo: cur.lo,
+        hi: cur.hi,
+        buffer: cur.buffer,
+        set: s2_set_q
+    };
     if (evict && queue_ready) begin
       queue_push = 1'b1;
     end else if (take_key && full) begin
       queue_push = 1'b1;
       queue_in = '{
+          written: merged_written,
           block: s2_block,
-          lo: hit ? cur.lo : s2_pos_q[PosW-1:0],
-          hi: s2_pos_q[PosW-1:0],
+          lo: merged_lo,
+          hi: merged_hi,
           buffer: use_buffer,
           set: s2_set_q
       };
     end else if (sweep_push) begin
       queue_push = 1'b1;
       queue_in = '{
+          written: sweep_slot.written,
           block: sweep_slot.block,
           lo: sweep_slot.lo,
           hi: sweep_slot.hi,
@@ -345,15 +368,14 @@ module dgs_binner_wcb
         if (full) begin
           slot_q[s2_set_q].valid <= 1'b0;
           pend_q[s2_set_q][use_buffer] <= 1'b1;
-        end else if (hit) begin
-          slot_q[s2_set_q].hi <= s2_pos_q[PosW-1:0];
         end else begin
           slot_q[s2_set_q] <= '{
               valid: 1'b1,
               block: s2_block,
-              lo: s2_pos_q[PosW-1:0],
-              hi: s2_pos_q[PosW-1:0],
-              buffer: new_buffer
+              lo: merged_lo,
+              hi: merged_hi,
+              written: merged_written,
+              buffer: use_buffer
           };
         end
       end
@@ -523,14 +545,12 @@ module dgs_binner_wcb
   assign req_o.addr  = req_addr_q;
   assign req_o.len   = BurstLenW'(end_line - first_line);
 
-  // Strobes cover the slot's key range only
+  // Strobes cover the keys written into the slot only
   always_comb begin
     beat_o.data = line_data_q[send_q];
     beat_o.last = (send_q == end_line);
     for (int k = 0; k < LineKeys; k++) begin
-      logic [PosW-1:0] p;
-      p = {send_q, 3'(k)};
-      beat_o.strb[k*KeyBytes+:KeyBytes] = (p >= job.lo && p <= job.hi) ? '1 : '0;
+      beat_o.strb[k*KeyBytes+:KeyBytes] = job.written[{send_q, 3'(k)}] ? '1 : '0;
     end
   end
   assign beat_valid_o = (fstate_q == FlushSend);
@@ -600,7 +620,39 @@ module dgs_binner_wcb
                     clk_i, rst_ni)
   `DGS_ASSERT_NEVER(queue_overflow, queue_push && !queue_ready, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(write_into_pending, take_key && pend_q[s2_set_q][use_buffer], clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(key_written_twice, take_key && hit && ((cur.written & s2_bit) != '0), clk_i,
+                    rst_ni)
+  `DGS_ASSERT_NEVER(flush_without_keys, queue_push && (queue_in.written == '0), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(queue_count_range, queue_count > ($clog2(QueueDepth + 1))'(QueueDepth), clk_i,
                     rst_ni)
+
+`ifndef SYNTHESIS
+  // Slot range and mask: the ends hold keys, nothing lies outside, and a hit never narrows them
+  for (genvar set = 0; set < Sets; set++) begin : g_slot_checks
+    logic [SlotKeys-1:0] outside;
+    slot_t before_q;
+    logic widened;
+
+    always_comb begin
+      for (int k = 0; k < SlotKeys; k++) begin
+        outside[k] = (PosW'(k) < slot_q[set].lo) || (PosW'(k) > slot_q[set].hi);
+      end
+    end
+
+    always_ff @(posedge clk_i) before_q <= slot_q[set];
+
+    assign widened = slot_q[set].lo <= before_q.lo && slot_q[set].hi >= before_q.hi &&
+        (slot_q[set].written & before_q.written) == before_q.written;
+
+    `DGS_ASSERT(slot_ends_written,
+                !slot_q[set].valid || (slot_q[set].written[slot_q[set].lo] &&
+                slot_q[set].written[slot_q[set].hi]),
+                clk_i, rst_ni)
+    `DGS_ASSERT_NEVER(slot_written_outside,
+                      slot_q[set].valid && ((slot_q[set].written & outside) != '0), clk_i, rst_ni)
+    `DGS_ASSERT(slot_range_grows, (take_key && hit && !full && s2_set_q == SetW'(set)) |=> widened,
+                clk_i, rst_ni)
+  end
+`endif
 
 endmodule
