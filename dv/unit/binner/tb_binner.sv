@@ -298,6 +298,42 @@ module tb_binner;
     return r;
   endfunction
 
+  // Small splat centred on tile (tx, ty), so it keys that tile only
+  function automatic splat_t tile_splat(input int tx, input int ty, input real radius);
+    splat_t s;
+    real l1;
+    s   = scene_splat(width, height, k_sigma);
+    s.u = 16.0 * tx + urand(6.0, 10.0);
+    s.v = 16.0 * ty + urand(6.0, 10.0);
+    l1  = (radius / k_sigma) * (radius / k_sigma);
+    set_cov(s, l1, l1 / urand(1.0, 2.0), urand(0.0, 3.14159265358979));
+    return s;
+  endfunction
+
+  // SHARED BLOCKS
+  // Tiles (0, ty) and (16, ty) sit in one bank and one set, and with tiles 2 to 15 of
+  // the row empty their lists lie in one 256-byte block. A key of (16, ty) comes first,
+  // then the keys of both tiles in random order. Tiles (1, ty) and (17, ty) form a
+  // second such pair in some rows.
+  splat_t shared_q[$];
+
+  task automatic make_shared_blocks();
+    int tiles[$];
+    shared_q.delete();
+    for (int ty = 0; ty < (height + 15) / 16; ty++) begin
+      tiles.delete();
+      repeat (1 + ty % 3) tiles.push_back(0);
+      repeat (2 + ty % 2) tiles.push_back(16);
+      if (ty % 4 != 1) begin
+        repeat (ty % 2 + 1) tiles.push_back(1);
+        repeat (2) tiles.push_back(17);
+      end
+      tiles.shuffle();
+      shared_q.push_back(tile_splat(16, ty, 3.0));
+      foreach (tiles[i]) shared_q.push_back(tile_splat(tiles[i], ty, 3.0));
+    end
+  endtask
+
   task automatic make_scene(input int kind);
     splat_t s;
     tile_map_t req, alw;
@@ -305,7 +341,11 @@ module tb_binner;
     tx_n = (width + 15) / 16;
     ty_n = (height + 15) / 16;
     pair_scene.delete();
-    if (kind >= 3) begin
+    if (kind == 5) begin
+      make_shared_blocks();
+      n_gauss = shared_q.size();
+    end
+    if (kind == 3 || kind == 4) begin
       // Both storage orders hold the same splats
       process::self().srandom(14);
       for (int g = 0; g < n_gauss; g++) begin
@@ -333,9 +373,21 @@ module tb_binner;
         bit al[int];
         bit last;
         int r0, r1, c0, c1;
-        if (kind >= 3) s = (v == 0) ? pair_scene[g].s : right_view(pair_scene[g].s);
+        if (kind == 3 || kind == 4) s = (v == 0) ? pair_scene[g].s : right_view(pair_scene[g].s);
+        else if (kind == 5) s = (v == 0) ? shared_q[g] : right_view(shared_q[g]);
         else if (kind == 0) s = scene_splat(width, height, k_sigma);
         else if (kind == 1) s = wild_splat(width, height);
+        else if (kind == 6)
+          s = tile_splat(
+              $urandom_range(
+                  0, (width - 1) / 16
+              ),
+              $urandom_range(
+                  0, (height - 1) / 16
+              ),
+              urand(
+                  2.0, 12.0)
+          );
         else begin
           s = scene_splat(width, height, k_sigma);
           set_cov(s, 90000.0, 0.5, (g % 4) * 3.14159265358979 / 4.0 + 0.01 * v);
@@ -611,6 +663,7 @@ module tb_binner;
     keybuf_hi = keybuf_lo + keybuf_size;
     writes_in_keybuf = 0;
     make_scene(kind);
+    job.gauss_count = GaussCntW'(n_gauss);
     check_bands = (mode == 0);
     mem_err_seen <= 0;
     read_err_at = (mode == 2) ? beats_driven + 40 : -1;
@@ -700,7 +753,7 @@ module tb_binner;
     while (half_held != 0) @(posedge clk);
     $display(
         "job %-10s G=%0d pass1=%0d cycles (%.2f per splat) bands=%0d keys=%0d required=%0d (+%.1f%%) scan=%0d cycles %.2f keys/clk total=%0d cycles",
-        name, gauss * views, pass1_cycles, real'(pass1_cycles) / (gauss * views), bands_seen,
+        name, n_gauss * views, pass1_cycles, real'(pass1_cycles) / (n_gauss * views), bands_seen,
         keys_seen, keys_required, 100.0 * (keys_seen - keys_required) / (keys_required + 1e-9),
         scan_cycles, real'(keys_seen) / (scan_cycles + 1e-9), cycle - start_cycle);
     if (mode == 0) begin
@@ -752,6 +805,8 @@ module tb_binner;
       run_job("scene", 0, 3000, 2, 256, 256, 64'h100_0000, 0, 0);
       run_job("wild", 1, 300, 2, 1440, 1000, 64'h400_0000, 0, 0);
       run_job("needles", 2, 64, 1, 700, 720, 64'h100_0000, 0, 0);
+      run_job("shared", 5, 0, 2, 288, 256, 64'h100_0000, 0, 0);
+      run_job("sparse", 6, 600, 2, 1440, 320, 64'h100_0000, 0, 0);
       run_job("smallkb", 0, 2500, 2, 320, 256, 64'h1_0000, 0, 0);
       run_job("cap3", 0, 1001, 2, 256, 200, 64'h100_0000, 3, 0);
       run_job("keybuf", 0, 500, 2, 256, 256, 64'h200, 0, 1);
