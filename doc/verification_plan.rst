@@ -539,10 +539,11 @@ asserted in the first clock of every trace.
      - ``dgs_binner_wcb``, bank 0, 2 sets, key positions 0 to 63, two tiles
        of 1 to 3 keys, key values 0 to 7
      - a key placed by the bank gets a position in its own tile's list and
-       stays inside the range of its slot or of a queued flush until a
-       strobed lane writes it (the harness also checks that the position
-       holds the key after the band-end flush, which lies beyond the depth)
-     - bmc depth 13, fails at step 8 (known issue)
+       stays inside the range and the mask of its slot or of a queued flush
+       until a strobed lane writes it (the harness also checks that the
+       position holds the key after the band-end flush, which lies beyond
+       the depth)
+     - bmc depth 13
    * - ``binner_wcb_own_block``
      - as ``binner_wcb``, with the two lists in different 256-byte blocks
      - as ``binner_wcb``

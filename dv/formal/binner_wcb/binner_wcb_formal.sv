@@ -190,11 +190,13 @@ module binner_wcb_formal
 
   assign place = dut.take_key && (dut.s2_key_q == watched);
 
-  // Until it is written, the watched key must lie in the range of its slot or of a queued flush
+  // Until it is written, the watched key must lie in the range and mask of its slot or of a queued
+  // flush
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned PosW = 5;
   localparam int unsigned BlockW = KeyIdxW - PosW;
   localparam int unsigned QueueDepth = 8;
+  localparam int unsigned SlotKeys = 32;
 
   logic [SetW-1:0] set_q;
   logic buffer_q;
@@ -206,13 +208,13 @@ module binner_wcb_formal
     {block, offset} = position_q;
     covered = dut.slot_q[set_q].valid && dut.slot_q[set_q].buffer == buffer_q &&
         dut.slot_q[set_q].block == block && dut.slot_q[set_q].lo <= offset &&
-        offset <= dut.slot_q[set_q].hi;
+        offset <= dut.slot_q[set_q].hi && dut.slot_q[set_q].written[offset];
     for (int k = 0; k < QueueDepth; k++) begin
-      logic [BlockW+2*PosW+SetW:0] entry;
+      logic [SlotKeys+BlockW+2*PosW+SetW:0] entry;
       entry = dut.u_queue.mem_q[3'(dut.u_queue.rd_ptr_q+3'(k))];
       if (k < int'(dut.u_queue.count_q) && entry[SetW-1:0] == set_q && entry[SetW] == buffer_q &&
           entry[SetW+1+:PosW] >= offset && entry[SetW+1+PosW+:PosW] <= offset &&
-          entry[SetW+1+2*PosW+:BlockW] == block)
+          entry[SetW+1+2*PosW+:BlockW] == block && entry[SetW+1+2*PosW+BlockW+offset])
         covered = 1'b1;
     end
   end
