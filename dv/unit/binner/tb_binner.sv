@@ -315,11 +315,10 @@ module tb_binner;
   // the row empty their lists lie in one 256-byte block. A key of (16, ty) comes first,
   // then the keys of both tiles in random order. Tiles (1, ty) and (17, ty) form a
   // second such pair in some rows.
-  splat_t shared_q[$];
+  splat_t tile_q[$];
 
   task automatic make_shared_blocks();
     int tiles[$];
-    shared_q.delete();
     for (int ty = 0; ty < (height + 15) / 16; ty++) begin
       tiles.delete();
       repeat (1 + ty % 3) tiles.push_back(0);
@@ -329,9 +328,22 @@ module tb_binner;
         repeat (2) tiles.push_back(17);
       end
       tiles.shuffle();
-      shared_q.push_back(tile_splat(16, ty, 3.0));
-      foreach (tiles[i]) shared_q.push_back(tile_splat(tiles[i], ty, 3.0));
+      tile_q.push_back(tile_splat(16, ty, 3.0));
+      foreach (tiles[i]) tile_q.push_back(tile_splat(tiles[i], ty, 3.0));
     end
+  endtask
+
+  // Short lists of 1 to 4 keys, mostly in the first and last three columns of a 19-tile row
+  // so that pairs 16 apart often share a block, and the keys of the whole view in random order
+  task automatic make_sparse_tiles();
+    for (int ty = 0; ty < (height + 15) / 16; ty++) begin
+      for (int tx = 0; tx < (width + 15) / 16; tx++) begin
+        if ($urandom_range(0, 99) < ((tx % 16 < 3) ? 60 : 4)) begin
+          repeat ($urandom_range(1, 4)) tile_q.push_back(tile_splat(tx, ty, urand(2.0, 4.0)));
+        end
+      end
+    end
+    tile_q.shuffle();
   endtask
 
   task automatic make_scene(input int kind);
@@ -341,9 +353,11 @@ module tb_binner;
     tx_n = (width + 15) / 16;
     ty_n = (height + 15) / 16;
     pair_scene.delete();
-    if (kind == 5) begin
-      make_shared_blocks();
-      n_gauss = shared_q.size();
+    if (kind == 5 || kind == 6) begin
+      tile_q.delete();
+      if (kind == 5) make_shared_blocks();
+      else make_sparse_tiles();
+      n_gauss = tile_q.size();
     end
     if (kind == 3 || kind == 4) begin
       // Both storage orders hold the same splats
@@ -374,20 +388,9 @@ module tb_binner;
         bit last;
         int r0, r1, c0, c1;
         if (kind == 3 || kind == 4) s = (v == 0) ? pair_scene[g].s : right_view(pair_scene[g].s);
-        else if (kind == 5) s = (v == 0) ? shared_q[g] : right_view(shared_q[g]);
+        else if (kind >= 5) s = (v == 0) ? tile_q[g] : right_view(tile_q[g]);
         else if (kind == 0) s = scene_splat(width, height, k_sigma);
         else if (kind == 1) s = wild_splat(width, height);
-        else if (kind == 6)
-          s = tile_splat(
-              $urandom_range(
-                  0, (width - 1) / 16
-              ),
-              $urandom_range(
-                  0, (height - 1) / 16
-              ),
-              urand(
-                  2.0, 12.0)
-          );
         else begin
           s = scene_splat(width, height, k_sigma);
           set_cov(s, 90000.0, 0.5, (g % 4) * 3.14159265358979 / 4.0 + 0.01 * v);
@@ -806,7 +809,8 @@ module tb_binner;
       run_job("wild", 1, 300, 2, 1440, 1000, 64'h400_0000, 0, 0);
       run_job("needles", 2, 64, 1, 700, 720, 64'h100_0000, 0, 0);
       run_job("shared", 5, 0, 2, 288, 256, 64'h100_0000, 0, 0);
-      run_job("sparse", 6, 600, 2, 1440, 320, 64'h100_0000, 0, 0);
+      run_job("sparse", 6, 0, 2, 304, 256, 64'h100_0000, 0, 0);
+      run_job("sparse2", 6, 0, 2, 304, 512, 64'h100_0000, 0, 0);
       run_job("smallkb", 0, 2500, 2, 320, 256, 64'h1_0000, 0, 0);
       run_job("cap3", 0, 1001, 2, 256, 200, 64'h100_0000, 3, 0);
       run_job("keybuf", 0, 500, 2, 256, 256, 64'h200, 0, 1);
