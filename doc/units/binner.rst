@@ -680,7 +680,9 @@ Known limits
   registered per band, and every row lane has two more stages. The worst path
   of the estimate runs through a 36-bit add of a row lane. This run was made
   before the counters selected their slot by compare instead of by index,
-  which leaves the macros as they are, and has not been repeated since.
+  which leaves the macros as they are, and has not been repeated since. It
+  also predates the combining buffer's slot mask, which adds about 12,300
+  flops (32 per slot and per flush queue entry in each of the sixteen banks).
 - Netlist timing of the same run passes setup with 76 ps and fails hold by
   21 ps (``make synth-binner``). The hold failures run from registers into the
   data pins of macros with ideal clocks and are left to layout. Before the
