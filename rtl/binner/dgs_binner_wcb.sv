@@ -630,7 +630,8 @@ module dgs_binner_wcb
   // Slot range and mask: the ends hold keys, nothing lies outside, and a hit never narrows them
   for (genvar set = 0; set < Sets; set++) begin : g_slot_checks
     logic [SlotKeys-1:0] outside;
-    slot_t before_q;
+    logic [PosW-1:0] lo_q, hi_q;
+    logic [SlotKeys-1:0] written_q;
     logic widened;
 
     always_comb begin
@@ -639,10 +640,14 @@ module dgs_binner_wcb
       end
     end
 
-    always_ff @(posedge clk_i) before_q <= slot_q[set];
+    always_ff @(posedge clk_i) begin
+      lo_q <= slot_q[set].lo;
+      hi_q <= slot_q[set].hi;
+      written_q <= slot_q[set].written;
+    end
 
-    assign widened = slot_q[set].lo <= before_q.lo && slot_q[set].hi >= before_q.hi &&
-        (slot_q[set].written & before_q.written) == before_q.written;
+    assign widened = slot_q[set].lo <= lo_q && slot_q[set].hi >= hi_q &&
+        (slot_q[set].written & written_q) == written_q;
 
     `DGS_ASSERT(slot_ends_written,
                 !slot_q[set].valid || (slot_q[set].written[slot_q[set].lo] &&
