@@ -573,6 +573,16 @@ burst is checked for size, alignment to its size and 4 KB crossings.
    * - needles
      - 64 needles of eigenvalues 90,000 and 0.5 px^2 at 0, 45, 90 and 135
        degrees
+   * - shared
+     - 288 x 256, splats of radius 3 inside single tiles. Every row keys
+       tiles (0, ty) and (16, ty), and most rows also (1, ty) and (17, ty),
+       with the tiles between them empty, so lists of one bank and set share
+       a block. A key of (16, ty) comes first and the others follow in random
+       order.
+   * - sparse, sparse2
+     - 304 x 256 and 304 x 512, lists of 1 to 4 keys, 60 % of the tiles in
+       columns 0 to 2 and 16 to 18 and 4 % of the others, keys in random
+       order
    * - smallkb
      - 64 KB key buffer, nine or ten bands
    * - cap3
@@ -610,6 +620,8 @@ flops, with a random advance enable against a queue model.
      - 0 errors, about 40,000 words checked
    * - ``make test-binner-fix``
      - 0 errors, 60,002 conversions checked
+   * - ``make test-binner`` with the shared and sparse jobs (seed 1)
+     - 0 errors
    * - ``make perf-binner``
      - 0 errors, figures above
    * - ``make perf-binner-full``
@@ -619,6 +631,11 @@ flops, with a random advance enable against a queue model.
        with seed 1, before the pass-two changes
      - build without warnings, 0 errors on the same jobs. Not repeated since.
        A Verilator lint of ``dgs_binner`` with the same options is clean.
+
+The shared and sparse jobs were also run, with seed 1, against a copy of the
+combining buffer from before the slot mask. The lists then held 54 keys too
+few in shared, 8 in sparse and 20 in sparse2, and ``no_key_left`` fired in
+most banks, so the run ended with exit status 1.
 
 Two deliberate test bugs were applied by hand to copies of the RTL (never to
 the files in ``rtl/binner``) to see that the count check catches them. Both
