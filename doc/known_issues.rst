@@ -29,6 +29,15 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
+- Layout of the sorter at 1,024 entries (``make pnr-sorter1024``) routes
+  with no DRC violation and meets setup, but misses hold at BC by 1.4 ps at
+  a write data pin of one register-file macro of the spill ring. A
+  hold margin of 5 ps in the repair gave a 2.5 ps miss at the same macro.
+  The stock flow repairs hold only before detailed routing.
+- Layout of the tile writer (``make pnr-tile_writer``) routes with no DRC
+  violation and meets setup, but misses hold at BC by 6.6 ps (TNS
+  -19.6 ps), with its five worst ends at write data pins of one
+  register-file macro of the beat buffer. It was not run a second time.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
@@ -41,10 +50,12 @@ Not built or not run
   needs about 28 GB. Timing comes from ``make synth-top_shell`` (the block
   with black-box lanes, estimate +0.4 ps) and ``make synth-raster_lane``
   (+15 ps), so paths across a lane's boundary are not timed end to end.
-- Layout and equivalence of ``dgs_project``, ``dgs_sh``, ``dgs_binner``,
-  ``dgs_sorter``, ``dgs_tile_writer`` and the blend array around its lanes.
-  At 200,000 to 660,000 cells each they are far larger than the units that
-  ``make pnr`` lays out, and no reduced-size build of them has been set up.
+- Layout and equivalence of ``dgs_binner`` (659,000 cells) and of the blend
+  array around its lanes (650,000 cells at 64 lanes, its smallest build).
+  Neither has a parameter that gives a build near the size of one layout
+  run (for the binner this is judged from the RTL, not synthesized), and
+  neither has been split into units for layout. The sorter is laid
+  out at 1,024 entries only, not at 2,048 or 4,096.
   The whole block is laid out only through its units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
   pass on a netlist of the 64-lane, 1,024-entry build joined from two

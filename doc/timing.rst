@@ -877,6 +877,12 @@ each as its own synthesis run, from ``syn/config.mk`` and
 ``syn/dgs_top.sdc``. ``make synth`` still synthesizes and times the whole
 default build as before.
 
+``PNR_RUNS`` holds the fetch unit, the control unit, the memory port, splat
+fetch, SH, the projection and the tile writer at their default sizes, one
+blend lane (``raster_lane``), and the sorter at a reduced size of 1,024
+entries (``sorter1024``), the smallest build that the tests run. The binner
+and the array around the lanes have no run (see "Not run").
+
 - ``make pnr-<run>`` synthesizes the run (``synth-<run>``), hands its
   netlist and constraints to the stock OpenROAD flow for ASAP7 and runs it
   through routing and the final report, at both corners. The flow is kept
@@ -961,12 +967,15 @@ Layout results
 
 The rows of fetch, the lane and the control unit come from RTL commit
 1256976, on a machine with a load of 40 to 70. The rows of the memory port
-and splat fetch come from RTL commits 5e55d76 and eb3f029 with the
+and splat fetch come from RTL commits eb05554 and f3eda4e with the
 registered-port rule of "Constraints", on a machine with a load of 8 to 20.
-Slacks are in picoseconds and area in square micrometres, with the macros
-included and fill, tap and end cells left out. Setup is given as worst slack
-and total negative slack, hold as worst slack. Time is the wall time of
-layout and of the equivalence check on 3 threads.
+The rows of SH, the projection, the sorter and the tile writer come from RTL
+commit 7829d32 (see below the table). Slacks are in picoseconds and area in
+square micrometres, with the macros included and fill, tap and end cells left
+out. Setup is given as worst slack and total negative slack, hold as worst
+slack. Time is the wall time of layout and of the equivalence check, on 3
+threads, and on 2 threads for SH, the projection, the sorter and the tile
+writer.
 
 .. list-table::
    :header-rows: 1
@@ -1037,6 +1046,50 @@ layout and of the equivalence check on 3 threads.
      - 0, 0
      - proved, x as any value
      - 3,548 + 279
+   * - ``pnr-sh``
+     - 255,869
+     - 36,158
+     - 36
+     - +52.5, 0
+     - +38.0
+     - +533.0, 0
+     - +5.0
+     - 0, 0
+     - proved, x as any value
+     - 2,289 + 387
+   * - ``pnr-project``
+     - 356,036
+     - 48,139
+     - 4
+     - +77.8, 0
+     - +19.6
+     - +514.2, 0
+     - +1.4
+     - 0, 0
+     - proved
+     - 2,332 + 716
+   * - ``pnr-sorter1024``
+     - 249,478
+     - 49,895
+     - 46
+     - +122.1, 0
+     - +49.2
+     - +525.6, 0
+     - -1.4
+     - 0, 0
+     - proved, x as any value
+     - 1,385 + 337
+   * - ``pnr-tile_writer``
+     - 445,229
+     - 60,061
+     - 13
+     - +87.0, 0
+     - +20.3
+     - +497.1, 0
+     - -6.6
+     - 0, 0
+     - proved, x as any value
+     - 2,632 + 371
 
 ``pnr-fetch``, ``pnr-raster_lane`` and ``pnr-ctrl`` route with no DRC
 violation and meet setup and hold at both corners. Hold is closed with hold
@@ -1095,7 +1148,7 @@ stage before it reaches the AW queue, the W order FIFO, the address RAM and
 the slot chains, as on the read side. A client's request ready is still the
 grant, and its outstanding count still rises in the clock after it. The AW
 queue has 4 entries in place of 2, so that one write per clock still issues
-with the stage counted (RTL commit 91d31ce).
+with the stage counted (RTL commit 86b7843).
 
 The memory port laid out from that commit routed with no DRC violation and
 was proved equal to its RTL (996 s of layout, 96 s of proof), but missed
@@ -1109,10 +1162,10 @@ not, missed by 24.8 ps on the same routed netlist in a diagnostic timer run
 with the splat fetch bits cut from timing. The read side therefore now registers every client's
 request and allocation slot in each clock and selects the granted pair behind
 those registers, so that the grant reaches only a one-hot register in its
-clock (RTL commit 5e55d76). Read latency and rates are unchanged.
+clock (RTL commit eb05554). Read latency and rates are unchanged.
 
 ``make test-mem``, ``make test-top-smoke``, ``make test-top-mem-error`` and
-``make lint`` (all six builds) pass on RTL commit 5e55d76, and ``make
+``make lint`` (all six builds) pass on RTL commit eb05554, and ``make
 test-splat`` passes on the unchanged splat fetch. The smoke scene takes
 5,857 clocks against 6,046 before both changes.
 
@@ -1132,7 +1185,7 @@ in 279 s, with an x of the RTL taken as any value, because the reference
 holds x where the reads of ``ended_q`` and ``used`` can pass the end of their
 three entries.
 
-The memory port laid out from RTL commit 5e55d76 meets setup and hold at
+The memory port laid out from RTL commit eb05554 meets setup and hold at
 both corners, with no unrouted net and no DRC violation, and the equivalence
 tool proved it equal to the RTL in 61 s with no x rule. Its WC setup margin
 is small (+1.8 ps). The worst path runs from the length of splat fetch's
@@ -1140,6 +1193,84 @@ read request (``rd_req_i[149]``, port), a constant in the block, to the
 allocation pointer of that client's share (``u_rd.g_share[3].g_rob``). Hold
 repair inserted 20,282 buffers after clock tree synthesis and 8,950 after
 global routing, which began 27,563 tracks over capacity.
+
+SH, the projection, the 1,024-entry sorter and the tile writer were laid
+out later, from RTL commit 7829d32, with
+``syn/dgs_top.sdc`` as of commit 7e7cdde and ``syn/macro_snap.tcl`` as of
+commit 66af2a7, on 2 threads. The machine was shared with other synthesis and
+layout runs, at a load of 15 to 25, and its memory was at times fully used.
+
+- ``pnr-sh`` lays out SH at its default degree of 3. Synthesis gives 210,481
+  cells and 36 macros (34 ``fakeregfile_32x46`` and 2
+  ``fakeregfile_64x64``), so the halo stays at 2 um. The run routes with no
+  unrouted net and no DRC violation, and meets setup and hold at both
+  corners. Hold repair added 29,811 buffers after clock tree synthesis and
+  2,706 after global routing. Global routing began 6,587 tracks over
+  capacity and ended with 7. Detailed routing took 185 s, and the repair
+  after clock tree synthesis 1,077 s, the longest step. The peak was about
+  3.4 GB. The reference holds an x constant (its source in the RTL was not
+  traced), so the proof takes x as any value.
+- ``pnr-project`` lays out the projection, which has no size parameter.
+  Synthesis gives 312,221 cells and 4 ``fakeregfile_128x64`` macros, so the
+  halo is 5 um on the left and right. The run routes with no unrouted net
+  and no DRC violation, and meets setup and hold at both corners, with
+  1.4 ps of hold to spare at BC. Hold repair added 30,471 buffers after clock
+  tree synthesis and 587 after global routing. Global routing began 1,080
+  tracks over capacity and ended with 2. The first run was killed in clock
+  tree synthesis when the machine ran out of memory, and the flow was
+  started again from its placed design with the same settings. The layout
+  time is that of floorplan and placement (935 s) and of the resumed flow
+  from clock tree synthesis (1,397 s). The peak was about 4.6 GB, in
+  detailed routing.
+- ``pnr-sorter1024`` lays out the sorter at 1,024 entries
+  (``SortEntries=1024``, the synthesis run ``synth-sorter1024``), the smallest
+  build that the tests run. Synthesis gives 212,129 cells and 46 macros (32
+  ``fakeregfile_128x64``, 12 ``fakeregfile_32x46`` and 2
+  ``fakeram7_256x256``), so the halo is 5 um on the left and right. Its
+  estimate misses the clock by 76 ps, on a path from ``job_flush_i`` to
+  ``u_spill.drop_q``, but the layout meets setup at both corners. The run
+  routes with no unrouted net and no DRC violation, and misses hold at BC by
+  1.4 ps (TNS -1.4 ps). The one failing end is a write data pin
+  (``wdata_in[26]``) of a ``fakeregfile_128x64`` of the spill ring
+  (``u_spill.g_ring[1]``, bank 3, column 2), driven from the wrapper's write
+  register through one inverter that repair added. The hold repair after
+  global routing left 1.8 ps on its estimate, and the routed design lost it.
+  Hold repair added 17,792 buffers after clock tree synthesis and 3,323 after
+  global routing. Global routing began 35,019 tracks over capacity and ended
+  with 145, which detailed routing cleared. The peak was about 3.8 GB. The
+  reference holds an x constant, so the proof takes x as any value.
+- A second run of the sorter with a hold margin of 5 ps
+  (``HOLD_SLACK_MARGIN``) in both repairs ended 2.5 ps short at BC (TNS
+  -2.8 ps), at pins of the same macro, with 17,953 buffers after clock tree
+  synthesis, 3,636 after global routing and 8.3 ps of hold left on the
+  estimate. Its routed netlist was proved equal as well (270 s), after
+  1,581 s of layout. The margin is not kept in ``syn/config.mk``, and the
+  table gives the first run. The miss needs a hold repair on the routed
+  design (with parasitics from the routes, then an incremental detailed
+  route), which the stock flow does not run.
+- ``pnr-tile_writer`` lays out the tile writer, which has no size parameter,
+  with the settings line that ``syn/config.mk`` already held for it (2 um
+  halo, because its 13 macros are ``fakeregfile_32x46``). Synthesis gives
+  372,415 cells, and its estimate misses the clock by 85 ps (the background
+  copy into a colour multiplier's stage 1), but the layout meets setup at both
+  corners. It routes with no unrouted net and no DRC violation, and misses
+  hold at BC by 6.6 ps (TNS -19.6 ps). Its five worst ends are write data pins
+  of one ``fakeregfile_32x46`` of the beat buffer (``u_beats``, bank 0, column
+  10), each driven from the wrapper's write register through one inverter. The
+  other failing ends, worth 1.0 ps of the TNS, are not in the report. The
+  repair after global routing had left 0.004 ps on its estimate. Hold repair
+  added 50,616 buffers after clock tree synthesis and 8,853 after global
+  routing. Global routing began 2,588 tracks over capacity and ended with 20.
+  The peak was about 5.6 GB, in detailed routing. The reference holds an x
+  constant, so the proof takes x as any value. A second run was not made, for
+  lack of time.
+
+The sorter and the tile writer thus both miss hold at BC by a few
+picoseconds at the write data pins of a register-file macro, which ask
+50 ps of hold and are driven from a register through one cell, much as
+splat fetch does at a RAM macro's write data input. In both runs the repair
+after global routing had closed hold on its estimate, and detailed routing
+then took a few picoseconds from these short paths.
 
 The reference of the control unit holds x where a read can pass the end of
 an array (the status FIFO of 9 entries and the queue's submit entry), so its
@@ -1256,10 +1387,18 @@ Not run
 - The unit runs with macros, but for ``synth-mem_port``, ``synth-top_shell``
   and ``synth-raster_lane``. The other rows of the unit tables still come
   from runs with black-box RAMs.
-- Layout of ``dgs_project`` (324,000 cells), ``dgs_sh`` (202,000),
-  ``dgs_binner`` (656,000), ``dgs_tile_writer`` (370,000), ``dgs_sorter``
-  and the blend array around its lanes (``raster64_shell``, 650,000 with 64
-  lanes as black boxes). Each is several times the largest unit that went
-  through layout here, which took up to 40 minutes on 3 threads of a loaded
-  machine, and no reduced-size build of them has been set up. The lane
+- Layout of the blend array around its lanes. A tile of 256 pixels takes at
+  most four lane groups, so the smallest build has 64 lanes, and its array
+  around black-box lanes (``raster64_shell``) is about 650,000 cells. There
+  is no reduced build, and the array was not laid out unit by unit. The lane
   itself is laid out (``pnr-raster_lane``).
+- Layout of ``dgs_binner`` (659,302 cells in ``synth-binner``). Its one
+  parameter, ``WcbSets``, sizes only the write-combining buffers, and the 16
+  banks, the counters and the four lanes of the cover (190,145 cells in
+  ``synth-binner_cover``) do not depend on it. We judged from the RTL that no
+  value of it gives a build near the size of the runs above, and did not
+  synthesize the binner at other values. A layout unit by unit (the cover,
+  then the rest around a black-box cover) has not been set up.
+- Layout of the sorter at 2,048 and 4,096 entries. Only the 1,024-entry
+  build is laid out (``pnr-sorter1024``), and the cell counts of the larger
+  builds were not measured.

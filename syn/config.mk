@@ -39,6 +39,9 @@ PNR_SETTINGS_mem_port       := 35 0.60 5 2
 PNR_SETTINGS_splat_fetch    := 30 0.60 5 2
 PNR_SETTINGS_tile_writer    := 35 0.60 2 2
 PNR_SETTINGS_raster_lane    := 40 0.60 2 2
+PNR_SETTINGS_sh             := 35 0.60 2 2
+PNR_SETTINGS_project        := 35 0.60 5 2
+PNR_SETTINGS_sorter1024     := 35 0.60 5 2
 
 PNR_SETTINGS = $(or $(PNR_SETTINGS_$(PNR_RUN)),$(error no layout settings for run $(PNR_RUN)))
 export CORE_UTILIZATION = $(word 1,$(PNR_SETTINGS))

@@ -84,12 +84,16 @@ otherwise idle machine), and its longest test is
   checks the merged figures against 90%. It is not yet part of `.ci/run`
   (see the known issues).
 - `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
-  `dgs_mem_port`, `dgs_splat_fetch` and one blend lane (`dgs_raster_lane`),
-  each as its own run (`make pnr-<run>`) from `syn/config.mk` and
-  `syn/dgs_top.sdc`, proves each routed netlist equal to its RTL and prints
-  the figures of every run. The block is laid out unit by unit because it is
-  far past the size of one layout run (about 2 million cells around
-  black-box lanes). `doc/timing.rst` says why the larger units have no run.
+  `dgs_mem_port`, `dgs_splat_fetch`, `dgs_sh`, `dgs_project` and
+  `dgs_tile_writer`, one blend lane (`dgs_raster_lane`) and the sorter at
+  1,024 entries (`pnr-sorter1024`), each as its own run (`make pnr-<run>`)
+  from `syn/config.mk` and `syn/dgs_top.sdc`, proves each routed netlist
+  equal to its RTL and prints the figures of every run. The block is laid
+  out unit by unit because it is far past the size of one layout run (about
+  2 million cells around black-box lanes). The sorter is laid out at the
+  smallest size that the tests run, and the lane alone stands for the blend
+  array, whose smallest build is 64 lanes. `doc/timing.rst` says why the
+  binner and the array have no run.
 - `make test-gl-smoke` and `make test-gl-reset-x`, outside CI, run the
   top-level smoke test and a reset from unknown values on the synthesized
   netlist of the 64-lane, 1,024-entry build (`make synth-top_gl`).
@@ -190,12 +194,18 @@ hold at both corners:
 | `pnr-ctrl` | 52,038 | 20 | +449.8 / +44.4 | +958.9 / +13.4 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-mem_port` | 115,891 | 49 | +1.8 / +32.4 | +451.2 / +3.7 | 0, 0 | proved |
 | `pnr-splat_fetch` | 176,725 | 268 | +70.5 / +19.2 | +466.2 / +11.5 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-sh` | 255,869 | 36 | +52.5 / +38.0 | +533.0 / +5.0 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-project` | 356,036 | 4 | +77.8 / +19.6 | +514.2 / +1.4 | 0, 0 | proved |
+| `pnr-sorter1024` | 249,478 | 46 | +122.1 / +49.2 | +525.6 / -1.4 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-tile_writer` | 445,229 | 13 | +87.0 / +20.3 | +497.1 / -6.6 | 0, 0 | proved, with an x of the RTL as any value |
 
-The projection, SH color, binner, sorter, tile writer and the array around
-its lanes have no layout run. The synthesized netlist of the 64-lane,
-1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
-reset from unknown values with every control output known (`make
-test-gl-reset-x`), on the RTL of commit e607dc4.
+The sorter (at 1,024 entries) and the tile writer miss hold at BC at the write
+data pins of a register-file macro. The binner and the array around its lanes
+have no layout run, because neither has a build near the size of one layout
+run. The synthesized netlist of the 64-lane, 1,024-entry build passes the
+smoke test (`make test-gl-smoke`) and leaves reset from unknown values with
+every control output known (`make test-gl-reset-x`), on the RTL of commit
+e607dc4.
 
 ## Known issues
 
