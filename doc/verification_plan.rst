@@ -981,8 +981,8 @@ Limits
 - ``test-top-one-tile-all`` renders one 1440 x 1440 view in which one tile
   holds all 524,288 Gaussians, on the 1,024-entry build. Its list of 512 runs
   needs two spill passes, and it is the only top-level test that has them.
-  It was last run before the splat fetch and setup changes, and it is not
-  part of ``TOP_TESTS`` because of its run time.
+  It passed on RTL commit c0cb89a in 41 minutes, and it is not part of
+  ``TOP_TESTS`` because of its run time.
 - The shortest list that needs two spill passes holds 256 S + 1 keys, 262,145
   on the 1,024-entry build. From the 5.1 million clocks of
   ``test-top-one-tile-all`` we estimate about 2.5 million clocks for such a

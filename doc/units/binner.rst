@@ -688,24 +688,19 @@ Known limits
   words in each set-up and 42 in the group line, to 32, 32 and 64), and the
   words past the line's length are never used.
 - The binner meets the 2,080 ps clock by the synthesis estimate of the
-  layout, with 14 ps to spare (``make synth-binner``: 659,302 cells, area
-  188,015 um^2 with 341 macros). The estimate had missed by 57 ps. For it the
-  counters register the RAM read data before the increment, counts leave the
-  counter block through a register, the fill states of the banks take a
-  register stage after the RAM read, the burst address of every bank and the
-  scatter's request are registered, the half base and the record base are
-  registered per band, and every row lane has two more stages. The worst path
-  of the estimate runs through a 36-bit add of a row lane. This run was made
-  before the counters selected their slot by compare instead of by index,
-  which leaves the macros as they are, and has not been repeated since. It
-  also predates the combining buffer's slot mask, which adds about 12,300
-  flops (32 per slot and per flush queue entry in each of the sixteen banks).
-- Netlist timing of the same run passes setup with 76 ps and fails hold by
-  21 ps (``make synth-binner``). The hold failures run from registers into the
-  data pins of macros with ideal clocks and are left to layout. Before the
-  counters and fill states were restructured, setup failed on write-mask
-  nets of the macros that one unbuffered net drove in the RAM wrapper, and
-  the estimate had 23 ps to spare instead of 14.
+  layout, with 21 ps to spare (``make synth-binner`` on RTL commit 591d277,
+  with the combining buffer's slot mask: 735,515 cells, 172,992 of them
+  registers, area 200,325 um^2 with 341 macros). The run before the slot
+  mask gave 659,302
+  cells and 14 ps. For it the counters register the RAM read data before the
+  increment, counts leave the counter block through a register, the fill
+  states of the banks take a register stage after the RAM read, the burst
+  address of every bank and the scatter's request are registered, the half
+  base and the record base are registered per band, and every row lane has
+  two more stages.
+- Netlist timing of the same run passes setup with 150 ps and fails hold by
+  22 ps (``make synth-binner``). The hold failures run from registers into the
+  data pins of macros with ideal clocks and are left to layout.
 - Lint of the binner alone reports ``SYNCASYNCNET`` on ``rst_ni``. The shared
   FIFO shows the same warning, so it comes from the common assertion macros.
   The Verilator build of the testbench shows it too, together with the

@@ -507,12 +507,13 @@ The target took 1 minute 51 seconds for the three builds and is not part of
 
 At the top level, ``make test-top-one-tile-all`` renders one 1440 x 1440 view
 in which one tile holds all 524,288 Gaussians, on the 1,024-entry build with
-the testbench's default memory model. The job took 5,088,787 clocks, of
-which pass one took 1,301,058, and wrote 8,388,608 bytes of runs to the spill
-area. Every channel of the image is within 1 LSB of the model. The run took
-86 minutes of wall time on a loaded machine and is not part of ``make test``.
-It ran on the design before the splat fetch lookup and blend array setup
-changes that followed it.
+the testbench's default memory model. On RTL commit c0cb89a the job took
+5,094,026 clocks, of which pass one took 1,304,515, and its list of 512 runs
+took two spill passes. The image matches the model within the top-level
+tolerances. The run took 41 minutes of wall time on a loaded machine and is
+not part of ``make test``. An earlier run, before the splat fetch lookup and
+blend array setup changes, took 5,088,787 clocks and wrote 8,388,608 bytes of
+runs to the spill area.
 
 Synthesis at the slow corner (``make -f syn/syn.mk synth-sorter``, RAMs
 mapped to the platform's macros by the wrappers) gives the figures below for

@@ -161,7 +161,7 @@ also in the known-issues list.
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Stream of a 20,000-key list from memory runs, 150-cycle memory | 1.000 key per clock | `perf-sorter-long` | one key per clock |
 | RGBA8 at the least accepted dilation (2^-10), needles on pixel rows | 100% within 1 LSB, worst 1 LSB | `test-top-dilation` | 99.9%, none beyond 4 LSB |
-| 1440 x 1440 view with all 524,288 Gaussians in one tile, 1,024-entry build | 5,088,787 cycles, 100% within 1 LSB | `test-top-one-tile-all` (before the splat fetch and setup changes) | completes |
+| 1440 x 1440 view with all 524,288 Gaussians in one tile, 1,024-entry build | 5,094,026 cycles, passes the model's checks | `test-top-one-tile-all` (RTL commit c0cb89a) | completes |
 
 The measured scene on the 64-lane build (`make test-top-throughput-lanes64`,
 outside `make test`) took 497,499 cycles with an accept rate of 0.2506,
