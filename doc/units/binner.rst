@@ -691,8 +691,7 @@ Known limits
   layout, with 21 ps to spare (``make synth-binner`` on RTL commit 591d277,
   with the combining buffer's slot mask: 735,515 cells, 172,992 of them
   registers, area 200,325 um^2 with 341 macros). The run before the slot
-  mask gave 659,302
-  cells and 14 ps. For it the counters register the RAM read data before the
+  mask gave 659,302 cells and 14 ps. For it the counters register the RAM read data before the
   increment, counts leave the counter block through a register, the fill
   states of the banks take a register stage after the RAM read, the burst
   address of every bank and the scatter's request are registered, the half
