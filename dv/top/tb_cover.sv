@@ -2,6 +2,7 @@
 
 module tb_cover;
   import dgs_pkg::*;
+  import dgs_raster_pkg::*;
 
   localparam int unsigned SortEntries = `DGS_SORT_ENTRIES;
   localparam int unsigned Spills = 2;
@@ -23,32 +24,53 @@ module tb_cover;
   assign post = tb_top.u_dut.u_ctrl.u_seq.post_o;
   assign code = tb_top.u_dut.u_ctrl.u_seq.code_d;
 
-  cp_status_ok: cover property (@(posedge clk) post && code == StatusOk);
-  cp_status_param: cover property (@(posedge clk) post && code == StatusParam);
-  cp_status_mem: cover property (@(posedge clk) post && code == StatusMem);
-  cp_status_keybuf: cover property (@(posedge clk) post && code == StatusKeybuf);
-  cp_status_spill: cover property (@(posedge clk) post && code == StatusSpill);
-  cp_status_internal: cover property (@(posedge clk) post && code == StatusInternal);
-  cp_status_aborted: cover property (@(posedge clk) post && code == StatusAborted);
+  cp_status_ok :
+  cover property (@(posedge clk) post && code == StatusOk);
+  cp_status_param :
+  cover property (@(posedge clk) post && code == StatusParam);
+  cp_status_mem :
+  cover property (@(posedge clk) post && code == StatusMem);
+  cp_status_keybuf :
+  cover property (@(posedge clk) post && code == StatusKeybuf);
+  cp_status_spill :
+  cover property (@(posedge clk) post && code == StatusSpill);
+  cp_status_internal :
+  cover property (@(posedge clk) post && code == StatusInternal);
+  cp_status_aborted :
+  cover property (@(posedge clk) post && code == StatusAborted);
 
   // JOB FIELDS
-  cp_rec_fp16: cover property (@(posedge clk) job_start && job.rec_fmt == RecFp16);
-  cp_rec_fp32: cover property (@(posedge clk) job_start && job.rec_fmt == RecFp32);
+  cp_rec_fp16 :
+  cover property (@(posedge clk) job_start && job.rec_fmt == RecFp16);
+  cp_rec_fp32 :
+  cover property (@(posedge clk) job_start && job.rec_fmt == RecFp32);
 
-  cp_rgba8_color: cover property (@(posedge clk) job_start && job.out_fmt == OutRgba8 && job.color_en);
-  cp_rgba8_depth: cover property (@(posedge clk) job_start && job.out_fmt == OutRgba8 && job.depth_en);
-  cp_rgba8_trans: cover property (@(posedge clk) job_start && job.out_fmt == OutRgba8 && job.trans_en);
-  cp_fp16_color: cover property (@(posedge clk) job_start && job.out_fmt == OutFp16 && job.color_en);
-  cp_fp16_depth: cover property (@(posedge clk) job_start && job.out_fmt == OutFp16 && job.depth_en);
-  cp_fp16_trans: cover property (@(posedge clk) job_start && job.out_fmt == OutFp16 && job.trans_en);
+  cp_rgba8_color :
+  cover property (@(posedge clk) job_start && job.out_fmt == OutRgba8 && job.color_en);
+  cp_rgba8_depth :
+  cover property (@(posedge clk) job_start && job.out_fmt == OutRgba8 && job.depth_en);
+  cp_rgba8_trans :
+  cover property (@(posedge clk) job_start && job.out_fmt == OutRgba8 && job.trans_en);
+  cp_fp16_color :
+  cover property (@(posedge clk) job_start && job.out_fmt == OutFp16 && job.color_en);
+  cp_fp16_depth :
+  cover property (@(posedge clk) job_start && job.out_fmt == OutFp16 && job.depth_en);
+  cp_fp16_trans :
+  cover property (@(posedge clk) job_start && job.out_fmt == OutFp16 && job.trans_en);
 
-  cp_sh_degree_0: cover property (@(posedge clk) job_start && job.sh_degree == 2'd0);
-  cp_sh_degree_1: cover property (@(posedge clk) job_start && job.sh_degree == 2'd1);
-  cp_sh_degree_2: cover property (@(posedge clk) job_start && job.sh_degree == 2'd2);
-  cp_sh_degree_3: cover property (@(posedge clk) job_start && job.sh_degree == 2'd3);
+  cp_sh_degree_0 :
+  cover property (@(posedge clk) job_start && job.sh_degree == 2'd0);
+  cp_sh_degree_1 :
+  cover property (@(posedge clk) job_start && job.sh_degree == 2'd1);
+  cp_sh_degree_2 :
+  cover property (@(posedge clk) job_start && job.sh_degree == 2'd2);
+  cp_sh_degree_3 :
+  cover property (@(posedge clk) job_start && job.sh_degree == 2'd3);
 
-  cp_views_1: cover property (@(posedge clk) job_start && job.view_count == 2'd1);
-  cp_views_2: cover property (@(posedge clk) job_start && job.view_count == 2'd2);
+  cp_views_1 :
+  cover property (@(posedge clk) job_start && job.view_count == 2'd1);
+  cp_views_2 :
+  cover property (@(posedge clk) job_start && job.view_count == 2'd2);
 
   // BAND SPLITS
   // Bands are counted per view, and a view's count is closed by the first band of the next view.
@@ -80,10 +102,14 @@ module tb_cover;
     end
   end
 
-  cp_bands_one: cover property (@(posedge clk) view_closed && closed_bands == 1);
-  cp_bands_two: cover property (@(posedge clk) view_closed && closed_bands == 2);
-  cp_bands_many: cover property (@(posedge clk) view_closed && closed_bands > 2);
-  cp_band_at_cap: cover property (@(posedge clk)
+  cp_bands_one :
+  cover property (@(posedge clk) view_closed && closed_bands == 1);
+  cp_bands_two :
+  cover property (@(posedge clk) view_closed && closed_bands == 2);
+  cp_bands_many :
+  cover property (@(posedge clk) view_closed && closed_bands > 2);
+  cp_band_at_cap :
+  cover property (@(posedge clk)
     band_take && job.band_cap != '0 && 32'(band.rows) == 32'(job.band_cap));
 
   // LIST LENGTHS
@@ -93,12 +119,15 @@ module tb_cover;
   assign list_start = tb_top.u_dut.u_sorter.list_start;
   assign list_count = 32'(tb_top.u_dut.u_sorter.entry_head.count);
 
-  cp_list_empty: cover property (@(posedge clk) list_start && list_count == 0);
-  cp_list_short: cover property (@(posedge clk)
-    list_start && list_count != 0 && list_count <= SortEntries);
-  cp_list_runs: cover property (@(posedge clk)
+  cp_list_empty :
+  cover property (@(posedge clk) list_start && list_count == 0);
+  cp_list_short :
+  cover property (@(posedge clk) list_start && list_count != 0 && list_count <= SortEntries);
+  cp_list_runs :
+  cover property (@(posedge clk)
     list_start && list_count > SortEntries && list_count <= 16 * SortEntries);
-  cp_list_spill: cover property (@(posedge clk) list_start && list_count > 16 * SortEntries);
+  cp_list_spill :
+  cover property (@(posedge clk) list_start && list_count > 16 * SortEntries);
 
   // Passes of one long list, counted at each pass end of the spill unit
   logic spill_start, spill_pass_end;
@@ -112,50 +141,89 @@ module tb_cover;
     else if (spill_pass_end) spill_passes <= spill_passes + 1;
   end
 
-  cp_list_two_passes: cover property (@(posedge clk) spill_pass_end && spill_passes + 1 >= Spills);
+  cp_list_two_passes :
+  cover property (@(posedge clk) spill_pass_end && spill_passes + 1 >= Spills);
 
   // TERMINATION IN THE SORTER
   logic [1:0] merge_abort, merge_memory, merge_runs;
   logic spill_kill;
 
   for (genvar p = 0; p < 2; p++) begin : g_merger
-    assign merge_abort[p] = tb_top.u_dut.u_sorter.g_merger[p].u_merger.abort;
+    assign merge_abort[p]  = tb_top.u_dut.u_sorter.g_merger[p].u_merger.abort;
     assign merge_memory[p] = tb_top.u_dut.u_sorter.g_merger[p].u_merger.cur_q.from_memory;
-    assign merge_runs[p] = tb_top.u_dut.u_sorter.g_merger[p].u_merger.cur_q.to_runs;
+    assign merge_runs[p]   = tb_top.u_dut.u_sorter.g_merger[p].u_merger.cur_q.to_runs;
   end
 
   assign spill_kill = tb_top.u_dut.u_sorter.u_spill.kill;
 
-  cp_term_scratch_merge: cover property (@(posedge clk) |(merge_abort & ~merge_memory));
-  cp_term_memory_stream: cover property (@(posedge clk)
-    |(merge_abort & merge_memory & ~merge_runs));
-  cp_term_spill_pass: cover property (@(posedge clk) spill_kill && |(merge_memory & merge_runs));
+  cp_term_scratch_merge :
+  cover property (@(posedge clk) |(merge_abort & ~merge_memory));
+  cp_term_memory_stream :
+  cover property (@(posedge clk) |(merge_abort & merge_memory & ~merge_runs));
+  cp_term_spill_pass :
+  cover property (@(posedge clk) spill_kill && |(merge_memory & merge_runs));
 
   // TERMINATION IN THE RASTER
-  // Items taken per stream since the tile's start token
-  logic [1:0] splat_take;
-  splat_tok_t [1:0] splat_tok;
-  int unsigned items_taken[2];
-  logic term_now, cur_stream, cur_item, cur_end;
+  // The done flags reach the termination test about 40 clocks after the splat that completes
+  // the tile, by when the tile may have taken more splats or ended on its end token. The points
+  // are therefore sampled when a tile is first seen done, and the index of the splat at the
+  // termination stage is compared with the splats taken and with the way the tile ended.
+  localparam int unsigned SeqSlots = 16;
 
-  assign splat_take = tb_top.u_dut.splat_valid & tb_top.u_dut.splat_ready;
-  assign splat_tok = tb_top.u_dut.splat_tok;
-  assign term_now = tb_top.u_dut.u_raster.u_ctrl.term_now;
-  assign cur_stream = tb_top.u_dut.u_raster.u_ctrl.cur_stream;
-  assign cur_item = tb_top.u_dut.u_raster.u_ctrl.cur_item;
-  assign cur_end = tb_top.u_dut.u_raster.u_ctrl.cur_end;
+  ctl_t ctl_term;
+  logic done_sample, done_all, take_first, take_item, tile_start, tile_finish, finish_on_end;
+  tile_seq_t done_seq, start_seq, cur_seq;
+  logic term_item_q, term_first_q;
+  int unsigned term_index;
+  int unsigned taken[SeqSlots];
+  logic [SeqSlots-1:0] ended_q, seen_q;
+  logic done_new;
+  logic [3:0] done_slot;
 
-  for (genvar s = 0; s < 2; s++) begin : g_stream
-    always_ff @(posedge clk) begin
-      if (splat_take[s] && splat_tok[s].kind == TokStart) items_taken[s] <= 0;
-      else if (splat_take[s] && splat_tok[s].kind == TokItem) items_taken[s] <= items_taken[s] + 1;
+  assign ctl_term = tb_top.u_dut.u_raster.ctl_pipe[StTerm];
+  assign done_sample = tb_top.u_dut.u_raster.u_ctrl.sample2_q;
+  assign done_all = tb_top.u_dut.u_raster.u_ctrl.all_done_q;
+  assign done_seq = tb_top.u_dut.u_raster.u_ctrl.sample2_seq_q;
+  assign take_first = tb_top.u_dut.u_raster.u_ctrl.take_first;
+  assign take_item = tb_top.u_dut.u_raster.u_ctrl.take_item;
+  assign tile_start = tb_top.u_dut.u_raster.u_ctrl.start;
+  assign tile_finish = tb_top.u_dut.u_raster.u_ctrl.finish;
+  assign start_seq = tb_top.u_dut.u_raster.u_ctrl.new_tile.seq;
+  assign cur_seq = tb_top.u_dut.u_raster.u_ctrl.cur_tile_q.seq;
+  assign finish_on_end = tile_finish && tb_top.u_dut.u_raster.u_ctrl.cur_end &&
+      !tb_top.u_dut.u_raster.u_ctrl.term_pending_q;
+  assign done_slot = done_seq[3:0];
+  assign done_new = done_sample && done_all && !seen_q[done_slot];
+
+  // splats taken per tile at the slot decision
+  always_ff @(posedge clk) begin
+    if (tile_finish) ended_q[cur_seq[3:0]] <= finish_on_end;
+    if (tile_start) begin
+      taken[start_seq[3:0]]   <= take_first ? 1 : 0;
+      ended_q[start_seq[3:0]] <= 1'b0;
+      seen_q[start_seq[3:0]]  <= 1'b0;
+    end else if (take_item) begin
+      taken[cur_seq[3:0]] <= taken[cur_seq[3:0]] + 1;
+    end
+    if (done_new) seen_q[done_slot] <= 1'b1;
+  end
+
+  // index of the splat at the termination stage, counted where the done flags are sampled
+  always_ff @(posedge clk) begin
+    term_item_q  <= ctl_term.item;
+    term_first_q <= ctl_term.first;
+    if (tb_top.u_dut.u_raster.u_ctrl.sample_q && term_item_q) begin
+      term_index <= term_first_q ? 1 : term_index + 1;
     end
   end
 
-  cp_term_raster_first: cover property (@(posedge clk) term_now && items_taken[cur_stream] == 1);
-  cp_term_raster_middle: cover property (@(posedge clk)
-    term_now && items_taken[cur_stream] > 1 && cur_item);
-  cp_term_raster_last: cover property (@(posedge clk) term_now && cur_end);
+  cp_term_raster_first :
+  cover property (@(posedge clk) done_new && term_index == 1);
+  cp_term_raster_middle :
+  cover property (@(posedge clk) done_new && term_index > 1 && taken[done_slot] > term_index);
+  cp_term_raster_last :
+  cover property (@(posedge clk)
+    done_new && term_index > 1 && ended_q[done_slot] && taken[done_slot] == term_index);
 
   // MEMORY ERRORS
   logic mem_err;
@@ -164,41 +232,57 @@ module tb_cover;
   assign mem_err = tb_top.u_dut.mem_err;
   assign mem_err_client = tb_top.u_dut.mem_err_client;
 
-  cp_mem_err_fetch: cover property (@(posedge clk) mem_err && mem_err_client == ClientFetch);
-  cp_mem_err_binner: cover property (@(posedge clk) mem_err && mem_err_client == ClientBinner);
-  cp_mem_err_sorter: cover property (@(posedge clk) mem_err && mem_err_client == ClientSorter);
-  cp_mem_err_splat: cover property (@(posedge clk) mem_err && mem_err_client == ClientSplat);
-  cp_mem_err_writer: cover property (@(posedge clk) mem_err && mem_err_client == ClientWriter);
+  cp_mem_err_fetch :
+  cover property (@(posedge clk) mem_err && mem_err_client == ClientFetch);
+  cp_mem_err_binner :
+  cover property (@(posedge clk) mem_err && mem_err_client == ClientBinner);
+  cp_mem_err_sorter :
+  cover property (@(posedge clk) mem_err && mem_err_client == ClientSorter);
+  cp_mem_err_splat :
+  cover property (@(posedge clk) mem_err && mem_err_client == ClientSplat);
+  cp_mem_err_writer :
+  cover property (@(posedge clk) mem_err && mem_err_client == ClientWriter);
 
   // BACKPRESSURE AND FULL QUEUES
-  cp_axi_aw_stall: cover property (@(posedge clk) tb_top.axi_awvalid && !tb_top.axi_awready);
-  cp_axi_w_stall: cover property (@(posedge clk) tb_top.axi_wvalid && !tb_top.axi_wready);
-  cp_axi_ar_stall: cover property (@(posedge clk) tb_top.axi_arvalid && !tb_top.axi_arready);
-  cp_axi_r_stall: cover property (@(posedge clk) tb_top.axi_rvalid && !tb_top.axi_rready);
-  cp_axi_b_stall: cover property (@(posedge clk) tb_top.axi_bvalid && !tb_top.axi_bready);
-  cp_axil_aw_stall: cover property (@(posedge clk) tb_top.axil_awvalid && !tb_top.axil_awready);
-  cp_axil_w_stall: cover property (@(posedge clk) tb_top.axil_wvalid && !tb_top.axil_wready);
-  cp_axil_ar_stall: cover property (@(posedge clk) tb_top.axil_arvalid && !tb_top.axil_arready);
-  cp_axil_r_stall: cover property (@(posedge clk) tb_top.axil_rvalid && !tb_top.axil_rready);
-  cp_axil_b_stall: cover property (@(posedge clk) tb_top.axil_bvalid && !tb_top.axil_bready);
+  cp_axi_aw_stall :
+  cover property (@(posedge clk) tb_top.axi_awvalid && !tb_top.axi_awready);
+  cp_axi_w_stall :
+  cover property (@(posedge clk) tb_top.axi_wvalid && !tb_top.axi_wready);
+  cp_axi_ar_stall :
+  cover property (@(posedge clk) tb_top.axi_arvalid && !tb_top.axi_arready);
+  cp_axi_r_stall :
+  cover property (@(posedge clk) tb_top.axi_rvalid && !tb_top.axi_rready);
+  cp_axi_b_stall :
+  cover property (@(posedge clk) tb_top.axi_bvalid && !tb_top.axi_bready);
+  cp_axil_aw_stall :
+  cover property (@(posedge clk) tb_top.axil_awvalid && !tb_top.axil_awready);
+  cp_axil_w_stall :
+  cover property (@(posedge clk) tb_top.axil_wvalid && !tb_top.axil_wready);
+  cp_axil_ar_stall :
+  cover property (@(posedge clk) tb_top.axil_arvalid && !tb_top.axil_arready);
+  cp_axil_r_stall :
+  cover property (@(posedge clk) tb_top.axil_rvalid && !tb_top.axil_rready);
+  cp_axil_b_stall :
+  cover property (@(posedge clk) tb_top.axil_bvalid && !tb_top.axil_bready);
 
-  cp_read_ids_full: cover property (@(posedge clk)
-    rst_n && tb_top.u_dut.u_mem_port.u_rd.id_free_q == '0);
-  cp_write_slots_full: cover property (@(posedge clk)
+  cp_read_ids_full :
+  cover property (@(posedge clk) rst_n && tb_top.u_dut.u_mem_port.u_rd.id_free_q == '0);
+  cp_write_slots_full :
+  cover property (@(posedge clk)
     rst_n && 32'(tb_top.u_dut.u_mem_port.u_wr.total_q) == MaxWritesInFlight);
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     if (c != ClientWriter) begin : g_read
-      cp_client_read_stall: cover property (@(posedge clk)
-        tb_top.u_dut.rd_req_valid[c] && !tb_top.u_dut.rd_req_ready[c]);
-      cp_client_beat_stall: cover property (@(posedge clk)
-        tb_top.u_dut.rd_valid[c] && !tb_top.u_dut.rd_ready[c]);
+      cp_client_read_stall :
+      cover property (@(posedge clk) tb_top.u_dut.rd_req_valid[c] && !tb_top.u_dut.rd_req_ready[c]);
+      cp_client_beat_stall :
+      cover property (@(posedge clk) tb_top.u_dut.rd_valid[c] && !tb_top.u_dut.rd_ready[c]);
     end
     if (c != ClientFetch && c != ClientSplat) begin : g_write
-      cp_client_write_stall: cover property (@(posedge clk)
-        tb_top.u_dut.wr_req_valid[c] && !tb_top.u_dut.wr_req_ready[c]);
-      cp_client_wbeat_stall: cover property (@(posedge clk)
-        tb_top.u_dut.wr_valid[c] && !tb_top.u_dut.wr_ready[c]);
+      cp_client_write_stall :
+      cover property (@(posedge clk) tb_top.u_dut.wr_req_valid[c] && !tb_top.u_dut.wr_req_ready[c]);
+      cp_client_wbeat_stall :
+      cover property (@(posedge clk) tb_top.u_dut.wr_valid[c] && !tb_top.u_dut.wr_ready[c]);
     end
   end
 
@@ -209,11 +293,16 @@ module tb_cover;
       tb_top.axi_rvalid || tb_top.axi_bvalid || tb_top.axil_awvalid || tb_top.axil_arvalid ||
       tb_top.axil_wvalid || tb_top.axil_rvalid || tb_top.axil_bvalid;
 
-  cp_reset_in_traffic: cover property (@(posedge clk) !tb_top.rst_n && $past(tb_top.rst_n && traffic));
-  cp_reset_job_running: cover property (@(posedge clk)
-    !tb_top.rst_n && $past(tb_top.rst_n && tb_top.u_dut.u_ctrl.u_seq.state_q != 3'd0));
-  cp_access_after_reset: cover property (@(posedge clk)
-    rst_n && !$past(rst_n) && (tb_top.axil_awvalid || tb_top.axil_arvalid));
+  cp_reset_in_traffic :
+  cover property (@(posedge clk) !tb_top.rst_n && $past(tb_top.rst_n && traffic));
+  cp_reset_job_running :
+  cover property (@(posedge clk) !tb_top.rst_n && $past(
+      tb_top.rst_n && tb_top.u_dut.u_ctrl.u_seq.state_q != 3'd0
+  ));
+  cp_access_after_reset :
+  cover property (@(posedge clk) rst_n && !$past(
+      rst_n
+  ) && (tb_top.axil_awvalid || tb_top.axil_arvalid));
 
   // JOB QUEUE AND ABORT
   logic abort, running;
@@ -227,15 +316,22 @@ module tb_cover;
   assign pass1 = tb_top.u_dut.perf_pass1;
   assign binner_idle = tb_top.u_dut.unit_idle[UnitBinner];
 
-  cp_queue_full: cover property (@(posedge clk) tb_top.u_dut.u_ctrl.refused);
-  cp_abort_idle: cover property (@(posedge clk) abort && seq_state == 3'd0 && queued == '0);
-  cp_abort_queued: cover property (@(posedge clk) abort && queued != '0);
-  cp_abort_load: cover property (@(posedge clk) abort && (seq_state == 3'd1 || seq_state == 3'd2));
-  cp_abort_pass_one: cover property (@(posedge clk) abort && seq_state == 3'd3 && pass1);
-  cp_abort_binning: cover property (@(posedge clk)
-    abort && seq_state == 3'd3 && !pass1 && !binner_idle);
-  cp_abort_back_end: cover property (@(posedge clk) abort && seq_state == 3'd3 && binner_idle);
-  cp_abort_flush: cover property (@(posedge clk) abort && seq_state == 3'd4);
+  cp_queue_full :
+  cover property (@(posedge clk) tb_top.u_dut.u_ctrl.refused);
+  cp_abort_idle :
+  cover property (@(posedge clk) abort && seq_state == 3'd0 && queued == '0);
+  cp_abort_queued :
+  cover property (@(posedge clk) abort && queued != '0);
+  cp_abort_load :
+  cover property (@(posedge clk) abort && (seq_state == 3'd1 || seq_state == 3'd2));
+  cp_abort_pass_one :
+  cover property (@(posedge clk) abort && seq_state == 3'd3 && pass1);
+  cp_abort_binning :
+  cover property (@(posedge clk) abort && seq_state == 3'd3 && !pass1 && !binner_idle);
+  cp_abort_back_end :
+  cover property (@(posedge clk) abort && seq_state == 3'd3 && binner_idle);
+  cp_abort_flush :
+  cover property (@(posedge clk) abort && seq_state == 3'd4);
 
 endmodule
 
