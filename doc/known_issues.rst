@@ -63,10 +63,14 @@ Not built or not run
   The whole block is laid out only through its units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
   pass on a netlist of the 64-lane, 1,024-entry build joined from two
-  synthesis runs, made from the RTL before the binner's counters and fill
-  states were restructured. Both start from unknown values. A start from
-  random two-state values took over 12 GB of memory and was stopped, and the
-  netlist timing of the joined runs was not made.
+  synthesis runs, not on the default build. Both start from unknown values,
+  because a start from random two-state values took over 12 GB of memory and
+  was stopped. The joined netlist was not timed. The shell netlist (``make
+  sta-top_gl_shell``) misses setup by 7,813 ps on the unbuffered reset fan-out
+  and hold by 21.9 ps at macro write data, and the lane of the 64-lane build
+  (``make synth-raster_lane64``) misses setup on its netlist by 22.9 ps from
+  ``alpha_cap_i`` with the 600 ps port budget. The synthesis estimates, with
+  buffers, pass (+31 ps and +11 ps).
 - Formal proofs of sort order and exactly-once delivery for scratch tiles,
   terminations and the spill unit, of exactly-once delivery through the
   binner's combining buffer, and of the memory port's ID pool and per-client
@@ -182,6 +186,23 @@ Weaknesses
   terminated tile drops the rest of its list, or whether one AXI4-Lite
   direction may hold its ready low while the other's response waits. The
   tests report these and do not check them.
+- The specification gives no legal way to reach status INTERNAL, since both
+  binner passes compute coverage in one block and software must leave the
+  record arrays alone while a job runs. It does not say which count is
+  compared (per tile, per band or per job), what STAT_KEYS holds for such a
+  job, or where pass two may write keys beyond the counts of pass one.
+  ``test-top-internal`` and ``test-top-internal-more`` rewrite the 2D
+  records of view 1 between the passes, take keys away and add them, and
+  check only the status, the drain, the counters of pass one and that no
+  byte outside the job's objects is written. The binner's assertion
+  ``count_check`` fires on these jobs and is turned off for them.
+- The ports do not show when the design detects an error, so the rule that
+  the first error detected sets the code is checked only with an ABORT
+  written 16 clocks after the error response was taken
+  (``test-top-abort-error``). Whether an ABORT of ``test-top-abort-start``
+  meets the job in the clocks in which it loads cannot be seen either. On
+  its seed, two of its eight aborts were accepted before the job's first
+  memory access.
 - Only the wide job of ``test-binner`` (1440 pixels) reaches the third slot
   of a binner counter word and the last fill-state column. No top-level test
   does.
