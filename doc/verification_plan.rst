@@ -29,9 +29,10 @@ The files are in ``dv/top``:
 
 The same testbench builds in Verilator (``--binary --timing --assert`` with
 ``tb.vlt``, the four C++ sources of the library and the model on the command
-line) for coverage, and takes the same plusargs. ``top.mk`` builds it with the
-blend lane as a hierarchical block (``tb_hier.vlt``), so that the lane is
-verilated and compiled once and the array's copies share it.
+line) for coverage, and takes the same plusargs. The smoke builds of
+``top.mk`` mark the blend lane as a hierarchical block (``tb_hier.vlt``).
+Verilator 5.052 verilates such a parameterized block again inside the top
+level, so the coverage build leaves it out (see Coverage).
 
 Every simulation starts the design from a random two-state register state and
 applies reset at once. A test ends with one line, ``TEST name: PASS`` or a
@@ -808,6 +809,236 @@ took 2,544 s of test time in all, and the longest were ``M15`` (444 s),
 testbenches end the run at the first watchdog expiry, so a stall row costs
 one watchdog. The run cannot be shorter than its longest row plus the
 unmutated run of that row's test.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL in Verilator
+and checks the functional cover points. Each testbench is verilated once per
+build with ``--coverage-line --coverage-user``, and every test of that build
+runs the same model with its own plusargs, so the top-level tests share one
+model. ``verilator_coverage`` merges the files of the runs, and
+``dv/coverage/report.py`` computes the figures per module and per unit from
+the merged file. A point counts as covered when any instance in any run
+reached it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+   * - top level, 64 lanes, 1,024 sort entries, SH degree 3
+     - 55 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
+       their seeds and plusargs
+   * - sorter testbench at 4,096, 2,048 and 1,024 entries
+     - ``test-sorter``
+   * - front-end testbench at SH degree 3 and 0
+     - ``test-front``
+   * - binner (four testbenches), ctrl, fp (two), mem, ram, splat, writer
+     - their unit tests, ``test-ram`` with its default macro models only
+
+The top-level tests and the ``ctrl`` and ``mem`` tests start from a random
+state (``+verilator+rand+reset+2``), the others from zero. ``dgs_top`` passes
+the sort size to the sorter and the control unit and the SH degree to the
+control unit and the front end, so the default build's sizes are counted
+through the sorter and front-end unit tests. The sorter has no generate
+branch that depends on its size.
+
+The raster is counted at 64 lanes only, through the top level. Its own
+testbench holds 256, 128 and 64-lane arrays in one model (448 lanes), and its
+Verilator build was still verilating after 17 minutes with 2.3 GB, so it is
+not part of the target. The only lane-count dependent points of the raster
+are the five group selections ``(Groups > 1) ? ... : '0`` of the lane, whose
+``'0`` side exists only with 256 lanes. They are excluded with that reason,
+and ``test-raster`` runs all three lane counts in the simulator.
+
+The builds are arranged for wall time, because the top-level model and its
+longest runs set it:
+
+- The top-level model is verilated without hierarchical blocks. Verilator
+  5.052 builds a parameterized hierarchical block (the blend lane) on its own
+  and then verilates the lane again inside the top level. With ``--binary``
+  it also verilated the top level three times over in nested makes, which
+  explains most of the earlier 46-minute build.
+- The top-level model is compiled at ``-O1`` and single-threaded, because
+  up to ``COV_JOBS`` runs share the machine. The unit models are compiled at
+  ``-O0``, because they run for seconds.
+- The top-level part and the unit part run as two makes, ``COV_JOBS`` (one
+  per core) and ``COV_UNIT_JOBS`` (4) jobs wide, and every Verilator build
+  compiles with its own jobs (8 for the top level, 2 per unit build). Under
+  one job server the unit builds held every slot, the top-level runs waited
+  on them, and each build compiled its files one at a time.
+- The top-level runs start longest first. No run was shortened.
+
+The report fails when a test fails (except one listed in
+``doc/known_issues.rst``), when a test did not run or wrote no coverage
+file, when a module of the shipped file lists has no data, when a line of
+the merged file cannot be parsed, when an exclusion matches nothing, and
+below 90% of lines or 90% of branches. Points inside the assertion macros
+and inside ``ifndef SYNTHESIS`` blocks are not counted. Every other
+exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage-report`` over the runs of
+``make coverage`` (``COV_JOBS=8``) on the shared 8-core machine. The target
+has not yet run end to end in one invocation with the final makefile, and
+the four top-level runs added last (``cov-run-top-internal``,
+``cov-run-top-internal-more``, ``cov-run-top-abort-error`` and
+``cov-run-top-abort-start``) have not been made, so the report fails on
+them. It also fails because ``cov-run-ram`` writes no coverage file (a listed
+known issue), which leaves ``dgs_ram_1rw`` and the macro models
+``fakeram7_128x64``, ``fakeram7_2048x39`` and ``fakeram7_64x256`` without
+data. Every other run passed except the listed ``cov-run-top-spill-small``
+and ``cov-run-binner-fix``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - binner
+     - 264 of 266 (99.2%)
+     - 422 of 428 (98.6%)
+   * - common
+     - 20 of 20 (100.0%)
+     - 49 of 50 (98.0%)
+   * - ctrl
+     - 93 of 93 (100.0%)
+     - 130 of 130 (100.0%)
+   * - fp
+     - 318 of 318 (100.0%)
+     - 58 of 58 (100.0%)
+   * - front
+     - 98 of 98 (100.0%)
+     - 68 of 70 (97.1%)
+   * - macros
+     - 7 of 7 (100.0%)
+     - 16 of 16 (100.0%)
+   * - mem
+     - 56 of 56 (100.0%)
+     - 94 of 94 (100.0%)
+   * - raster
+     - 148 of 149 (99.3%)
+     - 129 of 130 (99.2%)
+   * - sorter
+     - 172 of 172 (100.0%)
+     - 338 of 338 (100.0%)
+   * - splat
+     - 70 of 70 (100.0%)
+     - 109 of 110 (99.1%)
+   * - writer
+     - 44 of 44 (100.0%)
+     - 52 of 54 (96.3%)
+   * - total
+     - 1,290 of 1,293 (99.8%)
+     - 1,465 of 1,478 (99.1%)
+
+In total 1,290 of 1,293 lines (99.8%) and 1,465 of 1,478 branches (99.1%)
+were covered, against the target of 90% of each. The rows ``common`` and
+``macros`` are the shared modules, not units. The report
+(``coverage/report.txt`` in the build folder) lists every uncovered point,
+and ``verilator_coverage --annotate`` writes the annotated sources to
+``coverage/annotated``.
+
+The machine carried a load average of 17 to 42 from other work throughout
+(``uptime``), so the times are far above those of an idle machine:
+
+- The top-level build took 1,412 s, beside the unit builds.
+- With that model built, the 51 top-level runs took 3,556 s at eight at a
+  time. The longest were ``top-throughput`` (3,549 s, 641 s of CPU),
+  ``top-spill-term-passes`` (3,449 s, 554 s of CPU) and
+  ``top-exact-lists-pass`` (3,023 s, 337 s of CPU). The top-level runs took
+  3,333 s of CPU in all.
+- The unit part, builds and runs, took 2,567 s and 2,633 s of CPU, four
+  builds at a time.
+
+The time on an idle machine and the time beside ``make formal`` and
+``make mutants`` in ``.ci/run`` were not measured.
+
+The 16 uncovered points are these:
+
+- In the binner, the band plan that ends with no band left (one branch), the
+  carry of the level sum in the coverage datapath (two), the rank table of
+  the combining buffer, a function evaluated for a localparam whose body
+  Verilator counts but never runs (four), and the address of the last
+  fill-state column (one), which only the wide job of ``test-binner``
+  reaches.
+- In the 1r1w macro wrapper, the ``Pack > 1`` slot select, used only by
+  shapes of ``tb_ram``, whose run fails.
+- In the projection's radius rounding, a radius with a zero fraction and a
+  radius at the limit (two).
+- In the raster setup, the clamp of a mean beyond the tile on the high side
+  (one line and one branch).
+- In splat fetch, a run-ahead above the region size less two.
+- In the tile writer's fixed-point conversion, negative, zero and NaN inputs
+  and inputs of 1.0 and above (two).
+
+These were read from the sources and not analysed further. None is
+excluded.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+``dv/top/tb_cover.sv`` is bound into ``tb_top`` in the Verilator build and
+holds cover properties on the ports and on internal signals, reached by
+hierarchical names. The report reads their counts from the merged coverage
+file, because ``get_coverage()`` returns 0 in Verilator. A point that no test
+reaches must be listed in the exclusion file with the stimulus it needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - status
+     - every status code posted
+   * - job fields
+     - both record formats, both output formats with each plane, SH degrees
+       0 to 3, one and two views
+   * - bands
+     - one, two and more than two bands in a view, a band at the band-height
+       cap
+   * - lists
+     - an empty list, up to S keys, S + 1 to 16S, above 16S, two spill passes
+   * - termination
+     - in the sorter's scratch merge, its stream from memory runs and a spill
+       pass, and in the raster at a tile's first, a middle and its last splat
+   * - memory
+     - an error on each of the five clients, a stall on every AXI4 and
+       AXI4-Lite channel and on each client's request and data lines, all
+       read IDs and all write slots in use
+   * - reset
+     - a reset during traffic and during a job, and an access in the first
+       clock after reset
+   * - queue and abort
+     - a refused submit of a full queue, ABORT when idle, with jobs queued,
+       while a job loads, in pass one, in binning, in the back end and during
+       a flush
+
+The raster's termination test sees the done flags of the lanes about 40
+clocks after the splat that completes a tile. By then the tile may have
+taken more splats, or it may have ended on its end token, in which case no
+termination is sent. The three raster points are therefore sampled when the
+done flags of a tile are first all set, and the index of the splat at the
+termination stage is compared with the splats the tile took and with the way
+it ended. The run ``cov-run-top-term-points`` (seed 77), made alone, hit each
+of the three once, at tiles (0, 0), (4, 0) and (8, 0) of its scene.
+
+Of the cover points, 63 of 68 were hit. The points left over are listed in
+``dv/coverage/exclusions.txt`` with their reasons and the stimulus they
+need:
+
+- a list that needs two spill passes (256 S + 1 keys), whose scene would
+  take over an hour;
+- SPILL status, posted only by ``test-top-spill-small``, whose Verilator run
+  fails (see ``doc/known_issues.rst``);
+- INTERNAL status, ABORT while a job loads and ABORT during a flush, which
+  ``test-top-internal``, ``test-top-abort-start`` and
+  ``test-top-abort-error`` aim at, and whose coverage runs have not been
+  made.
 
 Limits
 ------
