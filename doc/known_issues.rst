@@ -10,15 +10,27 @@ Failing tests
 -------------
 
 - ``cov-run-top-fp16-out``: in the Verilator build (64 lanes, 1,024 entries)
-  the raster assertion ``ConicBeyondScale`` of ``dgs_raster_scale`` stops the
-  run of the fp16_out scene at 28,385 ns, during the job, with Verilator's
-  random start state of seed 8. The scene passes with seeds 1 and 2 and with
-  a zero start state, so a register without reset appears to reach the
-  assertion or the scale path. A run with seed 1 is kept beside the failing
-  one so that the FP16 planes are counted.
+  the raster assertion ``ConicBeyondScale`` of ``dgs_raster_scale`` stopped
+  the run of the fp16_out scene at 28,385 ns, during the job, with
+  Verilator's random start state of seed 8. The scene passes with seeds 1
+  and 2 and with a zero start state, so a register without reset appears to
+  reach the assertion or the scale path. The run passed in the coverage build
+  without hierarchical blocks, whose random start values differ, so it stays
+  listed. A run with seed 1 is kept beside it so that the FP16 planes are
+  counted.
 - ``cov-run-top-spill-small``: the same assertion stops the Verilator run of
-  spill_small (seed 59) at 638,265 ns, in its second job, which ends with
+  spill_small (seed 59) at 637,595 ns, in its second job, which ends with
   SPILL and has no tiles.
+- ``cov-run-binner-fix``: ``tb_binner_fix`` takes its inputs through
+  ``shortreal`` and ``$shortrealtobits``, which Verilator keeps as a 64-bit
+  real, so its first check compares the bits of a double and the run stops
+  at time 0. ``test-binner-fix`` runs the same testbench in the simulator.
+- ``cov-run-ram``: in the Verilator build of ``tb_ram`` with the macro models
+  that keep the old read data, 23,198 reads of 172,588 differ from the
+  testbench's model, from cycle 8 on and across shapes (first at 49 x 510,
+  40 x 128 and 20 x 2160), and the run stops with no coverage file. So
+  ``dgs_ram_1rw`` and three macro models have no data from it. The cause was
+  not traced.
 
 Missed targets
 --------------
@@ -78,18 +90,21 @@ Not built or not run
   the merger on memory jobs of up to two one-word runs, the run writer, the
   reorder buffer share and the arbiter, at the sizes and depths in the
   verification plan.
-- ``make coverage`` has not run end to end and is not part of ``.ci/run``.
-  On the shared machine its Verilator builds of the raster testbench (256,
-  128 and 64 lanes) and the sorter testbench (three sizes) and the top-level
-  throughput run did not finish, so the default build's sorter and raster
-  branches and four RAM wrapper and macro modules have no data. The runs
-  that finished give 99.7% of lines and 97.6% of branches, and 56 of 68
-  functional cover points (see the verification plan). The top-level tests
-  added since then for ABORT at each job phase, SH degrees, FP16 with each
-  plane and termination points were not run in the coverage build, and the
-  cover points of a raster termination at a tile's first and last splat
-  sample a pulse that comes about 40 clocks late, so they cannot see those
-  cases as written.
+- ``make coverage`` has not run end to end in one invocation with its final
+  makefile, and it fails. The four top-level runs added last
+  (``cov-run-top-internal``, ``cov-run-top-internal-more``,
+  ``cov-run-top-abort-error`` and ``cov-run-top-abort-start``) have not been
+  made, and ``dgs_ram_1rw`` and three macro models have no data because
+  ``cov-run-ram`` fails. The other runs give 99.8% of lines, 99.1% of
+  branches and 63 of 68 cover points (see the verification plan). On the
+  shared machine at a load average of 17 to 42, its parts took 1,412 s (the
+  top-level build), 3,556 s (the top-level runs) and 2,567 s (the unit part,
+  beside the top-level runs). Its time on an idle machine and beside the
+  proofs and the mutants in ``.ci/run`` was not measured.
+- ``make coverage`` does not build the raster testbench, whose 256, 128 and
+  64-lane arrays were still verilating after 17 minutes with 2.3 GB. The
+  raster is counted at 64 lanes through the top level, and the five group
+  selections of the lane that differ only with 256 lanes are excluded.
 - The Verilator build of the top-level testbench runs the smoke test on the
   default build in 9 min 24 s (``make test-top-verilator-smoke``) and on the
   64-lane build in 4 min 34 s, so neither is in ``make test``.

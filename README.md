@@ -65,8 +65,9 @@ target in ASAP7.
 ## Running
 
 The test command is `make test`. `.ci/run` installs what it needs and then
-runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`,
-the proofs beside the mutants. On a clean clone with an empty HOME it took
+runs `make lint`, `make test`, `make elab`, `make formal`, `make coverage`
+and `make mutants`, the proofs and coverage beside the mutants. Before
+coverage joined it, a run on a clean clone with an empty HOME took
 39 minutes (2,336 s) on this 8-core machine while a layout run used two more
 threads. `make test` takes most of it (29 minutes there, 17 minutes on an
 otherwise idle machine), and its longest test is
@@ -79,10 +80,13 @@ otherwise idle machine), and its longest test is
 - `make formal` runs the SymbiYosys proofs of `dv/formal`, one folder per
   proof, and fails unless every proof passes.
 - `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`.
-- `make coverage` builds the unit and top-level testbenches in Verilator with
-  line coverage and the functional cover points of `dv/top/tb_cover.sv`, and
-  checks the merged figures against 90%. It is not yet part of `.ci/run`
-  (see the known issues).
+- `make coverage` builds the unit testbenches and the 64-lane, 1,024-entry
+  top-level testbench in Verilator with line and branch coverage and the
+  functional cover points of `dv/top/tb_cover.sv`, runs 17 unit and 55
+  top-level tests, and checks the merged figures against 90% of lines and of
+  branches. `.ci/run` runs it beside the proofs and the mutants. Its runs so
+  far give 99.8% of lines, 99.1% of branches and 63 of 68 cover points, and
+  the target still fails (see the known issues).
 - `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
   `dgs_mem_port`, `dgs_splat_fetch` and one blend lane (`dgs_raster_lane`),
   each as its own run (`make pnr-<run>`) from `syn/config.mk` and
