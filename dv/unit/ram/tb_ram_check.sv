@@ -62,12 +62,16 @@ module tb_ram_check #(
     return AddrW'($urandom % Depth);
   endfunction
 
+  // Filled in whole words and cut to the width, because a part select past the
+  // top bit leaves stray bits above it in Verilator
+  localparam int unsigned WordBits = ((Width + 31) / 32) * 32;
+
   function automatic logic [Width-1:0] pick_data();
-    logic [Width-1:0] data;
+    logic [WordBits-1:0] data;
     for (int unsigned bit_idx = 0; bit_idx < Width; bit_idx += 32) begin
       data[bit_idx+:32] = $urandom;
     end
-    return data;
+    return data[Width-1:0];
   endfunction
 
   // MODEL
