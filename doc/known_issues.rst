@@ -10,16 +10,7 @@ target.
 Failing tests
 -------------
 
-- ``cov-run-binner-fix``: ``tb_binner_fix`` takes its inputs through
-  ``shortreal`` and ``$shortrealtobits``, which Verilator keeps as a 64-bit
-  real, so its first check compares the bits of a double and the run stops
-  at time 0. ``test-binner-fix`` runs the same testbench in the simulator.
-- ``cov-run-ram``: in the Verilator build of ``tb_ram`` with the macro models
-  that keep the old read data, 23,198 reads of 172,588 differ from the
-  testbench's model, from cycle 8 on and across shapes (first at 49 x 510,
-  40 x 128 and 20 x 2160), and the run stops with no coverage file. So
-  ``dgs_ram_1rw`` and three macro models have no data from it. The cause was
-  not traced.
+No test or proof fails at present.
 
 Missed targets
 --------------
