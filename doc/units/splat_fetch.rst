@@ -426,6 +426,8 @@ figures are these:
 On the 64-lane build (``make test-top-throughput-lanes64``, seed 1) the scene
 takes 497,499 clocks (504,084 before this change) at an accept rate of 0.2506,
 where a splat takes four clocks of the array, and RGBA8 is 100% within 1 LSB.
+After the blend array's setup gained its pivot stages it took 499,515 clocks
+at the same accept rate, with 1,895,232 gather bytes (RTL commit c0cb89a).
 Gather bytes are 1,898,688 (1,769,216 before), which is above 16 x pairs
 (1,760,544) on that build, because it evaluates fewer pairs. The gather target
 is stated for the default build.

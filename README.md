@@ -168,10 +168,10 @@ also in the known-issues list.
 | 1440 x 1440 view with all 524,288 Gaussians in one tile, 1,024-entry build | 5,094,026 cycles, passes the model's checks | `test-top-one-tile-all` (RTL commit c0cb89a) | completes |
 
 The measured scene on the 64-lane build (`make test-top-throughput-lanes64`,
-outside `make test`) took 497,499 cycles with an accept rate of 0.2506,
-against at most 0.25 there because a splat takes four clocks of a 64-lane
-array, before the blend array's setup gained its pivot stages. RGBA8 is 100%
-within 1 LSB and gather is 1,898,688 bytes.
+outside `make test`, RTL commit c0cb89a) took 499,515 cycles with an accept
+rate of 0.2506, against at most 0.25 there because a splat takes four clocks
+of a 64-lane array. RGBA8 is 100% within 1 LSB and gather is 1,895,232
+bytes.
 
 Synthesis runs at the slow ASAP7 corner against the 2,080 ps clock, with every
 RAM wrapper above 4,096 bits built from the platform's macros. The whole
