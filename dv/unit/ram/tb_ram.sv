@@ -2,14 +2,14 @@
 module tb_ram;
   // SHAPES
   // The design's shapes of every build, then shapes that reach the other
-  // macros, word packing and a part-used last bank
+  // macros, word packing, a part-used last bank and the single-port flops
   typedef struct packed {
     bit single_port;
     int unsigned width;
     int unsigned depth;
   } shape_t;
 
-  localparam int Shapes = 46;
+  localparam int Shapes = 47;
   localparam shape_t Shape[Shapes] = '{
       '{0, 2, 128},
       '{0, 2, 256},
@@ -56,7 +56,8 @@ module tb_ram;
       '{1, 39, 2048},
       '{1, 64, 100},
       '{1, 256, 64},
-      '{1, 100, 300}
+      '{1, 100, 300},
+      '{1, 32, 64}
   };
 
   // Read data of the macro models on a read of the word being written, and of
