@@ -185,11 +185,11 @@ synth-splat_fetch`), and the tile writer misses it by 85 ps (`make
 synth-tile_writer`). Per-unit figures are in `doc/timing.rst`.
 
 Layout (`make pnr-<run>`, at both corners). The fetch, lane and control unit
-runs are from the RTL before this landing's splat fetch, blend array, binner
-and RAM wrapper changes, and the memory port and splat fetch runs from the
-RTL after them, with the registered-port rule of the SDC and the memory
-port's registered write grant and read requests. Every run meets setup and
-hold at both corners:
+runs come from RTL commit 1256976, the memory port and splat fetch runs from
+commits eb05554 and f3eda4e with the registered-port rule of the SDC, and the
+SH, projection, sorter and tile writer runs from commit 7829d32.
+`doc/timing.rst` ("Layout results") gives the areas, times and notes of each
+run:
 
 | Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
 |---|---|---|---|---|---|---|
