@@ -42,16 +42,21 @@ PNR_SETTINGS_raster_lane    := 40 0.60 2 2
 PNR_SETTINGS_sh             := 35 0.60 2 2
 PNR_SETTINGS_project        := 35 0.60 5 2
 PNR_SETTINGS_sorter1024     := 35 0.60 5 2
+PNR_SETTINGS_binner_cover   := 35 0.60 2 2
 
 PNR_SETTINGS = $(or $(PNR_SETTINGS_$(PNR_RUN)),$(error no layout settings for run $(PNR_RUN)))
 export CORE_UTILIZATION = $(word 1,$(PNR_SETTINGS))
 export PLACE_DENSITY = $(word 2,$(PNR_SETTINGS))
 export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 4,$(PNR_SETTINGS))
 
-# Hold repair margin in picoseconds, 0 unless a run sets one. In splat fetch
-# the router took back up to 5.3 ps of the hold left by the repair after global
-# routing, at a RAM macro's write data input, so that run repairs to 10 ps.
+# Hold repair margin in picoseconds, 0 unless a run sets one. The router takes
+# back some of the hold that the repair after global routing leaves at RAM
+# macro write data inputs, which are driven from the wrapper's write register.
+# It took up to 5.3 ps in splat fetch, 6.6 ps in the tile writer and 10.8 ps
+# in the sorter, so these runs repair to about twice that.
 PNR_HOLD_MARGIN_splat_fetch := 10
+PNR_HOLD_MARGIN_sorter1024  := 20
+PNR_HOLD_MARGIN_tile_writer := 15
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_RUN)),0)
 
 # FLOW
