@@ -53,7 +53,8 @@ export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 4,$(PNR_SETTINGS))
 # back some of the hold that the repair after global routing leaves at RAM
 # macro write data inputs, which are driven from the wrapper's write register.
 # It took up to 5.3 ps in splat fetch, 6.6 ps in the tile writer and 10.8 ps
-# in the sorter, so these runs repair to about twice that.
+# in the sorter, so these runs repair to about twice that. With its margin of
+# 15 ps the tile writer still lost 17 ps at one pin and misses by 2.3 ps.
 PNR_HOLD_MARGIN_splat_fetch := 10
 PNR_HOLD_MARGIN_sorter1024  := 20
 PNR_HOLD_MARGIN_tile_writer := 15
