@@ -29,15 +29,11 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-- Layout of the sorter at 1,024 entries (``make pnr-sorter1024``) routes
-  with no DRC violation and meets setup, but misses hold at BC by 1.4 ps at
-  a write data pin of one register-file macro of the spill ring. A
-  hold margin of 5 ps in the repair gave a 2.5 ps miss at the same macro.
-  The stock flow repairs hold only before detailed routing.
 - Layout of the tile writer (``make pnr-tile_writer``) routes with no DRC
-  violation and meets setup, but misses hold at BC by 6.6 ps (TNS
-  -19.6 ps), with its five worst ends at write data pins of one
-  register-file macro of the beat buffer. It was not run a second time.
+  violation and meets setup, but misses hold at BC by 2.3 ps at a write
+  data pin of one register-file macro of the beat buffer. Its hold repair
+  works to a 15 ps margin, and detailed routing took about 17 ps of it at
+  that pin. A hold repair after detailed routing has not been set up.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
@@ -53,8 +49,10 @@ Not built or not run
 - Layout and equivalence of ``dgs_binner`` (659,000 cells) and of the blend
   array around its lanes (650,000 cells at 64 lanes, its smallest build).
   Neither has a parameter that gives a build near the size of one layout
-  run (for the binner this is judged from the RTL, not synthesized), and
-  neither has been split into units for layout. The sorter is laid
+  run (for the binner this is judged from the RTL, not synthesized). Of the
+  binner only the coverage block is laid out (``make pnr-binner_cover``),
+  and the rest around a black-box cover is not set up. The array has not
+  been split into units for layout. The sorter is laid
   out at 1,024 entries only, not at 2,048 or 4,096.
   The whole block is laid out only through its units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)

@@ -881,7 +881,9 @@ default build as before.
 fetch, SH, the projection and the tile writer at their default sizes, one
 blend lane (``raster_lane``), and the sorter at a reduced size of 1,024
 entries (``sorter1024``), the smallest build that the tests run. The binner
-and the array around the lanes have no run (see "Not run").
+is laid out unit by unit, and so far only its coverage block
+(``binner_cover``) has a run. The array around the lanes has no run (see
+"Not run").
 
 - ``make pnr-<run>`` synthesizes the run (``synth-<run>``), hands its
   netlist and constraints to the stock OpenROAD flow for ASAP7 and runs it
@@ -969,13 +971,13 @@ The rows of fetch, the lane and the control unit come from RTL commit
 1256976, on a machine with a load of 40 to 70. The rows of the memory port
 and splat fetch come from RTL commits eb05554 and f3eda4e with the
 registered-port rule of "Constraints", on a machine with a load of 8 to 20.
-The rows of SH, the projection, the sorter and the tile writer come from RTL
-commit 7829d32 (see below the table). Slacks are in picoseconds and area in
-square micrometres, with the macros included and fill, tap and end cells left
-out. Setup is given as worst slack and total negative slack, hold as worst
-slack. Time is the wall time of layout and of the equivalence check, on 3
-threads, and on 2 threads for SH, the projection, the sorter and the tile
-writer.
+The rows of SH and the projection come from RTL commit 7829d32, and those of
+the sorter, the tile writer and the binner's coverage block from RTL commit
+e8a677f (see below the table). Slacks are in picoseconds and area in square
+micrometres, with the macros included and fill, tap and end cells left out.
+Setup is given as worst slack and total negative slack, hold as worst slack.
+Time is the wall time of layout and of the equivalence check, on 3 threads,
+and on 2 threads for SH and the projection.
 
 .. list-table::
    :header-rows: 1
@@ -1069,27 +1071,38 @@ writer.
      - proved
      - 2,332 + 716
    * - ``pnr-sorter1024``
-     - 249,478
-     - 49,895
+     - 246,757
+     - 49,605.0
      - 46
-     - +122.1, 0
-     - +49.2
-     - +525.6, 0
-     - -1.4
+     - +141.7, 0
+     - +48.1
+     - +530.3, 0
+     - +13.6
      - 0, 0
      - proved, x as any value
-     - 1,385 + 337
+     - 1,443 + 301
    * - ``pnr-tile_writer``
-     - 445,229
-     - 60,061
+     - 475,507
+     - 62,257.9
      - 13
-     - +87.0, 0
-     - +20.3
-     - +497.1, 0
-     - -6.6
+     - +93.4, 0
+     - +31.1
+     - +493.0, 0
+     - -2.3
      - 0, 0
      - proved, x as any value
-     - 2,632 + 371
+     - 2,272 + 334
+   * - ``pnr-binner_cover``
+     - 257,464
+     - 40,363.1
+     - 20
+     - +154.6, 0
+     - +21.3
+     - +529.1, 0
+     - +4.3
+     - 0, 0
+     - proved
+     - 1,375 + 405
 
 ``pnr-fetch``, ``pnr-raster_lane`` and ``pnr-ctrl`` route with no DRC
 violation and meet setup and hold at both corners. Hold is closed with hold
@@ -1224,30 +1237,19 @@ layout runs, at a load of 15 to 25, and its memory was at times fully used.
   detailed routing.
 - ``pnr-sorter1024`` lays out the sorter at 1,024 entries
   (``SortEntries=1024``, the synthesis run ``synth-sorter1024``), the smallest
-  build that the tests run. Synthesis gives 212,129 cells and 46 macros (32
+  build that the tests run. Synthesis gives 46 macros (32
   ``fakeregfile_128x64``, 12 ``fakeregfile_32x46`` and 2
   ``fakeram7_256x256``), so the halo is 5 um on the left and right. Its
   estimate misses the clock by 76 ps, on a path from ``job_flush_i`` to
-  ``u_spill.drop_q``, but the layout meets setup at both corners. The run
-  routes with no unrouted net and no DRC violation, and misses hold at BC by
-  1.4 ps (TNS -1.4 ps). The one failing end is a write data pin
-  (``wdata_in[26]``) of a ``fakeregfile_128x64`` of the spill ring
-  (``u_spill.g_ring[1]``, bank 3, column 2), driven from the wrapper's write
-  register through one inverter that repair added. The hold repair after
-  global routing left 1.8 ps on its estimate, and the routed design lost it.
-  Hold repair added 17,792 buffers after clock tree synthesis and 3,323 after
-  global routing. Global routing began 35,019 tracks over capacity and ended
-  with 145, which detailed routing cleared. The peak was about 3.8 GB. The
-  reference holds an x constant, so the proof takes x as any value.
-- A second run of the sorter with a hold margin of 5 ps
-  (``HOLD_SLACK_MARGIN``) in both repairs ended 2.5 ps short at BC (TNS
-  -2.8 ps), at pins of the same macro, with 17,953 buffers after clock tree
-  synthesis, 3,636 after global routing and 8.3 ps of hold left on the
-  estimate. Its routed netlist was proved equal as well (270 s), after
-  1,581 s of layout. The margin is not kept in ``syn/config.mk``, and the
-  table gives the first run. The miss needs a hold repair on the routed
-  design (with parasitics from the routes, then an incremental detailed
-  route), which the stock flow does not run.
+  ``u_spill.drop_q``, but the layout meets setup at both corners. The first
+  run from commit 7829d32 routed with no unrouted net and no DRC violation,
+  and missed hold at BC by 1.4 ps at a write data pin (``wdata_in[26]``) of a
+  ``fakeregfile_128x64`` of the spill ring (``u_spill.g_ring[1]``, bank 3,
+  column 2), driven from the wrapper's write register through one inverter.
+  The repair after global routing had left 1.8 ps there on its estimate. A
+  second run with a hold margin of 5 ps ended 2.5 ps short at pins of the
+  same macro, with 8.3 ps left on the estimate, so detailed routing took
+  10.8 ps there.
 - ``pnr-tile_writer`` lays out the tile writer, which has no size parameter,
   with the settings line that ``syn/config.mk`` already held for it (2 um
   halo, because its 13 macros are ``fakeregfile_32x46``). Synthesis gives
@@ -1262,15 +1264,69 @@ layout runs, at a load of 15 to 25, and its memory was at times fully used.
   added 50,616 buffers after clock tree synthesis and 8,853 after global
   routing. Global routing began 2,588 tracks over capacity and ended with 20.
   The peak was about 5.6 GB, in detailed routing. The reference holds an x
-  constant, so the proof takes x as any value. A second run was not made, for
-  lack of time.
+  constant, so the proof takes x as any value.
 
-The sorter and the tile writer thus both miss hold at BC by a few
+The sorter and the tile writer thus both missed hold at BC by a few
 picoseconds at the write data pins of a register-file macro, which ask
 50 ps of hold and are driven from a register through one cell, much as
-splat fetch does at a RAM macro's write data input. In both runs the repair
+splat fetch did at a RAM macro's write data input. In both runs the repair
 after global routing had closed hold on its estimate, and detailed routing
 then took a few picoseconds from these short paths.
+
+Both were laid out again from RTL commit e8a677f, with ``syn/dgs_top.sdc``
+as of commit a7ea835 and ``syn/macro_snap.tcl`` as of commit 66af2a7, on
+3 threads each and side by side, at a machine load of 15 to 25. The hold
+repairs now work to a margin of 20 ps in the sorter and 15 ps in the tile
+writer (``PNR_HOLD_MARGIN_<run>`` in ``syn/config.mk``), about twice what
+the router took back. Their rows in the table above are those of these runs.
+
+- ``pnr-sorter1024`` routes with no unrouted net and no DRC violation and
+  meets setup and hold at both corners. Synthesis now gives 212,356 cells,
+  against 212,129 before with no change to the sorter's RTL. The worst BC
+  hold end (+13.6 ps) is a write data pin of the same macro as before
+  (``wdata_q[132]`` into bank 3, column 2 of ``u_spill.g_ring[1]``), so
+  detailed routing still took about 6 ps from the 20 ps or more left on the
+  estimate. Hold repair added 11,527 buffers after clock tree synthesis and
+  5,408 after global routing. Global routing began 49,591 tracks over
+  capacity and ended with 354, which detailed routing cleared. The peak was
+  about 3.9 GB, in detailed routing. The reference holds an x constant, so
+  the proof takes x as any value.
+- ``pnr-tile_writer`` routes with no unrouted net and no DRC violation and
+  meets setup at both corners, but still misses hold at BC, now by 2.3 ps
+  (TNS -2.3 ps) in place of 6.6 ps (TNS -19.6 ps). Synthesis gives 372,415
+  cells as before. The one failing end is again a write data pin
+  (``wdata_in[7]``) of the beat buffer's macro at bank 0, column 10, driven
+  from the wrapper's write register (``wdata_q[467]``) through one inverter.
+  Detailed routing thus took about 17 ps there from the 15 ps or more left
+  on the estimate. The margin is kept because it lowers the miss, although the
+  layout holds 30,278 more cells than the first run. Hold repair added
+  78,805 buffers after clock tree synthesis and 8,775 after global routing.
+  Global routing began 2,406 tracks over capacity and ended with 11. The
+  peak was about 5.7 GB, in detailed routing. The proof takes an x of the
+  RTL as any value, as before.
+
+What detailed routing takes back at these write data pins varies from run to
+run (3 to 17 ps so far), so a margin alone cannot be sized ahead of a run. A
+hold repair on the routed design, with parasitics extracted from the routes
+and followed by an incremental detailed route, would repair these pins
+where they fail. The stock flow has a hook after detailed routing where this
+can run, but it has not been written or run.
+
+The binner is laid out unit by unit, and its coverage block
+(``pnr-binner_cover``, the synthesis run ``synth-binner_cover``) is the first
+unit. It was laid out from the same commits beside the two runs above, on
+3 threads. Synthesis gives 229,765 cells and 20 ``fakeregfile_32x46``
+macros, the delay lines of the reciprocal and the square root in both setup
+lanes, so the halo stays at 2 um and the hold margin at 0. The run routes
+with no unrouted net and no DRC violation and meets setup and hold at both
+corners. The worst WC setup path runs inside a setup lane
+(``g_setup[0].kie_q`` to ``g_setup[0].shear_part_q``), and the worst BC
+hold end lies between two registers of a setup lane, not at a macro. Hold
+repair added 12,992 buffers after clock tree synthesis and 2,209 after
+global routing. Global routing began 2,910 tracks over capacity and ended
+with 1. The peak was about 3.6 GB, in detailed routing. The equivalence tool
+proved the routed netlist equal to the RTL with no x rule. The
+rest of the binner, around a black-box cover, is not set up for layout yet.
 
 The reference of the control unit holds x where a read can pass the end of
 an array (the status FIFO of 9 entries and the queue's submit entry), so its
@@ -1392,13 +1448,14 @@ Not run
   around black-box lanes (``raster64_shell``) is about 650,000 cells. There
   is no reduced build, and the array was not laid out unit by unit. The lane
   itself is laid out (``pnr-raster_lane``).
-- Layout of ``dgs_binner`` (659,302 cells in ``synth-binner``). Its one
-  parameter, ``WcbSets``, sizes only the write-combining buffers, and the 16
-  banks, the counters and the four lanes of the cover (190,145 cells in
-  ``synth-binner_cover``) do not depend on it. We judged from the RTL that no
-  value of it gives a build near the size of the runs above, and did not
-  synthesize the binner at other values. A layout unit by unit (the cover,
-  then the rest around a black-box cover) has not been set up.
+- Layout of ``dgs_binner`` (659,302 cells in ``synth-binner``) as a whole.
+  Its one parameter, ``WcbSets``, sizes only the write-combining buffers, and
+  the 16 banks, the counters and the four lanes of the cover do not depend
+  on it. We judged from the RTL that no value of it gives a build near the
+  size of the runs above, and did not synthesize the binner at other values.
+  It is laid out unit by unit instead. The cover has a run
+  (``pnr-binner_cover``), and the rest of the binner around a black-box
+  cover is not set up yet.
 - Layout of the sorter at 2,048 and 4,096 entries. Only the 1,024-entry
   build is laid out (``pnr-sorter1024``), and the cell counts of the larger
   builds were not measured.

@@ -89,15 +89,17 @@ otherwise idle machine), and its longest test is
   the target still fails (see the known issues).
 - `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
   `dgs_mem_port`, `dgs_splat_fetch`, `dgs_sh`, `dgs_project` and
-  `dgs_tile_writer`, one blend lane (`dgs_raster_lane`) and the sorter at
-  1,024 entries (`pnr-sorter1024`), each as its own run (`make pnr-<run>`)
+  `dgs_tile_writer`, one blend lane (`dgs_raster_lane`), the sorter at
+  1,024 entries (`pnr-sorter1024`) and the binner's coverage block
+  (`pnr-binner_cover`), each as its own run (`make pnr-<run>`)
   from `syn/config.mk` and `syn/dgs_top.sdc`, proves each routed netlist
   equal to its RTL and prints the figures of every run. The block is laid
   out unit by unit because it is far past the size of one layout run (about
   2 million cells around black-box lanes). The sorter is laid out at the
   smallest size that the tests run, and the lane alone stands for the blend
-  array, whose smallest build is 64 lanes. `doc/timing.rst` says why the
-  binner and the array have no run.
+  array, whose smallest build is 64 lanes. The binner is laid out unit by
+  unit, and only its coverage block has a run so far. `doc/timing.rst` says
+  why the binner as a whole and the array have no run.
 - `make test-gl-smoke` and `make test-gl-reset-x`, outside CI, run the
   top-level smoke test and a reset from unknown values on the synthesized
   netlist of the 64-lane, 1,024-entry build (`make synth-top_gl`).
@@ -186,10 +188,11 @@ synth-tile_writer`). Per-unit figures are in `doc/timing.rst`.
 
 Layout (`make pnr-<run>`, at both corners). The fetch, lane and control unit
 runs come from RTL commit 1256976, the memory port and splat fetch runs from
-commits eb05554 and f3eda4e with the registered-port rule of the SDC, and the
-SH, projection, sorter and tile writer runs from commit 7829d32.
-`doc/timing.rst` ("Layout results") gives the areas, times and notes of each
-run:
+commits eb05554 and f3eda4e with the registered-port rule of the SDC, the SH
+and projection runs from commit 7829d32, and the sorter, tile writer and
+binner coverage block runs from commit e8a677f. Every run but the tile
+writer's meets setup and hold at both corners. `doc/timing.rst` ("Layout
+results") gives the areas, times and notes of each run:
 
 | Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
 |---|---|---|---|---|---|---|
@@ -200,12 +203,14 @@ run:
 | `pnr-splat_fetch` | 176,725 | 268 | +70.5 / +19.2 | +466.2 / +11.5 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-sh` | 255,869 | 36 | +52.5 / +38.0 | +533.0 / +5.0 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-project` | 356,036 | 4 | +77.8 / +19.6 | +514.2 / +1.4 | 0, 0 | proved |
-| `pnr-sorter1024` | 249,478 | 46 | +122.1 / +49.2 | +525.6 / -1.4 | 0, 0 | proved, with an x of the RTL as any value |
-| `pnr-tile_writer` | 445,229 | 13 | +87.0 / +20.3 | +497.1 / -6.6 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-sorter1024` | 246,757 | 46 | +141.7 / +48.1 | +530.3 / +13.6 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-tile_writer` | 475,507 | 13 | +93.4 / +31.1 | +493.0 / -2.3 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-binner_cover` | 257,464 | 20 | +154.6 / +21.3 | +529.1 / +4.3 | 0, 0 | proved |
 
-The sorter (at 1,024 entries) and the tile writer miss hold at BC at the write
-data pins of a register-file macro. The binner and the array around its lanes
-have no layout run, because neither has a build near the size of one layout
+The tile writer misses hold at BC by 2.3 ps at a write data pin of a
+register-file macro. The binner's coverage block is laid out, and the rest of
+the binner (around a black-box cover) is not set up yet. The array around its
+lanes has no layout run, because it has no build near the size of one layout
 run. The synthesized netlist of the 64-lane, 1,024-entry build passes the
 smoke test (`make test-gl-smoke`) and leaves reset from unknown values with
 every control output known (`make test-gl-reset-x`), on the RTL of commit
