@@ -144,7 +144,10 @@ accepted requests without a response is zero. ``job_start_i`` clears it.
 
 Under ``job_flush_i`` the writer takes and drops every row, raises no new
 request, sends the beats of requests that the port has already accepted, and
-then clears its buffers and the request FIFO. It forgets that the final tile
+then clears its buffers and the request FIFO. A request that the port saw
+before the flush and has not taken stays valid until it is taken, because
+the memory port's client requests may not be withdrawn, and its beats go out
+like those of the others. It forgets that the final tile
 was seen, so ``job_done_o`` stays low for the flushed job. It keeps counting
 responses, and ``idle_o`` rises once nothing is buffered, in flight or
 outstanding.
@@ -198,8 +201,8 @@ row.
 A job whose responses carry the error flag must complete like any other, with
 the same checks. The flush is raised while a burst has been accepted and not
 fully sent, a sent burst waits for its response and another request waits for
-the port. The testbench then checks that no request is accepted under the
-flush, that every accepted burst gets all its beats, that rows are taken while
+the port. The testbench then checks that no request but the waiting one is
+accepted under the flush, that every accepted burst gets all its beats, that rows are taken while
 the flush is high, that ``job_done_o`` stays low, and that ``idle_o`` does not
 rise before the last response has returned.
 

@@ -445,17 +445,30 @@ module dgs_tile_writer (
       .in_ready_o (req_in_ready),
       .in_data_i  (ser_req_q[ser_idx_q[1:0]]),
       .out_valid_o(req_valid),
-      .out_ready_i(mem_wr_req_ready_i && !job_flush_i),
+      .out_ready_i(mem_wr_req_ready_i && req_open),
       .out_data_o (req_head),
       .count_o    (req_count)
   );
 
-  assign mem_wr_req_valid_o = req_valid && !job_flush_i;
+  // A flush stops new requests, but a request already shown to the memory port
+  // stays valid until it is taken, because a client request may not be withdrawn
+  logic req_shown_q, req_open;
+
+  assign req_open = !job_flush_i || req_shown_q;
+  assign mem_wr_req_valid_o = req_valid && req_open;
   assign mem_wr_req_o = req_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_shown_q <= 1'b0;
+    end else begin
+      req_shown_q <= mem_wr_req_valid_o && !mem_wr_req_ready_i;
+    end
+  end
 
   // After a flush the beats of every accepted request still go out, then the
   // queues are cleared with the requests that were never issued.
-  assign clear_queues = job_flush_i && (allowed_q == '0) && !ser_busy;
+  assign clear_queues = job_flush_i && !req_shown_q && (allowed_q == '0) && !ser_busy;
 
   logic req_fire;
   logic [WrOutstandingW-1:0] outstanding_q;
@@ -515,10 +528,9 @@ module dgs_tile_writer (
                     color_off_q, depth_off_q, trans_off_q, view_q2};
 
   // ASSERTIONS
-  `DGS_ASSERT(
-      ReqHold,
-      (mem_wr_req_valid_o && !mem_wr_req_ready_i && !job_flush_i) |=> (mem_wr_req_valid_o && $stable
-      (mem_wr_req_o)) || job_flush_i, clk_i, rst_ni)
+  `DGS_ASSERT(ReqHold,
+              (mem_wr_req_valid_o && !mem_wr_req_ready_i) |=> (mem_wr_req_valid_o && $stable
+              (mem_wr_req_o)), clk_i, rst_ni)
   `DGS_ASSERT(BeatHold, (mem_wr_valid_o && !mem_wr_ready_i) |=> (mem_wr_valid_o && $stable
                         (mem_wr_beat_o)), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(SerialOverrun, meta_out.valid && ser_busy && (ser_idx_q + 3'd1 != ser_count_q),

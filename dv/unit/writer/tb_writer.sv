@@ -303,7 +303,8 @@ module tb_writer;
 
   // Flush with write requests accepted and unanswered, requests queued and
   // rows in the format pipeline. Every accepted burst must be completed, no
-  // request may be raised under the flush, idle must wait for the last
+  // request may be raised under the flush but the one already shown to the
+  // memory port, which must not be withdrawn, idle must wait for the last
   // response, and job_done must stay low.
   task automatic run_flush(input string name, input int unsigned rows_before);
     int unsigned cycles;
@@ -355,7 +356,7 @@ module tb_writer;
     end
     pix_valid <= 1'b0;
     repeat (10) @(posedge clk);
-    if (cycles >= Watchdog || !idle || idle_early || flush_reqs != 0 || beats_left != 0) begin
+    if (cycles >= Watchdog || !idle || idle_early || flush_reqs > 1 || beats_left != 0) begin
       $error("%s: idle %b (early %b), %0d requests under the flush, %0d beats of a burst missing",
              name, idle, idle_early, flush_reqs, beats_left);
       errors++;
