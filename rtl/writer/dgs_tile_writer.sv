@@ -430,7 +430,7 @@ module dgs_tile_writer (
   assign out_ready = mem_wr_ready_i && (allowed_q != '0);
 
   // REQUEST QUEUE
-  logic req_in_ready, req_valid;
+  logic req_in_ready, req_valid, req_shown_q, req_open;
   wr_req_t req_head;
   logic [$clog2(ReqDepth+1)-1:0] req_count;
 
@@ -452,8 +452,6 @@ module dgs_tile_writer (
 
   // A flush stops new requests, but a request already shown to the memory port
   // stays valid until it is taken, because a client request may not be withdrawn
-  logic req_shown_q, req_open;
-
   assign req_open = !job_flush_i || req_shown_q;
   assign mem_wr_req_valid_o = req_valid && req_open;
   assign mem_wr_req_o = req_head;
