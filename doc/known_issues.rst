@@ -72,17 +72,12 @@ Not built or not run
   group of a tile of up to four keys, while ``sorter_scratch_merge`` assumes
   the whole run, pad groups included. Both stop at four keys. Per-client
   order across IDs rests on two proofs as well (``mem_rd`` and ``mem_rob``).
-- ``make coverage`` has not run end to end in one invocation with its final
-  makefile, and it fails. The four top-level runs added last
-  (``cov-run-top-internal``, ``cov-run-top-internal-more``,
-  ``cov-run-top-abort-error`` and ``cov-run-top-abort-start``) have not been
-  made, and ``dgs_ram_1rw`` and three macro models have no data because
-  ``cov-run-ram`` fails. The other runs give 99.8% of lines, 99.1% of
-  branches and 63 of 68 cover points (see the verification plan). On the
-  shared machine at a load average of 17 to 42, its parts took 1,412 s (the
-  top-level build), 3,556 s (the top-level runs) and 2,567 s (the unit part,
-  beside the top-level runs). Its time on an idle machine and beside the
-  proofs and the mutants in ``.ci/run`` was not measured.
+- Three functional cover points are not hit (``make coverage``): a list
+  that needs two spill passes (only ``test-top-one-tile-all`` has one, and
+  it runs for 41 minutes), ABORT in the two clocks in which a job loads, and
+  status INTERNAL, which ``cov-run-top-internal`` posts but which the cover
+  point as written does not count. ``dv/coverage/exclusions.txt`` gives the
+  reasons.
 - ``make coverage`` does not build the raster testbench, whose 256, 128 and
   64-lane arrays were still verilating after 17 minutes with 2.3 GB. The
   raster is counted at 64 lanes through the top level, and the five group

@@ -40,6 +40,30 @@ target in ASAP7.
    +-------------------------------------------------------------------+
 ```
 
+## Status
+
+`.ci/run` runs lint, test, elab, coverage, formal and mutants on a clean
+clone and passes (CI_TIME on this 8-core machine). No data corruption or hang
+is known. Release 1.0 is not stated yet, because these conditions of the
+requirements' sign-off are still open, each with its figure in the known
+issues:
+
+- Layout (`make pnr`) has ten runs. Every net routes with no DRC violation
+  and every routed netlist is proved equal to its RTL, but the tile writer
+  misses hold at BC by 2.3 ps. The binner is laid out only in its coverage
+  block, the blend array only as one lane, and the sorter only at 1,024
+  entries.
+- The whole default build was not synthesized in one run (`make synth`),
+  because it needs about 28 GB. It is synthesized as the block around
+  black-box lanes and one lane.
+
+Missed targets that a release may carry, listed with their figures: the
+scatter at 1440 x 1440 meets the 72 Hz stereo budget only in the spatially
+coherent storage order that the specification requires, the tile writer's
+synthesis estimate misses the clock by 85 ps (its layout meets setup), three
+of the 68 functional cover points are not hit, and `.ci/run` takes longer
+than the 30 minutes aimed at.
+
 ## Layout
 
 | Folder | Contents |
@@ -84,9 +108,8 @@ otherwise idle machine), and its longest test is
   top-level testbench in Verilator with line and branch coverage and the
   functional cover points of `dv/top/tb_cover.sv`, runs 17 unit and 55
   top-level tests, and checks the merged figures against 90% of lines and of
-  branches. `.ci/run` runs it beside the proofs and the mutants. Its runs so
-  far give 99.8% of lines, 99.1% of branches and 63 of 68 cover points, and
-  the target still fails (see the known issues).
+  branches. It gives 99.8% of lines, 99.2% of branches and 65 of 68 cover
+  points (see the verification plan).
 - `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
   `dgs_mem_port`, `dgs_splat_fetch`, `dgs_sh`, `dgs_project` and
   `dgs_tile_writer`, one blend lane (`dgs_raster_lane`), the sorter at
