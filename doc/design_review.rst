@@ -43,7 +43,7 @@ known-issues list of the README.
        idle for about 200 cycles each.
      - medium
      - Two tiles in flight with one half per tile.
-     - The rate phase of ``test-splat`` loses no clock at 19 tile changes, and its short phase runs short and empty tiles with three tiles queued. ``test-raster`` runs 32 empty and one-splat tiles back to back at 16 clocks per tile on 256 lanes. The accept rate of ``test-top-throughput`` is 0.933 against at least 0.90 (see R12).
+     - The rate phase of ``test-splat`` loses no clock at 19 tile changes, and its short phase runs short and empty tiles with three tiles queued. ``test-raster`` runs 32 empty and one-splat tiles back to back at 16 clocks per tile on 256 lanes. The accept rate of ``test-top-throughput`` is 0.935 against at least 0.90 (see R12).
    * - R5
      - A one-row coverage block took two clocks for a splat over two tile
        rows, so pass one took 60,000 to 80,000 cycles instead of 40,000.
@@ -98,7 +98,7 @@ known-issues list of the README.
      - high
      - Two tiles in flight with two merger streams, two lookup ports and a
        run-ahead cap.
-     - ``test-top-throughput`` gives an accept rate of 0.933 against at least 0.90 and 190,533 job cycles against 197,688, after each stream got its own tag store copy, the current tile's stream the lead, eight ways per set and a run-ahead of 320. ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is.
+     - ``test-top-throughput`` gives an accept rate of 0.935 against at least 0.90 and 190,399 job cycles against 197,742, after each stream got its own tag store copy, the current tile's stream the lead, eight ways per set and a run-ahead of 320. ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is.
    * - R13
      - A cache model gave 0.82 misses per evaluated pair against 0.5, and the
        back end needed 1.38 read beats per clock.
@@ -106,7 +106,7 @@ known-issues list of the README.
      - Run-ahead cap, strip height from the reuse analysis, and the gather
        target read against the keys with the ratio to evaluated pairs also
        reported.
-     - ``test-top-throughput``: gather bytes 1,899,488 against 3,610,992 for the keys and 1,995,840 for 16 bytes per evaluated pair.
+     - ``test-top-throughput``: gather bytes 1,902,464 against 3,610,992 for the keys and 1,996,560 for 16 bytes per evaluated pair.
    * - R14
      - At 1440 x 1440 and 512K Gaussians every band re-reads its records and
        the combining buffer makes short bursts, about 30 Hz per eye.
@@ -142,7 +142,7 @@ known-issues list of the README.
        miss, so the accept rate falls to 82%.
      - medium
      - The scratch is split into four regions of S/2 keys, so tiles t+2 and t+3 load while t and t+1 stream.
-     - The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. The accept rate on the measured scene is 0.933 (R12).
+     - The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. The accept rate on the measured scene is 0.935 (R12).
    * - S4
      - With radii of 3 to 30 px a splat spans about three tile rows, so two
        rows per clock makes pass one about 70,000 cycles instead of 40,000.

@@ -182,9 +182,9 @@ also in the known-issues list.
 | Output across 256, 128 and 64 lanes, and across three band splits | bit-identical | `test-top-lanes-identical`, `test-top-bands-identical` | bit-identical |
 | Output under random memory latency and backpressure | bit-identical | `test-top-random-mem`, `test-top-long-random-mem` | bit-identical |
 | Output of a long-list scene across 1,024, 2,048 and 4,096 sort entries | bit-identical | `test-top-long-identical` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.933 (124,740 of 133,662 cycles); 0.933 and 0.934 on scene seeds 2 and 3 | `test-top-throughput`, `test-top-throughput-seed2`, `-seed3` | at least 0.90 |
-| Job cycles, measured scene | 190,533 against 197,688; 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3 | `test-top-throughput`, `test-top-throughput-seed2`, `-seed3` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,899,488 bytes against 3,610,992 (keys) and 1,995,840 (evaluated pairs) | `test-top-throughput` | at most keys x 32 / 2 |
+| Blend accept rate while a tile has work, measured scene | 0.935 (124,785 of 133,464 cycles); 0.933 and 0.934 on scene seeds 2 and 3 before the memory port's issue stages | `test-top-throughput`, `test-top-throughput-seed2`, `-seed3` | at least 0.90 |
+| Job cycles, measured scene | 190,399 against 197,742; 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3 before the memory port's issue stages | `test-top-throughput`, `test-top-throughput-seed2`, `-seed3` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,902,464 bytes against 3,610,992 (keys) and 1,996,560 (evaluated pairs) | `test-top-throughput` | at most keys x 32 / 2 |
 | Pass one, measured scene | 40,336 cycles | `test-top-throughput` | (plan: G = 40,000) |
 | Binner pass two, measured scene | 7.58 keys per clock, view 0 scattered in 15,405 cycles | `perf-binner` | (plan: two records per clock) |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
