@@ -72,6 +72,11 @@ Not built or not run
   group of a tile of up to four keys, while ``sorter_scratch_merge`` assumes
   the whole run, pad groups included. Both stop at four keys. Per-client
   order across IDs rests on two proofs as well (``mem_rd`` and ``mem_rob``).
+- ``.ci/run`` took 2,417 s (40 minutes) on a clean clone of commit 4eff040,
+  above the half hour aimed at. ``make coverage`` sets the time: its
+  top-level Verilator build runs beside ``make test`` and ends after about 30
+  minutes, and its two longest runs (``top-throughput`` and
+  ``top-spill-term-passes``) follow. No run has been shortened yet.
 - Three functional cover points are not hit (``make coverage``): a list
   that needs two spill passes (only ``test-top-one-tile-all`` has one, and
   it runs for 41 minutes), ABORT in the two clocks in which a job loads, and

@@ -718,8 +718,8 @@ a client stays eligible. In ``dgs_mem_rd`` a client is eligible only with a
 free ID, room in the AR queue and room in its share, and the wait starts
 again when one of these runs out.
 
-Results of one ``make formal`` run on the shared 8-core machine, with other
-jobs running:
+Results of the ``make formal`` run inside one ``.ci/run`` on a clean clone,
+with four proofs at a time beside ``make mutants`` and ``make coverage``:
 
 .. list-table::
    :header-rows: 1
@@ -729,92 +729,90 @@ jobs running:
      - Mode
      - Time
    * - ``binner_wcb``
-     - FAIL (known issue)
+     - PASS
      - bmc depth 13
-     - 73 s
+     - 93 s
    * - ``binner_wcb_own_block``
      - PASS
      - bmc depth 13
-     - 140 s
+     - 113 s
    * - ``binner_wcb_reach``
      - PASS
      - cover depth 13
-     - 13 s
+     - 14 s
    * - ``mem_arb``
      - PASS
-     - prove, k-induction depth 3
-     - 5 s
-   * - ``mem_rob``
-     - PASS
-     - bmc depth 16
-     - 69 s
+     - prove (induction depth 3)
+     - 4 s
    * - ``mem_rd``
      - PASS
      - bmc depth 10
-     - 105 s
+     - 51 s
    * - ``mem_rd_reach``
      - PASS
      - cover depth 10
-     - 49 s
-   * - ``sorter_merge_node``
+     - 29 s
+   * - ``mem_rob``
      - PASS
-     - prove, k-induction depth 4
-     - 14 s
+     - bmc depth 16
+     - 41 s
+   * - ``sorter_load``
+     - PASS
+     - bmc depth 35
+     - 129 s
+   * - ``sorter_load_reach``
+     - PASS
+     - cover depth 35
+     - 120 s
    * - ``sorter_merge_core``
      - PASS
      - bmc depth 10
-     - 68 s
+     - 53 s
    * - ``sorter_merge_core_reach``
      - PASS
      - cover depth 10
      - 6 s
+   * - ``sorter_merge_node``
+     - PASS
+     - prove (induction depth 4)
+     - 11 s
    * - ``sorter_merger``
      - PASS
      - bmc depth 19
-     - 163 s
+     - 193 s
    * - ``sorter_merger_reach``
      - PASS
      - cover depth 19
-     - 67 s
-   * - ``sorter_load``
-     - PASS
-     - bmc depth 35
-     - 147 s
-   * - ``sorter_load_reach``
-     - PASS
-     - cover depth 35
-     - 123 s
+     - 61 s
    * - ``sorter_run_writer``
      - PASS
      - bmc depth 14
-     - 121 s
+     - 180 s
    * - ``sorter_run_writer_reach``
      - PASS
      - cover depth 14
-     - 9 s
+     - 24 s
    * - ``sorter_scratch_merge``
      - PASS
      - bmc depth 17
-     - 91 s
+     - 150 s
    * - ``sorter_scratch_merge_reach``
      - PASS
      - cover depth 17
-     - 127 s
+     - 191 s
    * - ``splat_queue``
      - PASS
-     - prove, ``abc pdr``
-     - 258 s
+     - prove
+     - 230 s
    * - ``splat_victim``
      - PASS
-     - prove, k-induction depth 1
-     - 153 s
+     - prove (induction depth 1)
+     - 115 s
 
-The whole target took 924 s with two proofs at a time and reported
-``binner_wcb`` as a listed known issue. The longest proof was
-``splat_queue`` (258 s), and the others took at most 163 s. The cost of a
-bounded proof grows about twofold with each further clock of depth, which
-set the depths above. The splat fetch proofs are described in the unit
-note. In ``.ci/run`` the proofs run four at a time beside ``make mutants``.
+The whole target took 554 s, and 20 of 20 proofs passed.
+The longest proof was ``splat_queue`` (230 s). The cost of a bounded
+proof grows about twofold with each further clock of depth, which set the
+depths above. The splat fetch proofs are described in the unit note.
 
 What the proofs do not cover:
 
@@ -1032,17 +1030,13 @@ exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage-report`` over the runs of
-``make coverage`` (``COV_JOBS=8``) on the shared 8-core machine. The target
-has not yet run end to end in one invocation with the final makefile, and
-the four top-level runs added last (``cov-run-top-internal``,
-``cov-run-top-internal-more``, ``cov-run-top-abort-error`` and
-``cov-run-top-abort-start``) have not been made, so the report fails on
-them. It also fails because ``cov-run-ram`` writes no coverage file (a listed
-known issue), which leaves ``dgs_ram_1rw`` and the macro models
-``fakeram7_128x64``, ``fakeram7_2048x39`` and ``fakeram7_64x256`` without
-data. Every other run passed except the listed ``cov-run-top-spill-small``
-and ``cov-run-binner-fix``.
+The figures below come from one ``make coverage`` run inside ``.ci/run`` on a
+clean clone of commit 4eff040, with an empty HOME, on this 8-core machine.
+Every unit and top-level run passed, and so did the report. The builds and
+runs took 2,401 s beside the other targets of CI. The top-level build, which
+shares the machine with ``make test``, ended after about 1,800 s, and the two
+longest runs (``top-throughput`` and ``top-spill-term-passes``) then set the
+end.
 
 .. list-table::
    :header-rows: 1
@@ -1051,11 +1045,11 @@ and ``cov-run-binner-fix``.
      - Lines
      - Branches
    * - binner
-     - 264 of 266 (99.2%)
-     - 422 of 428 (98.6%)
+     - 261 of 263 (99.2%)
+     - 428 of 434 (98.6%)
    * - common
-     - 20 of 20 (100.0%)
-     - 49 of 50 (98.0%)
+     - 22 of 22 (100.0%)
+     - 56 of 56 (100.0%)
    * - ctrl
      - 93 of 93 (100.0%)
      - 130 of 130 (100.0%)
@@ -1066,11 +1060,11 @@ and ``cov-run-binner-fix``.
      - 98 of 98 (100.0%)
      - 68 of 70 (97.1%)
    * - macros
-     - 7 of 7 (100.0%)
-     - 16 of 16 (100.0%)
+     - 10 of 10 (100.0%)
+     - 28 of 28 (100.0%)
    * - mem
-     - 56 of 56 (100.0%)
-     - 94 of 94 (100.0%)
+     - 60 of 60 (100.0%)
+     - 100 of 100 (100.0%)
    * - raster
      - 148 of 149 (99.3%)
      - 129 of 130 (99.2%)
@@ -1081,44 +1075,27 @@ and ``cov-run-binner-fix``.
      - 70 of 70 (100.0%)
      - 109 of 110 (99.1%)
    * - writer
-     - 44 of 44 (100.0%)
-     - 52 of 54 (96.3%)
+     - 45 of 45 (100.0%)
+     - 54 of 56 (96.4%)
    * - total
-     - 1,290 of 1,293 (99.8%)
-     - 1,465 of 1,478 (99.1%)
+     - 1,297 of 1,300 (99.8%)
+     - 1,498 of 1,510 (99.2%)
 
-In total 1,290 of 1,293 lines (99.8%) and 1,465 of 1,478 branches (99.1%)
-were covered, against the target of 90% of each. The rows ``common`` and
-``macros`` are the shared modules, not units. The report
-(``coverage/report.txt`` in the build folder) lists every uncovered point,
-and ``verilator_coverage --annotate`` writes the annotated sources to
-``coverage/annotated``.
+In total 1,297 of 1,300 lines (99.8%) and 1,498 of 1,510 branches
+(99.2%) were covered, against the target of 90% of each, and 65 of the
+68 cover points were hit. The rows ``common`` and ``macros`` are the
+shared modules, not units. The report (``coverage/report.txt`` in the build
+folder) lists every uncovered point, and ``verilator_coverage --annotate``
+writes the annotated sources to ``coverage/annotated``.
 
-The machine carried a load average of 17 to 42 from other work throughout
-(``uptime``), so the times are far above those of an idle machine:
+The 15 uncovered points are these:
 
-- The top-level build took 1,412 s, beside the unit builds.
-- With that model built, the 51 top-level runs took 3,556 s at eight at a
-  time. The longest were ``top-throughput`` (3,549 s, 641 s of CPU),
-  ``top-spill-term-passes`` (3,449 s, 554 s of CPU) and
-  ``top-exact-lists-pass`` (3,023 s, 337 s of CPU). The top-level runs took
-  3,333 s of CPU in all.
-- The unit part, builds and runs, took 2,567 s and 2,633 s of CPU, four
-  builds at a time.
-
-The time on an idle machine and the time beside ``make formal`` and
-``make mutants`` in ``.ci/run`` were not measured.
-
-The 16 uncovered points are these:
-
-- In the binner, the band plan that ends with no band left (one branch), the
-  carry of the level sum in the coverage datapath (two), the rank table of
-  the combining buffer, a function evaluated for a localparam whose body
-  Verilator counts but never runs (four), and the address of the last
-  fill-state column (one), which only the wide job of ``test-binner``
-  reaches.
-- In the 1r1w macro wrapper, the ``Pack > 1`` slot select, used only by
-  shapes of ``tb_ram``, whose run fails.
+- In the binner, eight: the band plan that ends with no band left (one
+  branch), the carry of the level sum in the coverage datapath (two), the
+  rank-table function of the combining buffer, which is evaluated for a
+  localparam and whose body Verilator counts but never runs (four), and the
+  state address of the last tile column (one), which only the wide job of
+  ``test-binner`` reaches.
 - In the projection's radius rounding, a radius with a zero fraction and a
   radius at the limit (two).
 - In the raster setup, the clamp of a mean beyond the tile on the high side

@@ -43,7 +43,7 @@ target in ASAP7.
 ## Status
 
 `.ci/run` runs lint, test, elab, coverage, formal and mutants on a clean
-clone and passes (CI_TIME on this 8-core machine). No data corruption or hang
+clone and passes (40 minutes on this 8-core machine, commit 4eff040). No data corruption or hang
 is known. Release 1.0 is not stated yet, because these conditions of the
 requirements' sign-off are still open, each with its figure in the known
 issues:
@@ -88,14 +88,14 @@ than the 30 minutes aimed at.
 
 ## Running
 
-The test command is `make test`. `.ci/run` installs what it needs and then
-runs `make lint`, `make test`, `make elab`, `make formal`, `make coverage`
-and `make mutants`, the proofs and coverage beside the mutants. Before
-coverage joined it, a run on a clean clone with an empty HOME took
-39 minutes (2,336 s) on this 8-core machine while a layout run used two more
-threads. `make test` takes most of it (29 minutes there, 17 minutes on an
-otherwise idle machine), and its longest test is
-`test-top-spill-term-passes` (955 s).
+The test command is `make test`. `.ci/run` installs what it needs, starts
+`make coverage` in the background and runs `make lint`, `make test`, `make
+elab`, then `make formal` beside `make mutants`. On a clean clone of commit
+4eff040 with an empty HOME it passed in 40 minutes (2,417 s) on this 8-core
+machine. Coverage sets that time: its top-level Verilator build shares the
+machine with `make test` (82 tests, about 19 minutes) and ends after about
+30 minutes, and its two longest runs follow. The proofs took 554 s and ended
+with the mutants.
 
 - `make lint` runs Verilator with `-Wall` and slang on every build.
 - `make test` runs every unit and top-level test and prints one line per test.
