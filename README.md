@@ -43,8 +43,8 @@ target in ASAP7.
 ## Status
 
 `.ci/run` runs lint, test, elab, coverage, formal and mutants on a clean
-clone and passes (40 minutes on this 8-core machine, commit 4eff040). No data corruption or hang
-is known. Release 1.0 is not stated yet, because these conditions of the
+clone and passes (40 minutes on this 8-core machine, commit 4eff040). No
+data corruption or hang is known. Release 1.0 is not stated yet, because these conditions of the
 requirements' sign-off are still open, each with its figure in the known
 issues:
 
