@@ -526,11 +526,8 @@ module dgs_tile_writer (
                     color_off_q, depth_off_q, trans_off_q, view_q2};
 
   // ASSERTIONS
-  `DGS_ASSERT(ReqHold,
-              (mem_wr_req_valid_o && !mem_wr_req_ready_i) |=> (mem_wr_req_valid_o && $stable
-              (mem_wr_req_o)), clk_i, rst_ni)
-  `DGS_ASSERT(BeatHold, (mem_wr_valid_o && !mem_wr_ready_i) |=> (mem_wr_valid_o && $stable
-                        (mem_wr_beat_o)), clk_i, rst_ni)
+  `DGS_ASSERT_HANDSHAKE(Req, mem_wr_req_valid_o, mem_wr_req_ready_i, mem_wr_req_o, clk_i, rst_ni)
+  `DGS_ASSERT_HANDSHAKE(Beat, mem_wr_valid_o, mem_wr_ready_i, mem_wr_beat_o, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(SerialOverrun, meta_out.valid && ser_busy && (ser_idx_q + 3'd1 != ser_count_q),
                     clk_i, rst_ni)
   `DGS_ASSERT_NEVER(BeatOverflow, ser_write && (ram_count == CountW'(BeatDepth)), clk_i, rst_ni)
