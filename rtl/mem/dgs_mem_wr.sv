@@ -248,7 +248,8 @@ module dgs_mem_wr
   assign m_axi_wvalid_o = w_fifo_valid;
   assign m_axi_wdata_o  = w_out.data;
   assign m_axi_wstrb_o  = w_out.strb;
-  assign m_axi_wlast_o  = w_out.last;
+  // The FIFO's storage is not reset, so WLAST is gated to stay known while WVALID is low
+  assign m_axi_wlast_o  = w_fifo_valid & w_out.last;
 
   // REQUEST ADDRESSES
   // Every write in flight holds one of 32 slots, and each client's slots are
