@@ -6,6 +6,7 @@ module binner_wcb_formal
     parameter int unsigned KeyIdxW = 6,
     parameter int unsigned ValueW = 3,
     parameter bit SharedBlocks = 1'b1,  // tiles of one set may share a 256-byte block
+    parameter bit OneTileBand = 1'b0,  // the second tile gets no keys in the band
     localparam int unsigned Tiles = 2,
     localparam int unsigned Banks = 16,
     localparam int unsigned ColW = TileCoordW - $clog2(Banks),
@@ -138,7 +139,8 @@ module binner_wcb_formal
     if (!SharedBlocks) assume (first_end[KeyIdxW-1:5] != tile_base[1][KeyIdxW-1:5]);
     for (int t = 0; t < Tiles; t++) begin
       assume (tile_base[t][2:0] == '0);
-      assume (tile_count[t] != '0);
+      if (t == 0 || !OneTileBand) assume (tile_count[t] != '0);
+      else assume (tile_count[t] == '0);
       assume ((KeyIdxW + 1)'(tile_base[t]) + (KeyIdxW + 1)'(tile_count[t]) <= (KeyIdxW + 1)'(1 << KeyIdxW));
     end
   end
@@ -269,10 +271,15 @@ module binner_wcb_formal
         assert (placed_q == in_count_q);
         if (placed_q) assert (landed_q && landed_key_q == watched_i);
       end
-      // Reach checks for the cover run, the watched key's slot evicted, and a band-end flush
-      // started with the key still queued
-      cover (dut.evict && dut.queue_push && placed_q && !landed_q);
-      cover (flush_all_i && placed_q && !landed_q);
+      // Reach checks for the cover runs, the watched key's slot evicted, a band-end flush started
+      // with the key still queued, and the end of a band of one to three keys
+      if (!OneTileBand) begin
+        cover (dut.evict && dut.queue_push && placed_q && !landed_q);
+        cover (flush_all_i && placed_q && !landed_q);
+      end else begin
+        cover (flushing_q && flush_done && placed_q && tile_count[0] == 2'd1);
+        cover (flushing_q && flush_done && placed_q && tile_count[0] == 2'd3);
+      end
     end
   end
 
