@@ -1,4 +1,4 @@
-// Simulation copies of the sorter's formal properties, bound into the loader, the merge core, node and merger.
+// Simulation copies of the sorter's formal properties, bound into the sorter, the loader, the merge core, node and merger.
 `include "dgs_assert.svh"
 
 module dgs_sorter_merge_core_props
@@ -237,6 +237,134 @@ module dgs_sorter_stream_props
 
 endmodule
 
+module dgs_sorter_path_props
+  import dgs_pkg::*;
+  import dgs_sorter_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 clear,
+    input logic                 load_valid,
+    input logic                 load_ready,
+    input sort_tile_t           load_head,
+    input logic                 load_beat_valid,
+    input logic                 load_beat_ready,
+    input rd_beat_t             mem_rd_beat_i,
+    input logic       [1:0]     key_valid_o,
+    input logic       [1:0]     key_ready_i,
+    input key_tok_t   [1:0]     key_tok_o,
+    input logic                 term_valid_i,
+    input tile_seq_t            term_seq_i
+);
+
+  localparam int unsigned LineKeys = AxiDataW / KeyW;
+  localparam int unsigned Slots = 16;  // above the tiles between the load queue and the streams
+  localparam int unsigned MaxKeys = MaxSortEntries;
+
+  // SCRATCH PATH, from the loader's list beats to the merger's stream
+  // Every tile that fits the scratch must stream exactly its own keys in sorted order, or a
+  // prefix of them once a term drops it. The reference is a sorted copy of the tile's keys, kept
+  // in a ring of slots by sequence number. Chunks of longer lists go to memory runs and are not
+  // followed here.
+  logic [KeyW-1:0] slot_keys[Slots][MaxKeys];
+  int unsigned slot_count[Slots];
+  tile_seq_t slot_seq[Slots];
+  logic [Slots-1:0] slot_valid, slot_dropped;
+  int unsigned slot_next;
+  logic [KeyW-1:0] load_keys[$];
+  tile_seq_t load_seq;
+  int unsigned load_left;
+  logic load_open, load_bad;
+  int unsigned stream_slot[2], stream_pos[2];
+  logic [1:0] stream_known;
+  logic item_wrong_q, end_wrong_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid = '0;
+      slot_next = 0;
+      load_open = 1'b0;
+      stream_known = '0;
+      item_wrong_q <= 1'b0;
+      end_wrong_q <= 1'b0;
+    end else if (clear) begin
+      slot_valid = '0;
+      load_open = 1'b0;
+      stream_known = '0;
+      item_wrong_q <= 1'b0;
+      end_wrong_q <= 1'b0;
+    end else begin
+      item_wrong_q <= 1'b0;
+      end_wrong_q  <= 1'b0;
+
+      // Keys of the tile in load, sorted into the next slot once its count is in
+      if (load_valid && load_ready && !load_head.chunk) begin
+        load_seq = load_head.tile.seq;
+        load_left = int'(load_head.count);
+        load_keys.delete();
+        load_bad = 1'b0;
+        load_open = 1'b1;
+      end
+      if (load_open && load_beat_valid && load_beat_ready) begin
+        if (mem_rd_beat_i.err) load_bad = 1'b1;
+        for (int j = 0; j < LineKeys; j++) begin
+          if (load_left != 0) begin
+            load_keys.push_back(mem_rd_beat_i.data[j*KeyW+:KeyW]);
+            load_left = load_left - 1;
+          end
+        end
+      end
+      if (load_open && load_left == 0) begin
+        load_keys.sort();
+        for (int k = 0; k < load_keys.size(); k++) slot_keys[slot_next][k] = load_keys[k];
+        slot_count[slot_next] = load_keys.size();
+        slot_seq[slot_next] = load_seq;
+        slot_valid[slot_next] = !load_bad;
+        slot_dropped[slot_next] = 1'b0;
+        slot_next = (slot_next + 1) % Slots;
+        load_open = 1'b0;
+      end
+
+      for (int t = 0; t < Slots; t++) begin
+        if (term_valid_i && slot_valid[t] && slot_seq[t] == term_seq_i) slot_dropped[t] = 1'b1;
+      end
+
+      // Stream of each merger against the sorted copy
+      for (int p = 0; p < 2; p++) begin
+        if (key_valid_o[p] && key_ready_i[p]) begin
+          if (key_tok_o[p].kind == TokStart) begin
+            stream_known[p] = 1'b0;
+            stream_pos[p] = 0;
+            for (int t = 0; t < Slots; t++) begin
+              if (slot_valid[t] && slot_seq[t] == key_tok_o[p].tile.seq) begin
+                stream_known[p] = 1'b1;
+                stream_slot[p] = t;
+              end
+            end
+          end else if (stream_known[p] && key_tok_o[p].kind == TokItem) begin
+            if (stream_pos[p] >= slot_count[stream_slot[p]] ||
+                key_tok_o[p].key != slot_keys[stream_slot[p]][stream_pos[p]]) begin
+              item_wrong_q <= 1'b1;
+            end
+            stream_pos[p] = stream_pos[p] + 1;
+          end else if (stream_known[p]) begin
+            if (!slot_dropped[stream_slot[p]] && stream_pos[p] != slot_count[stream_slot[p]]) begin
+              end_wrong_q <= 1'b1;
+            end
+            slot_valid[stream_slot[p]] = 1'b0;
+            stream_known[p] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Reported one clock after the token, because the reference is built in the clocked block
+  `DGS_ASSERT_NEVER(path_item_not_next_key, item_wrong_q, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(path_tile_short, end_wrong_q, clk_i, rst_ni)
+
+endmodule
+
 bind dgs_sorter_merge_core dgs_sorter_merge_core_props u_props (.*);
 bind dgs_sorter_merge_node dgs_sorter_merge_node_props u_props (.*);
 bind dgs_sorter_merger dgs_sorter_merger_props u_props (
@@ -254,3 +382,4 @@ bind dgs_sorter_load dgs_sorter_load_props u_load_props (
     .*
 );
 bind dgs_sorter_merger dgs_sorter_stream_props u_stream_props (.*);
+bind dgs_sorter dgs_sorter_path_props u_path_props (.*);
