@@ -526,7 +526,8 @@ proves as immediate assertions. The same properties run as concurrent
 assertions in the unit tests, from bind modules in ``dv/unit/sorter``,
 ``dv/unit/mem`` and ``dv/unit/binner`` that ``test-sorter``, ``test-mem``
 and ``test-binner`` load through their file lists. Where a proof watches one
-key chosen by the solver, the bind module counts every key instead. Reset is
+key chosen by the solver, the bind module counts or compares every key
+instead. Reset is
 asserted in the first clock of every trace.
 
 .. list-table::
@@ -555,6 +556,11 @@ asserted in the first clock of every trace.
        and a client that stays eligible is granted after at most the sum of
        the other clients' weights (a weight of 0 counts 1)
      - prove, k-induction depth 3
+   * - ``binner_wcb_band_end``
+     - as ``binner_wcb``, with no keys for the second tile, so that the band
+       is one tile of 1 to 3 keys
+     - as ``binner_wcb``, and the band-end check is reached
+     - bmc depth 19
    * - ``mem_rob``
      - ``dgs_mem_rob``, a share of 4 beats
      - a slot is reserved again only after its beat has left the RAM, only a
@@ -569,6 +575,21 @@ asserted in the first clock of every trace.
        beat number, of its own client, marked last on the request's last
        beat
      - bmc depth 10
+   * - ``mem_wr``
+     - ``dgs_mem_wr`` at its one size: 32 write slots, the client number as
+       AXI ID, 4-bit weights
+     - every AW and every W burst follows the grant order with the request's
+       ID, address and length and the client's beats in order, WLAST on the
+       last, a slot is never allocated while it is held and only a held slot
+       is freed, every response goes to the client of its ID with the
+       address of that client's oldest open write and the memory's error
+       bit, and the outstanding counts equal grants less responses
+     - bmc depth 9
+   * - ``mem_wr_grant``
+     - as ``mem_wr``, weights of 0 to 3
+     - while a client requests, the other clients get at most the sum of
+       their weights in grants (a weight of 0 counts 1)
+     - prove, k-induction depth 3
    * - ``sorter_merge_node``
      - ``dgs_sorter_merge_node``
      - with sorted input streams the output is nondecreasing between clears,
@@ -625,6 +646,9 @@ The environment of each harness is its assumptions:
   are accepted at random, and ``stop``, ``clear`` and the count check are
   not driven. The watched key's position is read from the bank's fourth
   stage. Every register and RAM word starts at zero.
+- ``binner_wcb_band_end``: as ``binner_wcb``, but the second tile is set up
+  with a count of 0 and gets no keys. The first tile's last key pushes its
+  slot, so the band ends after one flush.
 - ``mem_arb``: weights are constant during the proof and requests are free.
   The bound holds while the client stays eligible. In the port a client
   can lose eligibility (share, IDs or AR queue full), and the wait then
@@ -636,6 +660,21 @@ The environment of each harness is its assumptions:
   any order, interleaved, with that tag and the beat number as data and an
   OKAY response. Weights are constant. Every register starts at zero. No
   property reads the shares' data, so their RAMs drop out of the model.
+- ``mem_wr``: every client holds a request until it is granted, with bursts
+  of 1, 2, 4, 8 or 16 beats at 4 KB-aligned addresses whose upper bits carry
+  the client, a sequence number and the length. A client offers the beats of
+  its granted requests in order, tagged the same way with the beat number.
+  The memory takes AW and W beats at random and answers a write with OKAY
+  or SLVERR once its AW and its last W beat are in, in order within an ID.
+  A client starts a request only while it has fewer than 7 writes open and
+  fewer than 8 granted writes wait for their AW or their W burst, which
+  keeps the harness's counters from wrapping. Weights are constant. Every
+  register starts at zero.
+- ``mem_wr_grant``: as ``mem_wr`` with weights of 0 to 3. Every client of
+  the write side shares the same eligibility (room in the AW queue and
+  fewer than 32 writes in flight), so a waiting client is eligible in every
+  clock with a grant, and the bound holds in grants without the restart
+  that ``mem_arb`` needs.
 - ``mem_rob``: reservations of 1, 2 or 4 beats are made only when they fit
   the free count, as ``dgs_mem_rd`` does, and fills go to reserved slots
   that are not yet filled, in any order. That rule is the ID table's, and
@@ -678,7 +717,11 @@ of two runs (``sorter_merger``), a run of five or more keys written out
 (``sorter_scratch_merge``), an ID issued again after its last beat and a
 beat of a later request filled while an earlier request of the client is
 open (``mem_rd``), and the watched key's slot evicted, and a band-end flush
-started with the key still queued (``binner_wcb``, on the own-block harness).
+started with the key still queued (``binner_wcb``, on the own-block harness),
+the end of a band of one and of three keys with the watched key written
+(``binner_wcb_band_end``), a slot allocated again after its response and a
+client's second response while another client has a write open (``mem_wr``),
+and a grant after three grants to the others (``mem_wr_grant``).
 This shows that the assumptions leave such traces within the bounded
 depth. The depths are short of the largest cases. A full
 job of 8 keys first ends at step 21 in the merger harness, so at depth 19
@@ -703,6 +746,18 @@ scratch tile of four keys ends at step 16 in ``sorter_scratch_merge``, so it
 runs to depth 17. The same harness with up to eight keys ends a tile at step
 20, and its bounded run to depth 21 was stopped unfinished after 574 s.
 
+``binner_wcb_band_end`` shortens the band to one tile so that its end lies
+within reach. A band of one, two or three keys ends at step 16, 17 or 18, so
+depth 19 takes the band-end check for every count of the harness. With two
+tiles of keys the band ends later than step 23 (a cover run of the own-block
+harness to depth 24 did not reach it). At about twofold cost per clock a
+proof of ``binner_wcb`` to that depth would take far longer than the CI
+allows, so the two-tile proofs keep depth 13. In ``mem_wr`` a slot is first allocated again after its response at step
+8, and a client's second response with another client's write open comes
+at step 8 too, so it runs to depth 9. A burst of 8 or 16 beats is not sent
+whole within that depth, so the response checks apply to bursts of up to
+four beats, while the AW and W checks apply to every beat sent.
+
 The scratch path is proved in two parts that do not fully meet.
 ``sorter_load`` proves the first group that the loader writes for a tile of
 up to four keys: sorted, every key once and pad keys after them.
@@ -710,13 +765,37 @@ up to four keys: sorted, every key once and pad keys after them.
 keys as the (depth, index) keys of a tile are, and proves the stream. The
 pad groups after the first are assumed by the merger proof but not proved
 of the loader, and the scratch arbitration of ``dgs_sorter`` between the
-two is in neither proof. Per-client order across IDs is also proved in two parts:
+two is in neither proof.
+
+A single proof from the loader's input to the merger's output, at a small
+scratch size and with tiles of more than one group and more than one run,
+was not closed, and no joined harness was run. The loader writes a whole
+run of 16 groups for every tile, so even a tile of one key is handed to the
+merger at step 49 at the earliest, as the ``sorter_load`` cover run found.
+A tile of two runs has at least 65 keys in 32 groups. Its first group is
+written at step 34 at the earliest and then one group per clock, so it is
+handed over after step 65, and its 65 or more items leave the merger one
+per clock, which puts its TokEnd beyond step 130. The loader alone did not
+finish bounded runs to depth 52, so a bounded proof of the joined path is
+out of reach of the CI budget. No unbounded proof of the loader's merge
+network was attempted. In simulation, ``test-sorter`` checks
+the joined path instead: ``dgs_sorter_path_props``, bound into
+``dgs_sorter``, keeps a sorted copy of the keys of every tile that fits the
+scratch, taken from the list beats, and requires every item of the tile's
+stream to equal the next key of that copy and TokEnd to come after the
+full count unless a term dropped the tile.
+
+Per-client order across IDs is also proved in two parts:
 ``mem_rd`` proves that each beat fills the slot reserved for it, which is
 the rule ``mem_rob`` assumes, and ``mem_rob`` proves that a share drains
 its slots in reservation order. The grant bound of ``mem_arb`` holds while
 a client stays eligible. In ``dgs_mem_rd`` a client is eligible only with a
 free ID, room in the AR queue and room in its share, and the wait starts
-again when one of these runs out.
+again when one of these runs out. The write side has one AXI ID per client,
+so the writes of a client in flight share an ID by design and AXI returns
+their responses in order. ``mem_wr`` proves that each AW carries the ID of
+the client that was granted, and that the port hands every response to that
+client with the address of its oldest open write.
 
 Results of the ``make formal`` run inside one ``.ci/run`` on a clean clone,
 with four proofs at a time beside ``make mutants`` and ``make coverage``:
@@ -814,6 +893,61 @@ The longest proof was ``splat_queue`` (230 s). The cost of a bounded
 proof grows about twofold with each further clock of depth, which set the
 depths above. The splat fetch proofs are described in the unit note.
 
+The proofs below were added after that run, and the ``binner_wcb`` proofs
+were run again on their changed harness. Each ran through ``make formal``
+with ``FORMAL_PROOFS`` naming its files, on the shared 8-core machine while
+other jobs kept its load average between 30 and 60, so the times are wall
+times under that load. They have not yet run inside ``.ci/run``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Mode
+     - Time
+   * - ``binner_wcb``
+     - PASS
+     - bmc depth 13
+     - 443 s
+   * - ``binner_wcb_own_block``
+     - PASS
+     - bmc depth 13
+     - 488 s
+   * - ``binner_wcb_reach``
+     - PASS
+     - cover depth 13
+     - 57 s
+   * - ``binner_wcb_band_end``
+     - PASS
+     - bmc depth 19
+     - 322 s
+   * - ``binner_wcb_band_end_reach``
+     - PASS
+     - cover depth 19
+     - 78 s
+   * - ``mem_wr``
+     - PASS
+     - bmc depth 9
+     - 203 s
+   * - ``mem_wr_reach``
+     - PASS
+     - cover depth 9
+     - 47 s
+   * - ``mem_wr_grant``
+     - PASS
+     - prove (induction depth 3)
+     - 56 s
+   * - ``mem_wr_grant_reach``
+     - PASS
+     - cover depth 9
+     - 31 s
+
+The bounded runs spent less than a quarter of their wall time on the
+processor. SymbiYosys reports a process time of 61 s for ``binner_wcb``, 67 s
+for ``binner_wcb_own_block``, 73 s for ``binner_wcb_band_end`` and 40 s for
+``mem_wr``.
+
 What the proofs do not cover:
 
 - In the loader, tiles of more than four keys, the groups after the first
@@ -824,19 +958,27 @@ What the proofs do not cover:
   clears. Memory jobs larger than two runs of one word, run write-back and
   the spill unit have no proof, and exactly-once delivery through the whole
   key path of a long list (load, passes, write-back, prefetch, merge) is not
-  proved end to end.
+  proved end to end. The scratch path from the loader's input to the
+  merger's output has no single proof (see above).
 - In the combining buffer, tiles of more than three keys, which leaves out
   a slot that fills at position 31 and a tile that crosses a block. The
-  proof has two tiles and does not drive stop, clear or the count check.
-  Within depth 13 no key is written out, so the written data and the
-  band-end check are covered only by the bind module in ``test-binner``. In
+  proof does not drive stop, clear or the count check. The band-end check
+  is proved for a band of one tile only. With two tiles no key is written
+  out within depth 13, so the written data and the band end of two tiles
+  are checked only by the bind module in ``test-binner``, which compares
+  every strobed lane with the key that the bank placed at its position. In
   a band whose tiles have all their keys, each tile's last key pushes its
   slot, so the band-end sweep finds no valid slot and its push is not
   exercised.
-- The write side of the memory port, error responses, the grant bound while
+- On the memory port, read error responses, the read grant bound while
   eligibility changes, and the beats' data through the share RAMs (the data
-  path of ``mem_rd`` stops at the fill stage).
-- Weights of 3 and 4 bits in the arbiter proof were not run to completion.
+  path of ``mem_rd`` stops at the fill stage). On the write side, responses
+  to bursts of more than four beats and 32 writes in flight lie beyond depth
+  9.
+- Weights of 3 and 4 bits in the arbiter proof were not run to completion,
+  and neither were they in ``mem_wr_grant``. Its k-induction runs with 3
+  and 4-bit weights were stopped unfinished after about 9 minutes on the
+  shared machine.
 
 Mutant M34
 ~~~~~~~~~~
