@@ -977,8 +977,8 @@ What the proofs do not cover:
   9.
 - Weights of 3 and 4 bits in the arbiter proof were not run to completion,
   and neither were they in ``mem_wr_grant``. Its k-induction runs with 3
-  and 4-bit weights were stopped unfinished after about 9 minutes on the
-  shared machine.
+  and 4-bit weights and a PDR run with 3-bit weights were stopped
+  unfinished after 9 to 10 minutes on the shared machine.
 
 Mutant M34
 ~~~~~~~~~~
