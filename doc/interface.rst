@@ -319,8 +319,13 @@ Access rules
 - A write to a read-only register is ignored with SLVERR. A write-only
   register reads as 0 with OKAY.
 - AW and W may arrive in either order or together. The write takes effect when
-  both have been accepted, and B follows. The port handles one write and one
-  read at a time and may hold its ready signals low while a response waits.
+  both have been accepted, and B follows.
+- The port handles one write and one read at a time, and the two directions
+  are independent. AWREADY is low only while a write address is held or a B
+  response waits, and WREADY only while write data is held or a B response
+  waits. ARREADY is low only while a read waits for its R handshake. A
+  waiting B response never holds ARREADY low, and a waiting R response never
+  holds AWREADY or WREADY low.
 - When a read and a write of the same register are accepted in the same cycle,
   the read returns the value from before the write.
 - When an event sets an IRQ_STATUS or ERR_STICKY bit in the same cycle as a
@@ -405,19 +410,41 @@ no effect on an empty FIFO. Posting a word sets IRQ_STATUS bit 0.
 Codes 7 to 15 are never posted.
 
 When several errors meet in one job, the first one detected sets the code. An
-ABORT changes the code only of a job that has no error yet. After any error the
-block issues no new work, completes every outstanding transfer and then posts
-the word. Output planes of a job that did not end with OK are partly written.
+ABORT changes the code only of a job that has no error yet. Output planes of a
+job that did not end with OK are partly written.
+
+Stopping a job
+~~~~~~~~~~~~~~
+
+An error or an ABORT stops the running job at a stop point. From the stop
+point on, no unit makes a new memory request. Requests that were already
+queued in the memory port or offered to it still go out, so that in and after
+the clock of the stop point at most 7 AR handshakes and 6 AW handshakes of the
+job take place. The job then waits for every beat and response of the
+transfers in flight and posts its status word. Nothing is issued for the job
+after the post. The stop point is:
+
+- for ABORT, the first clock in which BVALID is high for the CMD write;
+- for MEM, the fourth clock after the handshake of the failing R beat or B
+  response;
+- for KEYBUF, SPILL and INTERNAL, the clock in which the block detects the
+  error, which is not seen at the ports.
+
+The limits come from the memory port, whose read and write sides each hold up
+to four granted requests, and from the units that may hold one offered request
+each (fetch, binner and sorter for reads, sorter and tile writer for writes).
+The limits hold under any latency and backpressure of the memory.
 
 Abort
 ~~~~~
 
 A write of CMD with bit 1 set aborts the running job and every job queued at
-the time of the write. The running job drains its memory traffic and posts
-ABORTED, and then each queued job posts ABORTED in queue order. A write with
-both bits set performs the abort and ignores the submit bit. A submit written
-after the abort is queued normally and is not cancelled. An ABORT with nothing
-running or queued has no effect.
+the time of the write. The running job stops as given under `Stopping a job`_
+and posts ABORTED, and then each queued job posts ABORTED in queue order. A job
+that has been taken from the queue but not yet started posts ABORTED without
+accessing memory. A write with both bits set performs the abort and ignores the
+submit bit. A submit written after the abort is queued normally and is not
+cancelled. An ABORT with nothing running or queued has no effect.
 
 Interrupt
 ~~~~~~~~~
@@ -443,7 +470,10 @@ Performance counters
 
 The counters are 32 bits and wrap. They clear at each job start, count while
 the job runs and hold their values from the status post until the next job
-starts.
+starts. A job that ends with an error or ABORTED counts up to its status post,
+including the clocks in which it drains its transfers. A job that posts PARAM,
+or ABORTED before it started, never starts, so it leaves the counters with the
+values of the last job that ran.
 
 .. list-table::
    :header-rows: 1
@@ -492,9 +522,24 @@ starts.
      - tiles written
 
 Only PROJECTED, CULLED, NONFINITE and TILES have values that a model of the
-specification predicts exactly. KEYS is at least the number of keys of the
-exact coverage, because coverage is conservative. The others measure the
-implementation.
+specification predicts exactly, and only for a job that ends with OK. KEYS is
+at least the number of keys of the exact coverage, because coverage is
+conservative. The others measure the implementation.
+
+STAT_KEYS is the KEYS count of its job at the status post, and equals the
+KEYS counter read between the post and the next job start. For a job that ends with an error or
+ABORTED it counts the keys emitted before the job stopped, which for INTERNAL
+are the keys of pass two up to the stop, not the count of pass one. A job that
+never started has STAT_KEYS 0.
+
+PAIRS also counts splats that the blend array evaluates after a tile has
+terminated, because a splat reaches the termination check 39 clocks after the
+array takes it: 21 clocks of setup, the broadcast register and 17 lane stages
+to the transmittance update. The reduction of the lanes' done flags takes 3
+more clocks. A terminated tile therefore evaluates at most 1 + 40 x Lanes/256
+splats after the splat at which its last pixel terminated (41 with 256 lanes,
+21 with 128 and 11 with 64), and drops the rest of its list without
+evaluating it. These splats leave the output unchanged.
 
 Memory formats
 --------------
