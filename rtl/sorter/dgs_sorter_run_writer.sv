@@ -55,7 +55,7 @@ module dgs_sorter_run_writer
   logic key_fire, beat_done, burst_close;
   logic [PtrW-1:0] wr_ptr_q, rd_ptr_q, close_ptr_q, grant_ptr_q;
   logic [PtrW-1:0] ring_count;
-  logic bq_space, bq_valid;
+  logic bq_space, bq_valid, bq_shown_q, bq_open, bq_drop;
   wr_req_t bq_in, bq_head;
   logic [$clog2(BurstQueueDepth+1)-1:0] bq_count_unused;
   ring_beat_t beat_in;
@@ -105,6 +105,12 @@ module dgs_sorter_run_writer
       burst_fill_q <= '0;
       wr_ptr_q <= '0;
       close_ptr_q <= '0;
+    end else if (bq_drop) begin
+      run_open_q <= 1'b0;
+      pack_n_q <= '0;
+      burst_fill_q <= '0;
+      wr_ptr_q <= grant_ptr_q;
+      close_ptr_q <= grant_ptr_q;
     end else if (clear_i) begin
       run_open_q <= 1'b0;
       pack_n_q <= '0;
@@ -174,13 +180,19 @@ module dgs_sorter_run_writer
   );
 
   // BURST REQUESTS, raised with the whole burst in the ring
+  // A clear drops the bursts not yet requested with their beats, so that a
+  // flushed job starts no further writes. A request already shown to the
+  // memory port stays valid until it is taken, and the drop waits for it.
+  assign bq_open = !clear_i || bq_shown_q;
+  assign bq_drop = clear_i && !bq_shown_q;
+
   dgs_fifo #(
       .Width($bits(wr_req_t)),
       .Depth(BurstQueueDepth)
   ) u_bursts (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (bq_drop),
       .in_valid_i (burst_close && !clear_i),
       .in_ready_o (bq_space),
       .in_data_i  (bq_in),
@@ -190,8 +202,16 @@ module dgs_sorter_run_writer
       .count_o    (bq_count_unused)
   );
 
-  assign mem_wr_req_valid_o = bq_valid;
+  assign mem_wr_req_valid_o = bq_valid && bq_open;
   assign mem_wr_req_o = bq_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bq_shown_q <= 1'b0;
+    end else begin
+      bq_shown_q <= mem_wr_req_valid_o && !mem_wr_req_ready_i;
+    end
+  end
 
   // W BEATS, only of granted bursts, so a flush never strands a granted burst
   assign granted_left = grant_ptr_q - rd_ptr_q;
@@ -278,5 +298,7 @@ module dgs_sorter_run_writer
   `DGS_ASSERT_NEVER(ring_overflow, ring_count > PtrW'(RingBeats), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(read_past_grant, ring_read && (grant_ptr_q == rd_ptr_q), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(grant_past_ring, (PtrW'(grant_ptr_q - rd_ptr_q) > ring_count), clk_i, rst_ni)
+  `DGS_ASSERT(drop_empties, $past(bq_drop) |-> (!bq_valid && (wr_ptr_q == grant_ptr_q)), clk_i,
+              rst_ni)
 
 endmodule
