@@ -686,9 +686,11 @@ module dgs_binner #(
   assign perf_pass1_o = (state_q == StSweep) || (state_q == StPass1);
   assign perf_keys_o = keys;
   assign perf_band_o = band_valid_o && band_ready_i;
+  // The key count is part of idle, so that every key of a stopped job is
+  // counted before the job posts its status word
   assign idle_o = ((state_q == StIdle) || (state_q == StHalt) || (state_q == StDrain)) &&
       writes_done && rb_idle && (wr_out_q == '0) && (cover_load_q == '0) &&
-      !cover_out_valid && !band_valid_o;
+      !cover_out_valid && !band_valid_o && (keys == '0);
 
   `DGS_ASSERT(wr_req_hold,
               (mem_wr_req_valid_o && !mem_wr_req_ready_i) |=> ((mem_wr_req_valid_o && $stable
