@@ -230,8 +230,13 @@ module tb_ctrl;
   job_t last_job;
   job_t started_jobs[$];
 
+  // The units are reset with the control unit
   always @(posedge clk) begin
-    if (job_start) begin
+    if (!rst_n) begin
+      busy_left = 0;
+      unit_idle <= '1;
+      job_done  <= 1'b0;
+    end else if (job_start) begin
       starts++;
       last_job = job;
       started_jobs.push_back(job);
