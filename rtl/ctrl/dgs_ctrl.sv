@@ -250,5 +250,6 @@ module dgs_ctrl #(
   `DGS_ASSERT(staged_checks_settled, submit |-> !$past(stage_write) && !$past(stage_write, 2),
               clk_i, rst_ni)
   `DGS_ASSERT(read_strobe_single, rd_valid |=> !rd_valid, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(keys_outside_job, (perf_keys_i != '0) && !counting, clk_i, rst_ni)
 
 endmodule

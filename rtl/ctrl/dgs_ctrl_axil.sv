@@ -156,6 +156,12 @@ module dgs_ctrl_axil
   `DGS_ASSERT_HANDSHAKE(r_channel, s_axil_rvalid_o, s_axil_rready_i, {
                         s_axil_rdata_o, s_axil_rresp_o}, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(write_while_response, wr_valid_o && b_valid_q, clk_i, rst_ni)
+  `DGS_ASSERT(read_free_of_write, (active_q && !ar_valid_q && !r_valid_q) |-> s_axil_arready_o,
+              clk_i, rst_ni)
+  `DGS_ASSERT(address_free_of_read, (active_q && !aw_valid_q && !b_valid_q) |-> s_axil_awready_o,
+              clk_i, rst_ni)
+  `DGS_ASSERT(data_free_of_read, (active_q && !w_valid_q && !b_valid_q) |-> s_axil_wready_o, clk_i,
+              rst_ni)
   `DGS_ASSERT_NEVER(read_while_response, rd_valid_o && r_valid_q, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(awready_known, s_axil_awready_o, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(arready_known, s_axil_arready_o, clk_i, rst_ni)

@@ -163,6 +163,8 @@ module dgs_ctrl_seq
   assign post_word_o = {tag_q, code_d, counting_o ? keys_i : 32'd0};
 
   `DGS_ASSERT(entry_arrives, (state_q == SeqLoad) |-> entry_valid_i, clk_i, rst_ni)
+  `DGS_ASSERT(stop_next_clock, ((state_q == SeqRun) && (abort_i || job_error)) |=> job_flush_o,
+              clk_i, rst_ni)
   `DGS_ASSERT_NEVER(start_busy, job_start_o && !all_idle, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(start_in_flush, job_start_o && job_flush_o, clk_i, rst_ni)
   `DGS_ASSERT(job_stable, (state_q == SeqRun || state_q == SeqFlush) |-> $stable(job_q), clk_i,
