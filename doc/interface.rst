@@ -68,11 +68,12 @@ Reset
 -----
 
 ``rst_ni`` resets all control state. It is released inside the block through
-a two-flop synchronizer. From reset assertion until two clocks after release
-the AXI4-Lite ready signals are low and no AXI4 valid signal is high. A reset
-in mid-traffic abandons outstanding transactions, so the interconnect and the
-memory must be reset with the block. The first access after reset completes
-normally. Registers take their reset values, the queue and status FIFO are
+a two-flop synchronizer. The AXI4-Lite ready signals are low from reset
+assertion through the third rising edge of ``clk_i`` after ``rst_ni`` rises,
+so the first transfer can be accepted at the fourth edge. No AXI4 valid signal
+is high in that time. A reset in mid-traffic abandons outstanding
+transactions, so the interconnect and the memory must be reset with the block.
+The first access after reset completes normally. Registers take their reset values, the queue and status FIFO are
 empty, and no job runs.
 
 Registers
@@ -321,10 +322,10 @@ Access rules
 - AW and W may arrive in either order or together. The write takes effect when
   both have been accepted, and B follows.
 - The port handles one write and one read at a time, and the two directions
-  are independent. AWREADY is low only while a write address is held or a B
-  response waits, and WREADY only while write data is held or a B response
-  waits. ARREADY is low only while a read waits for its R handshake. A
-  waiting B response never holds ARREADY low, and a waiting R response never
+  are independent. Out of reset, AWREADY is low only while a write address is
+  held or a B response waits, and WREADY only while write data is held or a B
+  response waits. ARREADY is low only while a read waits for its R handshake.
+  A waiting B response never holds ARREADY low, and a waiting R response never
   holds AWREADY or WREADY low.
 - When a read and a write of the same register are accepted in the same cycle,
   the read returns the value from before the write.
@@ -433,7 +434,10 @@ after the post. The stop point is:
 The limits come from the memory port, whose read and write sides each hold up
 to four granted requests, and from the units that may hold one offered request
 each (fetch, binner and sorter for reads, sorter and tile writer for writes).
-The limits hold under any latency and backpressure of the memory.
+The limits hold under any latency and backpressure of the memory. The time of
+these late requests has no bound in clocks, because they wait for room under
+the memory port's limits of reads and writes in flight and for ARREADY and
+AWREADY.
 
 Abort
 ~~~~~
