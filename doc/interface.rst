@@ -73,8 +73,8 @@ assertion through the third rising edge of ``clk_i`` after ``rst_ni`` rises,
 so the first transfer can be accepted at the fourth edge. No AXI4 valid signal
 is high in that time. A reset in mid-traffic abandons outstanding
 transactions, so the interconnect and the memory must be reset with the block.
-The first access after reset completes normally. Registers take their reset values, the queue and status FIFO are
-empty, and no job runs.
+The first access after reset completes normally. Registers take their reset
+values, the queue and status FIFO are empty, and no job runs.
 
 Registers
 ---------
