@@ -510,7 +510,10 @@ task automatic rewrite_view1_records(input int id, input longint bound, input in
            cycle, traffic_text(), read_watch_bursts);
   // The binner asserts that its two passes count alike, which holds only while software
   // leaves the record arrays alone, so that one assertion is off until this job has posted.
-  $assertoff(0, u_dut.u_binner.count_check);
+  // Only assert directives are turned off, and the arguments are literals as Verilator
+  // requires. The scope is ignored there, and $assertoff also stopped every cover property,
+  // so the INTERNAL post was never counted.
+  $assertcontrol(4, 15, 1, 0, u_dut.u_binner.count_check);  // off, all kinds, asserts
   for (longint addr = lo1; addr < hi1; addr += 32) begin
     if (variant == 0) tb_mem_poke(addr + 31, 0);
     else for (int b = 0; b < 32; b++) tb_mem_poke(addr + b, int'(record[8*b+:8]));
@@ -594,7 +597,7 @@ task automatic test_internal(input string name, input int seed, input int varian
       $fatal(1, "WATCHDOG: job %0d did not post within %0d cycles", ids[0], bound);
   end
   tb_mem_counts(reads_at_post, writes_at_post);
-  $asserton(0, u_dut.u_binner.count_check);
+  $assertcontrol(3, 15, 1, 0, u_dut.u_binner.count_check);  // on, all kinds, asserts
   if (tb_mem_idle() == 0) fail("memory transfers outstanding at the INTERNAL status post");
   expect_reg(RegIrqStatus, '1, IrqJobDone, "IRQ_STATUS after the INTERNAL post");
   expect_reg(RegState, 32'hFFF, 32'h100, "STATE after the INTERNAL post");
@@ -635,7 +638,7 @@ task automatic test_internal(input string name, input int seed, input int varian
   bound = tb_job_cycle_bound(ids[1], 8) + tb_job_cycle_bound(ids[2], 8);
   rewrite_view1_records(ids[1], bound, variant, in_window);
   collect_status(1, bound);
-  $asserton(0, u_dut.u_binner.count_check);
+  $assertcontrol(3, 15, 1, 0, u_dut.u_binner.count_check);  // on, all kinds, asserts
   collect_status(2, bound);
   word = statuses.pop_front();
   check_job(ids[1], word, StatusInternalCode, 1'b0);
