@@ -634,6 +634,60 @@ module tb_sorter;
     end
   end
 
+  // SPILL PASSES
+  // Passes are counted at each pass end of the spill unit, per long tile and for the cover point
+  localparam int unsigned FinalRuns = 16;  // runs the final merge streams from
+
+  int unsigned spill_passes = 0;
+  int pass_count[int];
+  int two_pass_hits = 0;
+  int kill_pass = -1;  // passes ended before the last kill of the spill unit
+
+  always @(posedge clk) begin
+    if (u_dut.u_spill.kill) kill_pass = spill_passes;
+    if (u_dut.u_spill.long_valid_i) begin
+      spill_passes <= 0;
+    end else if (u_dut.u_spill.phase_end) begin
+      spill_passes <= spill_passes + 1;
+      if (spill_passes + 1 >= 2) two_pass_hits++;
+      if (!pass_count.exists(int'(u_dut.u_spill.tile_q.seq)))
+        pass_count[int'(u_dut.u_spill.tile_q.seq)] = 0;
+      pass_count[int'(u_dut.u_spill.tile_q.seq)]++;
+    end
+  end
+
+  cp_list_two_passes :
+  cover property (@(posedge clk) u_dut.u_spill.phase_end && spill_passes + 1 >= 2);
+
+  // Groups of 16 runs are merged until at most 16 runs remain
+  function automatic int expected_passes(int len);
+    int runs, passes;
+    runs = (len + SortEntries - 1) / SortEntries;
+    passes = 0;
+    while (runs > FinalRuns) begin
+      runs = (runs + FinalRuns - 1) / FinalRuns;
+      passes++;
+    end
+    return passes;
+  endfunction
+
+  // Every long tile that ended must have taken the passes its run count needs
+  task automatic check_passes(string name);
+    for (int s = 0; s < next_seq; s++) begin
+      int seen;
+      if (!tile_done[s] || exp_len[s] <= SortEntries) continue;
+      seen = pass_count.exists(s) ? pass_count[s] : 0;
+      $display("%s: tile %0d of %0d keys, %0d runs, %0d spill passes", name, s, exp_len[s],
+               (exp_len[s] + SortEntries - 1) / SortEntries, seen);
+      if (seen != expected_passes(exp_len[s])) begin
+        $error("%s: tile %0d of %0d keys took %0d spill passes, expected %0d", name, s,
+               exp_len[s], seen, expected_passes(exp_len[s]));
+        errors++;
+      end
+    end
+    pass_count.delete();
+  endtask
+
   // JOB CONTROL
   task automatic start_job(int width, int height, int strip, int bands_wanted);
     int rows_left, first;
@@ -1113,6 +1167,60 @@ module tb_sorter;
     len_pool.delete();
   endtask
 
+  // Lists of 256 S + 1 keys, the shortest that need two spill passes
+  task automatic run_two_pass();
+    bit ok;
+    int lens[$];
+    int two_pass_len;
+    two_pass_len = 256 * SortEntries + 1;
+    watchdog = 100 * longint'(two_pass_len);
+
+    set_spill_traffic(0);
+    list_mode = 0;
+    lens = '{two_pass_len};
+    run_row("two passes", lens, ok);
+    if (ok) long_report.push_back(stream_figures(0));
+    check_passes("two passes");
+
+    // Random list kinds under stress, a short list ahead and long lists behind
+    set_spill_traffic(1);
+    list_mode = -1;
+    lens = '{SortEntries / 2, two_pass_len, 16 * SortEntries + 1, 65};
+    run_row("two passes under stress", lens, ok);
+    if (ok) long_report.push_back({"under stress, ", stream_figures(1)});
+    check_passes("two passes under stress");
+
+    // Term in the second pass, then a long tile of one run group that must be clean
+    set_spill_traffic(0);
+    list_mode = 0;
+    lens = '{two_pass_len, 300};
+    pass_mark_addr = SpillBase + 8 * longint'(SortEntries) * 257;  // pass one's half
+    pass_term_seq = 0;
+    pass_term_delay = longint'(two_pass_len) + longint'($urandom_range(two_pass_len / 2));
+    kill_pass = -1;
+    run_row("term in second pass", lens, ok);
+    $display("term in second pass: term %0d clocks after the first pass write, after %0d passes",
+             term_cycle0 - pass_mark_cycle, kill_pass);
+    if (kill_pass != 1) begin
+      $error("term in second pass: the term came after %0d passes", kill_pass);
+      errors++;
+    end
+    if (!tile_term[0]) begin
+      $error("term in second pass: the long tile ended before the term");
+      errors++;
+    end
+    pass_term_delay = -1;
+    pass_mark_addr = 0;
+    check_passes("term in second pass");
+
+    watchdog = 400000;
+    $display("COVER two spill passes: %0d hits", two_pass_hits);
+    if (two_pass_hits != 2) begin
+      $error("two passes: %0d lists reached a second spill pass, expected 2", two_pass_hits);
+      errors++;
+    end
+  endtask
+
   initial begin
     bit ok;
     int lens[$];
@@ -1139,6 +1247,8 @@ module tb_sorter;
       watchdog = 8000000;
       run_row("huge", lens, ok);
       if (ok) long_report.push_back(stream_figures(0));
+    end else if ($test$plusargs("two_pass")) begin
+      run_two_pass();
     end else if ($test$plusargs("perf_long")) begin
       // Stream rate of a long list at a memory latency of 150
       set_spill_traffic(0);
