@@ -642,9 +642,12 @@ module tb_sorter;
   int pass_count[int];
   int two_pass_hits = 0;
   int kill_pass = -1;  // passes ended before the last kill of the spill unit
+  bit mark_pass_end = 0;  // the end of pass one sets the term mark
 
   always @(posedge clk) begin
     if (u_dut.u_spill.kill) kill_pass = spill_passes;
+    if (mark_pass_end && u_dut.u_spill.phase_end && spill_passes == 0 && pass_mark_cycle < 0)
+      pass_mark_cycle = cycle;
     if (u_dut.u_spill.long_valid_i) begin
       spill_passes <= 0;
     end else if (u_dut.u_spill.phase_end) begin
@@ -1194,12 +1197,12 @@ module tb_sorter;
     set_spill_traffic(0);
     list_mode = 0;
     lens = '{two_pass_len, 300};
-    pass_mark_addr = SpillBase + 8 * longint'(SortEntries) * 257;  // pass one's half
+    mark_pass_end = 1;
     pass_term_seq = 0;
-    pass_term_delay = longint'(two_pass_len) + longint'($urandom_range(two_pass_len / 2));
+    pass_term_delay = longint'($urandom_range(two_pass_len / 2));
     kill_pass = -1;
     run_row("term in second pass", lens, ok);
-    $display("term in second pass: term %0d clocks after the first pass write, after %0d passes",
+    $display("term in second pass: term %0d clocks after the end of pass one, after %0d passes",
              term_cycle0 - pass_mark_cycle, kill_pass);
     if (kill_pass != 1) begin
       $error("term in second pass: the term came after %0d passes", kill_pass);
@@ -1210,7 +1213,7 @@ module tb_sorter;
       errors++;
     end
     pass_term_delay = -1;
-    pass_mark_addr = 0;
+    mark_pass_end = 0;
     check_passes("term in second pass");
 
     watchdog = 400000;
