@@ -981,6 +981,8 @@ reached it.
        their seeds and plusargs
    * - sorter testbench at 4,096, 2,048 and 1,024 entries
      - ``test-sorter``
+   * - sorter testbench at 128 entries
+     - ``test-sorter-two-pass``
    * - front-end testbench at SH degree 3 and 0
      - ``test-front``
    * - binner (four testbenches), ctrl, fp (two), mem, ram, splat, writer
@@ -1159,14 +1161,37 @@ Of the cover points, 63 of 68 were hit. The points left over are listed in
 ``dv/coverage/exclusions.txt`` with their reasons and the stimulus they
 need:
 
-- a list that needs two spill passes (256 S + 1 keys), whose scene would
-  take over an hour;
+- a list that needs two spill passes (256 S + 1 keys), whose top-level scene
+  would take over an hour;
 - SPILL status, posted only by ``test-top-spill-small``, whose Verilator run
   fails (see ``doc/known_issues.rst``);
-- INTERNAL status, ABORT while a job loads and ABORT during a flush, which
-  ``test-top-internal``, ``test-top-abort-start`` and
-  ``test-top-abort-error`` aim at, and whose coverage runs have not been
-  made.
+- ABORT while a job loads and ABORT during a flush, which
+  ``test-top-abort-start`` and ``test-top-abort-error`` aim at, and whose
+  coverage runs have not been made.
+
+The INTERNAL tests turn off the binner's ``count_check`` from the record
+rewrite until the job has posted. Verilator ignores the scope of
+``$assertoff``, and the call also stopped every cover property, so
+``cp_status_internal`` missed the post although the testbench read code 5.
+The tests now use ``$assertcontrol`` with the assert directive type only,
+which leaves the cover properties running. The scope is still ignored in
+Verilator, so every assertion of that model is off in the same window. The
+simulator of ``make test`` turns off ``count_check`` alone.
+
+Two spill passes are also reached in the sorter unit testbench, which holds
+its own ``cp_list_two_passes`` on the pass ends of the spill unit.
+``test-sorter-two-pass`` runs the testbench at 128 sort entries, where a list
+of 32,769 keys takes 257 runs and two passes, and checks every key against
+the testbench's sorted copy of the list. It runs three jobs: the list alone
+without backpressure, the list between shorter lists of random kinds under
+random latency and backpressure, and the list terminated in its second pass
+with a tile of 300 keys behind it. The testbench counts the passes of every
+long tile that ends, compares them with the count that the run number
+gives, and fails unless two lists reached a second pass. The report reads
+the points of ``dv/top/tb_cover.sv`` only, so the top-level point stays
+listed in the exclusion file. The sorter does not run at 64 entries, where
+the list beat count is 4 bits wide, so a 16-beat burst is compared with 0
+and the list read of a chunk never ends.
 
 Limits
 ------
