@@ -1176,7 +1176,10 @@ rewrite until the job has posted. Verilator ignores the scope of
 The tests now use ``$assertcontrol`` with the assert directive type only,
 which leaves the cover properties running. The scope is still ignored in
 Verilator, so every assertion of that model is off in the same window. The
-simulator of ``make test`` turns off ``count_check`` alone.
+simulator of ``make test`` turns off ``count_check`` alone. With the change,
+``make cov-run-top-internal`` and ``make cov-run-top-internal-more`` each
+counted ``cp_status_internal`` twice, once for the job alone and once for
+the job with a second job queued.
 
 Two spill passes are also reached in the sorter unit testbench, which holds
 its own ``cp_list_two_passes`` on the pass ends of the spill unit.
@@ -1187,11 +1190,12 @@ without backpressure, the list between shorter lists of random kinds under
 random latency and backpressure, and the list terminated in its second pass
 with a tile of 300 keys behind it. The testbench counts the passes of every
 long tile that ends, compares them with the count that the run number
-gives, and fails unless two lists reached a second pass. The report reads
-the points of ``dv/top/tb_cover.sv`` only, so the top-level point stays
-listed in the exclusion file. The sorter does not run at 64 entries, where
-the list beat count is 4 bits wide, so a 16-beat burst is compared with 0
-and the list read of a chunk never ends.
+gives, and fails unless two lists reached a second pass. Its coverage run
+(``make cov-run-sorter-two-pass``) counted the unit point twice. The report
+reads the points of ``dv/top/tb_cover.sv`` only, so the top-level point
+stays listed in the exclusion file. The sorter does not run at 64 entries,
+where the list beat count is 4 bits wide, so a 16-beat burst is compared
+with 0 and the list read of a chunk never ends.
 
 Limits
 ------
