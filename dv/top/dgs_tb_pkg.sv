@@ -55,6 +55,12 @@ package dgs_tb_pkg;
   localparam int StatusSpillCode = 4;
   localparam int StatusAbortedCode = 6;
 
+  // STOP POINT OF A MEM ERROR AFTER ITS RESPONSE, AND THE HANDSHAKES OF A STOPPED JOB IN AND
+  // AFTER THE CLOCK OF ITS STOP POINT
+  localparam int MemStopClocks = 4;
+  localparam int StopArLimit = 7;
+  localparam int StopAwLimit = 6;
+
   // REGISTER PROBES
   localparam int RoProbe[5] = '{'h000, 'h004, 'h00C, 'h040, 'h070};
   localparam int UnmappedProbe[9] = '{

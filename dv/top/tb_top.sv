@@ -622,6 +622,154 @@ module tb_top;
     else tb_mem_config(mem_seed, 30, 250, 10, 120, 10, 10, 10, 10, 10, 1, 0);
   endtask
 
+  // MEMORY REQUESTS AFTER A STOP
+  // Edges are numbered by the value of cycle that a block sees at the rising edge. The stop
+  // point of an ABORT is the first edge at which BVALID of the CMD write is sampled high, and a
+  // handshake at that edge is in the clock of the stop point. A request is new at the first edge
+  // at which its valid is high while no earlier request of its channel waits for ready. From
+  // stop_from on, every new request and every handshake is logged with its edge.
+  localparam longint NoEdge = -64'sd1_000_000_000;
+  longint axil_bvalid_edge = 0;
+  longint stop_from = -1;
+  longint stop_ar_new[$];
+  longint stop_aw_new[$];
+  longint stop_ar_fire[$];
+  longint stop_aw_fire[$];
+  longint stop_ar_addr[$];
+  longint stop_aw_addr[$];
+  longint error_edge = NoEdge;  // first error response since stop_from
+  bit ar_waiting = 1'b0;
+  bit aw_waiting = 1'b0;
+  bit b_waiting = 1'b0;
+
+  always @(posedge clk) begin : request_edges
+    if (!rst_n) begin
+      ar_waiting <= 1'b0;
+      aw_waiting <= 1'b0;
+      b_waiting  <= 1'b0;
+    end else begin
+      if (axil_bvalid && !b_waiting) axil_bvalid_edge = longint'(cycle);
+      if (stop_from >= 0 && longint'(cycle) >= stop_from) begin
+        if (error_edge == NoEdge && ((axi_rvalid && axi_rready && axi_rresp[1]) ||
+                                     (axi_bvalid && axi_bready && axi_bresp[1])))
+          error_edge = longint'(cycle);
+        if (axi_arvalid && !ar_waiting) stop_ar_new.push_back(longint'(cycle));
+        if (axi_awvalid && !aw_waiting) stop_aw_new.push_back(longint'(cycle));
+        if (axi_arvalid && axi_arready) begin
+          stop_ar_fire.push_back(longint'(cycle));
+          stop_ar_addr.push_back(longint'(axi_araddr));
+        end
+        if (axi_awvalid && axi_awready) begin
+          stop_aw_fire.push_back(longint'(cycle));
+          stop_aw_addr.push_back(longint'(axi_awaddr));
+        end
+      end
+      ar_waiting <= axi_arvalid && !axi_arready;
+      aw_waiting <= axi_awvalid && !axi_awready;
+      b_waiting  <= axil_bvalid && !axil_bready;
+    end
+  end
+
+  function automatic void stop_watch_start();
+    stop_from = longint'(cycle);
+    stop_ar_new.delete();
+    stop_aw_new.delete();
+    stop_ar_fire.delete();
+    stop_aw_fire.delete();
+    stop_ar_addr.delete();
+    stop_aw_addr.delete();
+    error_edge = NoEdge;
+  endfunction
+
+  // Entries of an edge log at or after first, and the last entry as clocks after first
+  function automatic int edges_from(input longint log[$], input longint first, output longint last);
+    int count = 0;
+    last = NoEdge;
+    foreach (log[k]) begin
+      if (log[k] >= first) count++;
+      last = log[k] - first;
+    end
+    return count;
+  endfunction
+
+  function automatic string edge_text(input longint offset);
+    if (offset == NoEdge) return "none";
+    return $sformatf("%0d", offset);
+  endfunction
+
+  // Handshakes of a stopped job in and after the clock of its stop point, against the limits
+  // of the memory port and the units that may still hold a request
+  task automatic check_stop(input string what, input longint stop_edge);
+    longint last[4];
+    int count[4];
+    count[0]  = edges_from(stop_ar_fire, stop_edge, last[0]);
+    count[1]  = edges_from(stop_aw_fire, stop_edge, last[1]);
+    count[2]  = edges_from(stop_ar_new, stop_edge, last[2]);
+    count[3]  = edges_from(stop_aw_new, stop_edge, last[3]);
+    stop_from = -1;
+    $display(
+        "STOP %s: from the stop point %0d AR and %0d AW handshakes (at most %0d and %0d), %0d new AR and %0d new AW; last AR handshake %s, AW %s, new AR %s, new AW %s clocks after it",
+        what, count[0], count[1], StopArLimit, StopAwLimit, count[2], count[3], edge_text(last[0]),
+        edge_text(last[1]), edge_text(last[2]), edge_text(last[3]));
+    foreach (stop_ar_fire[k]) begin
+      if (stop_ar_fire[k] >= stop_edge)
+        $display(
+            "STOP AR handshake at 0x%010h, %0d clocks after the stop point",
+            stop_ar_addr[k],
+            stop_ar_fire[k] - stop_edge
+        );
+    end
+    foreach (stop_aw_fire[k]) begin
+      if (stop_aw_fire[k] >= stop_edge)
+        $display(
+            "STOP AW handshake at 0x%010h, %0d clocks after the stop point",
+            stop_aw_addr[k],
+            stop_aw_fire[k] - stop_edge
+        );
+    end
+    if (count[0] > StopArLimit || count[1] > StopAwLimit)
+      fail($sformatf(
+           "%s: %0d AR and %0d AW handshakes from the stop point, limits %0d and %0d",
+           what,
+           count[0],
+           count[1],
+           StopArLimit,
+           StopAwLimit
+           ));
+  endtask
+
+  // WHETHER A STOPPED JOB STARTED
+  // A job that never started leaves every counter as the last job that ran left it, and must
+  // not have accessed memory. perf holds the counters of the last job read.
+  task automatic stopped_job_started(input int id, input longint reads, input longint writes,
+                                     output bit started);
+    longint previous[PerfCount] = perf;
+    read_perf();
+    started = perf != previous;
+    $display("START job %0d %s: PERF_CYCLES %0d, %0d read and %0d write bursts", id,
+             started ? "started" : "never started", perf[PerfCycles], reads, writes);
+    if (!started && (reads != 0 || writes != 0))
+      fail($sformatf(
+           "job %0d never started and made %0d read and %0d write bursts", id, reads, writes));
+  endtask
+
+  // STAT_KEYS OF A STOPPED JOB
+  // A job that started holds the keys emitted before its stop in STAT_KEYS and PERF_KEYS, which
+  // is read here before any later job starts. A job that never started has STAT_KEYS 0.
+  task automatic check_stopped_keys(input int id, input status_t word, input bit started);
+    logic [31:0] keys;
+    $display("KEYS job %0d, status %0d, %s: STAT_KEYS %0d", id, word.code,
+             started ? "started" : "never started", word.keys);
+    if (!started) begin
+      if (word.keys != 0)
+        fail($sformatf("job %0d never started and has STAT_KEYS %0d", id, word.keys));
+      return;
+    end
+    reg_read(RegPerf + 4 * PerfKeys, keys);
+    if (longint'(keys) != word.keys)
+      fail($sformatf("job %0d: STAT_KEYS %0d, PERF_KEYS %0d after the post", id, word.keys, keys));
+  endtask
+
   `include "tb_top_tests.svh"
   `include "tb_top_long.svh"
   `include "tb_top_checks.svh"

@@ -93,6 +93,8 @@ endfunction
 // Phase 0 aborts while records are fetched and projected, 1 in binner pass one, 2 in pass
 // two before any tile is written, 3 while tiles are sorted, blended and written, and 4 while
 // the last two tiles of the job are written. A second job waits in the queue at the abort.
+// The running job's handshakes from the stop point on must stay within the stop limits, and
+// the queued job never starts, so its STAT_KEYS is 0.
 localparam int AbortPhases = 5;
 localparam string AbortPhaseNames[AbortPhases] = '{
     "fetch and projection",
@@ -145,6 +147,7 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
   longint reads_later;
   longint writes_later;
   longint planes_at_abort;
+  longint stop_edge;
   int tiles_x;
   int views;
   bit in_phase;
@@ -182,7 +185,9 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
   in_phase = abort_in_phase(phase, scene_hi - scene_lo, plane_rows);
   planes_at_abort = write_bursts[TrafficPlanes];
   $display("ABORT in %s at cycle %0d: %s", AbortPhaseNames[phase], cycle, traffic_text());
+  stop_watch_start();
   reg_write(RegCmd, CmdAbort);
+  stop_edge = axil_bvalid_edge;
   $display("ABORT accepted at cycle %0d: %s", last_write_cycle, traffic_text());
   $display("COVER abort in %s: %s", AbortPhaseNames[phase], in_phase ? "hit" : "not hit");
   if (!in_phase) fail($sformatf("the abort was not taken in %s", AbortPhaseNames[phase]));
@@ -191,10 +196,12 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
   collect_status(2, bound);
   tb_mem_counts(reads_at_post, writes_at_post);
   if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status words");
+  check_stop(AbortPhaseNames[phase], stop_edge);
   expect_reg(RegState, 32'hFFF, 32'h000, "STATE after the aborted jobs");
   for (int k = 0; k < 2; k++) begin
     word = statuses.pop_front();
     check_job(ids[k], word, StatusAbortedCode, 1'b0);
+    check_stopped_keys(ids[k], word, k == 0);
   end
   $display("ABORT after the abort: %s", traffic_text());
   $display("ABORT plane bursts written after the abort point: %0d",
@@ -565,6 +572,7 @@ endtask
 // One job alone, then the same job with a second one queued behind it
 task automatic test_internal(input string name, input int seed, input int variant);
   int ids[3];
+  longint internal_keys[2];
   longint bound;
   longint reads_at_post;
   longint writes_at_post;
@@ -608,6 +616,7 @@ task automatic test_internal(input string name, input int seed, input int varian
   $display("COVER status INTERNAL: %s", word.code == StatusInternalCode ? "hit" : "not hit");
   check_job(ids[0], word, StatusInternalCode, 1'b0);
   check_internal_perf(ids[0], word);
+  internal_keys[0] = word.keys;
   reg_write(RegStatPop, 1);
   reg_write(RegIrqStatus, IrqJobDone);
   expect_reg(RegStatHead, '1, 0, "STAT_HEAD after the pop");
@@ -639,9 +648,26 @@ task automatic test_internal(input string name, input int seed, input int varian
   collect_status(2, bound);
   word = statuses.pop_front();
   check_job(ids[1], word, StatusInternalCode, 1'b0);
+  internal_keys[1] = word.keys;
   if (tb_job_check_writes(ids[1], 0) != 0) fail("the job changed bytes around its planes");
   word = statuses.pop_front();
   check_job(ids[2], word, -1, 1'b1);
+
+  // STAT_KEYS of an INTERNAL job counts the keys of pass two up to the stop. With the records
+  // of view 1 made invalid, pass two emits keys of view 0 alone, fewer than the whole job's.
+  $display("KEYS INTERNAL jobs %0d and %0d, the same job rendered %0d", internal_keys[0],
+           internal_keys[1], word.keys);
+  if (variant == 0) begin
+    foreach (internal_keys[k]) begin
+      if (internal_keys[k] >= word.keys)
+        fail($sformatf(
+             "INTERNAL job %0d: STAT_KEYS %0d, the rendered job has %0d",
+             ids[k],
+             internal_keys[k],
+             word.keys
+             ));
+    end
+  end
   finish_batch(0);
 endtask
 
@@ -745,10 +771,12 @@ endtask
 // ABORT IN THE FIRST CLOCKS OF A JOB
 // SUBMIT to an idle block, then ABORT 0 to 7 clocks after its response, both with AW and W
 // together, so that the earliest aborts meet the job before its first memory access. Every
-// job posts ABORTED and leaves nothing in flight.
+// job posts ABORTED within the stop limits and leaves nothing in flight, and a job that never
+// started has accessed no memory.
 task automatic test_abort_start(input int seed);
   int clean_id;
   int early = 0;
+  int unstarted = 0;
   reg_write(RegIrqEnable, IrqJobDone);
   memory_random(1'b0);
   load_scene("smoke", seed, 0);
@@ -763,6 +791,8 @@ task automatic test_abort_start(input int seed);
     longint writes_at_post;
     longint reads_later;
     longint writes_later;
+    longint stop_edge;
+    bit started;
     logic [1:0] resp;
     status_t word;
     tb_batch_begin();
@@ -773,7 +803,9 @@ task automatic test_abort_start(input int seed);
     if (resp != RespOkay) fail($sformatf("SUBMIT: response %0d", resp));
     id = tb_job_submitted();
     repeat (gap) @(negedge clk);
+    stop_watch_start();
     axil_write_raw(AxilAddrW'(RegCmd), CmdAbort, 4'hF, 0, resp);
+    stop_edge = axil_bvalid_edge;
     tb_mem_counts(reads_at_abort, writes_at_abort);
     if (resp != RespOkay) fail($sformatf("ABORT: response %0d", resp));
     if (reads_at_abort == reads_before && writes_at_abort == writes_before) early++;
@@ -783,8 +815,12 @@ task automatic test_abort_start(input int seed);
     collect_status(1, tb_job_cycle_bound(id, 8));
     tb_mem_counts(reads_at_post, writes_at_post);
     if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status word");
+    check_stop($sformatf("abort %0d clocks after the SUBMIT response", gap), stop_edge);
     word = statuses.pop_front();
     check_job(id, word, StatusAbortedCode, 1'b0);
+    stopped_job_started(id, reads_at_post - reads_before, writes_at_post - writes_before, started);
+    check_stopped_keys(id, word, started);
+    if (!started) unstarted++;
     repeat (100) @(negedge clk);
     tb_mem_counts(reads_later, writes_later);
     if (reads_later != reads_at_post || writes_later != writes_at_post)
@@ -799,6 +835,8 @@ task automatic test_abort_start(input int seed);
   end
   $display("COVER abort before the job's first memory access: %s (%0d of 8)",
            early > 0 ? "hit" : "not hit", early);
+  $display("COVER abort of a job taken from the queue before it started: %s (%0d of 8)",
+           unstarted > 0 ? "hit" : "not hit", unstarted);
   reg_write(RegJobTag, 'h6AF);
   run_one(-1, 1, clean_id);
 endtask

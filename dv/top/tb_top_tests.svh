@@ -241,6 +241,7 @@ task automatic test_mem_error(input int seed);
     longint captured;
     memory_random(1'b0);
     tb_batch_begin();
+    stop_watch_start();
     submit(id);
     tb_job_region(id, MemErrorRegion[target], lo, hi);
     tb_job_region(id, 3, trigger_lo, trigger_hi);
@@ -252,6 +253,10 @@ task automatic test_mem_error(input int seed);
     word = statuses.pop_front();
     check_job(id, word, StatusMemCode, 1'b0);
     if (tb_mem_idle() == 0) fail("memory transfers outstanding after the MEM status word");
+    if (error_edge == NoEdge)
+      fail($sformatf("target %0d: no error response handshake seen", target));
+    else check_stop($sformatf("MEM on %s", MemErrorNames[target]), error_edge + MemStopClocks);
+    check_stopped_keys(id, word, 1'b1);
     tb_mem_injection_result(first_addr, first_write, taken);
     tb_mem_inject(0, 0, 0, 0, 0, 0, 0, 0, 0);
     reg_read(RegMemErrInfo, info);
