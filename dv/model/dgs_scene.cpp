@@ -1033,7 +1033,8 @@ Scene case_formats(uint32_t seed, uint32_t variant) {
 // fillers inside the tile put it first in the list, in the middle or last. The fillers
 // reach no farther than 5 pixels from the tile center, and the opaque splats reach 32
 // pixels, so no test tile sees another one's opaque splat. Variants 1, 2 and 3 keep only
-// the first, middle or last opaque splat.
+// the first, middle or last opaque splat. Variant 4 keeps the first, with 60 fillers behind
+// it, more than a terminated tile may evaluate late.
 Scene case_termination_points(uint32_t seed, uint32_t variant) {
   Builder b("termination_points", seed);
   b.width = 144;
@@ -1044,14 +1045,14 @@ Scene case_termination_points(uint32_t seed, uint32_t variant) {
   b.background[0] = 0.3;
   b.background[3] = 1.0;
   auto opaque = [&](uint32_t tx, double z) {
-    if (variant != 0 && 4 * (variant - 1) != tx) return;
+    if (variant == 4 ? tx != 0 : variant != 0 && 4 * (variant - 1) != tx) return;
     GenGaussian g = b.place(16.0 * tx + 8, 8, z, 32, 1);
     g.opacity = 1.0;
     b.random_sh(g, 0.4, 0.1);
     b.gaussians.push_back(g);
   };
   opaque(0, 1.5);
-  b.add_tile_splats(0, 0, 12, 2, 9, 0.05, 0.1);
+  b.add_tile_splats(0, 0, variant == 4 ? 60 : 12, 2, 9, 0.05, 0.1);
   b.add_tile_splats(4, 0, 3, 2, 4, 0.05, 0.1);
   opaque(4, 5);
   b.add_tile_splats(4, 0, 12, 6, 9, 0.05, 0.1);

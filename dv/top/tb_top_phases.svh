@@ -264,10 +264,15 @@ endtask
 
 // TERMINATION AT THE FIRST, MIDDLE AND LAST SPLAT
 // The model must agree with the scene's intent: three tiles terminate, dropping twelve,
-// twelve and no fillers. PERF_TERMINATED and PERF_PAIRS measure the implementation, so
-// they are printed beside the model's counts and not compared.
+// twelve and no fillers. Variants 1 to 3 keep one of the three tiles each, and variant 4 the
+// first with sixty fillers behind its opaque splat. The pairs that the design evaluates past
+// the model's are those of dropped splats (keys above the model's least count are evaluated
+// too, so they are taken off), and each terminated tile may evaluate at most TermLateSplats
+// of its dropped splats.
+localparam int TermLateSplats = 1 + 40 * Lanes / 256;
+localparam int TermDropped[5] = '{24, 12, 12, 0, 60};
+
 task automatic test_termination_points(input int seed);
-  int id;
   longint pairs;
   longint max_list;
   longint terminated;
@@ -276,16 +281,35 @@ task automatic test_termination_points(input int seed);
   longint nonfinite;
   longint tiles;
   longint keys_min;
+  longint dropped;
+  longint late;
+  longint allowed;
   reg_write(RegIrqEnable, IrqJobDone);
-  load_scene("termination_points", seed, 0);
-  run_one(-1, 1, id);
-  tb_job_model_counts(id, pairs, max_list, terminated);
-  tb_job_expected_perf(id, projected, culled, nonfinite, tiles, keys_min);
-  $display(
-      "TERMINATION model: %0d tiles terminated, %0d of %0d pairs evaluated; PERF_TERMINATED %0d, PERF_PAIRS %0d",
-      terminated, pairs, keys_min, perf[PerfTerminated], perf[PerfPairs]);
-  if (terminated != 3 || keys_min - pairs != 24)
-    fail("the scene does not terminate its three tiles at the first, middle and last splat");
+  for (int variant = 0; variant < 5; variant++) begin
+    int id;
+    load_scene("termination_points", seed, variant);
+    run_one(-1, 1, id);
+    tb_job_model_counts(id, pairs, max_list, terminated);
+    tb_job_expected_perf(id, projected, culled, nonfinite, tiles, keys_min);
+    dropped = keys_min - pairs;
+    late = perf[PerfPairs] - pairs - (perf[PerfKeys] - keys_min);
+    allowed = terminated * TermLateSplats < dropped ? terminated * TermLateSplats : dropped;
+    $display(
+        "TERMINATION variant %0d: model %0d tiles terminated, %0d of %0d pairs evaluated; PERF_TERMINATED %0d, PERF_PAIRS %0d, PERF_KEYS %0d; %0d dropped pairs evaluated, at most %0d allowed",
+        variant, terminated, pairs, keys_min, perf[PerfTerminated], perf[PerfPairs],
+        perf[PerfKeys], late, allowed);
+    if (variant == 0 && (terminated != 3 || dropped != TermDropped[0]))
+      fail("the scene does not terminate its three tiles at the first, middle and last splat");
+    if (variant > 0 && (terminated != 1 || dropped != TermDropped[variant]))
+      fail($sformatf("variant %0d does not terminate its one tile as the scene intends", variant));
+    if (late > allowed)
+      fail($sformatf(
+           "variant %0d: %0d pairs of dropped splats evaluated, at most %0d allowed",
+           variant,
+           late,
+           allowed
+           ));
+  end
 endtask
 
 // MEMORY PORT BACKPRESSURE AND FULL QUEUES

@@ -360,6 +360,15 @@ test-top-abort-error: $(TOP_SO)
 test-top-abort-start: $(TOP_SO)
 	$(call top_sim,82,+TEST=abort_start)
 
+# TERMINATION WINDOW OF THE 64-LANE BUILD
+# Its window of 11 splats is shorter than the 12 splats that the first and middle tiles of the
+# scene drop.
+TOP_TESTS += test-top-term-points-lanes64
+.PHONY: test-top-term-points-lanes64
+
+test-top-term-points-lanes64: $(TOP_SO)
+	$(call top_sim,86,+TEST=termination_points +define+DGS_LANES=64)
+
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
 # cell models and the macro models, outside the test run. Both start the block from unknown
