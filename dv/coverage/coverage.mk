@@ -150,6 +150,7 @@ $(eval $(call cov_test,top-internal,top,80,$(COV_RANDOM) +TEST=internal +SCENE=a
 $(eval $(call cov_test,top-internal-more,top,83,$(COV_RANDOM) +TEST=internal +SCENE=abort_phases +VARIANT=1))
 $(eval $(call cov_test,top-abort-error,top,81,$(COV_RANDOM) +TEST=abort_error))
 $(eval $(call cov_test,top-abort-start,top,82,$(COV_RANDOM) +TEST=abort_start))
+$(eval $(call cov_test,top-abort-load,top,84,$(COV_RANDOM) +TEST=abort_load))
 
 $(eval $(call cov_test,binner,binner,1,))
 $(eval $(call cov_test,binner-cover,binner_cover,1,))

@@ -816,6 +816,7 @@ module tb_top;
       "internal": test_internal(scene, scene_seed, variant);
       "abort_error": test_abort_error(scene_seed);
       "abort_start": test_abort_start(scene_seed);
+      "abort_load": test_abort_load(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

@@ -864,3 +864,144 @@ task automatic test_abort_start(input int seed);
   reg_write(RegJobTag, 'h6AF);
   run_one(-1, 1, clean_id);
 endtask
+
+// ABORT WHILE A POPPED JOB LOADS
+// SUBMIT to an idle block with AW and W together and BREADY high, then the ABORT with AW and
+// W together, first presented delay clocks after the edge of the SUBMIT's response (0 presents
+// it at that edge). The sweep puts one ABORT on each clock from the response on, across the
+// clocks in which the job pops from the queue and loads. Each aborted job is followed by one
+// that must render the model's image.
+localparam int AbortLoadDelays = 13;
+
+// Edges of the pair: SUBMIT accepted, SUBMIT response, ABORT accepted, ABORT response
+task automatic submit_then_abort(input int delay, output longint edges[4],
+                                 output logic [1:0] responses[2]);
+  bit aw_done = 1'b0;
+  bit w_done = 1'b0;
+  bit aborting = 1'b0;
+  bit raised = 1'b0;
+  bit done = 1'b0;
+  longint raise_edge = -1;
+  int waited = 0;
+  @(negedge clk);
+  axil_awaddr  = AxilAddrW'(RegCmd);
+  axil_wdata   = CmdSubmit;
+  axil_wstrb   = 4'hF;
+  axil_awvalid = 1'b1;
+  axil_wvalid  = 1'b1;
+  axil_bready  = 1'b1;
+  forever begin
+    bit aw_fire;
+    bit w_fire;
+    bit b_fire;
+    sample_point();
+
+    // response of the SUBMIT, and the ABORT raised for its edge
+    b_fire = axil_bvalid && axil_bready;
+    if (b_fire && !aborting) begin
+      edges[1] = longint'(cycle);
+      responses[0] = axil_bresp;
+      raise_edge = longint'(cycle) + delay;
+      aborting = 1'b1;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+    end else if (b_fire) begin
+      edges[3] = longint'(cycle);
+      responses[1] = axil_bresp;
+      done = 1'b1;
+    end
+    if (aborting && !raised && longint'(cycle) == raise_edge) begin
+      axil_wdata = CmdAbort;
+      axil_awvalid = 1'b1;
+      axil_wvalid = 1'b1;
+      raised = 1'b1;
+    end
+
+    // address and data handshakes, sampled once the readies have seen a raise
+    #1;
+    aw_fire = axil_awvalid && axil_awready;
+    w_fire  = axil_wvalid && axil_wready;
+    if (aw_fire) aw_done = 1'b1;
+    if (w_fire) w_done = 1'b1;
+    if ((aw_fire || w_fire) && aw_done && w_done) begin
+      if (aborting) edges[2] = longint'(cycle);
+      else edges[0] = longint'(cycle);
+    end
+    @(negedge clk);
+    if (aw_fire) axil_awvalid = 1'b0;
+    if (w_fire) axil_wvalid = 1'b0;
+    if (done) break;
+    if (++waited > 4000) $fatal(1, "SUBMIT and ABORT pair with delay %0d did not complete", delay);
+  end
+  axil_bready = 1'b0;
+endtask
+
+task automatic test_abort_load(input int seed);
+  int early = 0;
+  int unstarted = 0;
+  reg_write(RegIrqEnable, IrqJobDone);
+  memory_random(1'b0);
+  load_scene("smoke", seed, 0);
+  for (int delay = 0; delay < AbortLoadDelays; delay++) begin
+    int id;
+    int clean_id;
+    longint edges[4];
+    longint reads_before;
+    longint writes_before;
+    longint reads_at_abort;
+    longint writes_at_abort;
+    longint reads_at_post;
+    longint writes_at_post;
+    longint reads_later;
+    longint writes_later;
+    longint stop_edge;
+    logic [1:0] responses[2];
+    bit started;
+    status_t word;
+    tb_batch_begin();
+    reg_write(RegJobTag, 'h6C0 + delay);
+    tb_mem_counts(reads_before, writes_before);
+    stop_watch_start();
+    submit_then_abort(delay, edges, responses);
+    stop_edge = axil_bvalid_edge;
+    tb_mem_counts(reads_at_abort, writes_at_abort);
+    id = tb_job_submitted();
+    if (responses[0] != RespOkay) fail($sformatf("SUBMIT: response %0d", responses[0]));
+    if (responses[1] != RespOkay) fail($sformatf("ABORT: response %0d", responses[1]));
+    if (reads_at_abort == reads_before && writes_at_abort == writes_before) early++;
+    $display(
+        "ABORT delay %0d: SUBMIT accepted at edge %0d, response %0d; ABORT accepted %0d clocks after the SUBMIT, %0d after its response; %0d read bursts before the ABORT response",
+        delay, edges[0], edges[1], edges[2] - edges[0], edges[2] - edges[1],
+        reads_at_abort - reads_before);
+
+    // ABORTED, the requests stopped and drained, no write to the planes
+    collect_status(1, tb_job_cycle_bound(id, 8));
+    tb_mem_counts(reads_at_post, writes_at_post);
+    if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status word");
+    check_stop($sformatf("abort at delay %0d", delay), stop_edge);
+    word = statuses.pop_front();
+    check_job(id, word, StatusAbortedCode, 1'b0);
+    stopped_job_started(id, reads_at_post - reads_before, writes_at_post - writes_before, started);
+    check_stopped_keys(id, word, started);
+    if (!started) unstarted++;
+    repeat (100) @(negedge clk);
+    tb_mem_counts(reads_later, writes_later);
+    if (reads_later != reads_at_post || writes_later != writes_at_post)
+      fail($sformatf(
+           "%0d reads and %0d writes issued after the status word",
+           reads_later - reads_at_post,
+           writes_later - writes_at_post
+           ));
+    expect_reg(RegState, 32'hFFF, 0, "STATE after the aborted job");
+    if (tb_job_check_writes(id, 0) != 0) fail("the aborted job changed bytes around its planes");
+    finish_batch(0);
+
+    // the next job renders the model's image
+    reg_write(RegJobTag, 'h6D0 + delay);
+    run_one(-1, 1, clean_id);
+  end
+  $display("COVER abort before the job's first memory access: %s (%0d of %0d)",
+           early > 0 ? "hit" : "not hit", early, AbortLoadDelays);
+  $display("COVER abort of a job taken from the queue before it started: %s (%0d of %0d)",
+           unstarted > 0 ? "hit" : "not hit", unstarted, AbortLoadDelays);
+endtask

@@ -360,6 +360,13 @@ test-top-abort-error: $(TOP_SO)
 test-top-abort-start: $(TOP_SO)
 	$(call top_sim,82,+TEST=abort_start)
 
+# ABORT WHILE A POPPED JOB LOADS
+TOP_TESTS += test-top-abort-load
+.PHONY: test-top-abort-load
+
+test-top-abort-load: $(TOP_SO)
+	$(call top_sim,84,+TEST=abort_load)
+
 # TERMINATION WINDOW OF THE 64-LANE BUILD
 # Its window of 11 splats is shorter than the 12 splats that the first and middle tiles of the
 # scene drop.
