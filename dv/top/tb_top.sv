@@ -817,6 +817,7 @@ module tb_top;
       "abort_error": test_abort_error(scene_seed);
       "abort_start": test_abort_start(scene_seed);
       "abort_load": test_abort_load(scene_seed);
+      "axil_directions": test_axil_directions(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

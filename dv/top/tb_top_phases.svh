@@ -364,6 +364,59 @@ always @(posedge clk) begin : host_overlap
     write_past_read += 1;
 end
 
+// Open transfers of the register port: a write from its AW or W handshake to its B handshake,
+// a read from its AR handshake to its R handshake. With ready_rule_on, a ready may be low only
+// while its own direction has a transfer open. A test arms the rule only after its first
+// register accesses, so that the clocks after a reset are left to the reset check.
+bit axil_aw_held = 1'b0;
+bit axil_w_held = 1'b0;
+bit axil_read_open = 1'b0;
+bit ready_rule_on = 1'b0;
+
+always @(posedge clk or negedge rst_n) begin : axil_open
+  if (!rst_n) begin
+    axil_aw_held   <= 1'b0;
+    axil_w_held    <= 1'b0;
+    axil_read_open <= 1'b0;
+  end else begin
+    if (axil_bvalid && axil_bready) begin
+      axil_aw_held <= 1'b0;
+      axil_w_held  <= 1'b0;
+    end
+    if (axil_awvalid && axil_awready) axil_aw_held <= 1'b1;
+    if (axil_wvalid && axil_wready) axil_w_held <= 1'b1;
+    if (axil_rvalid && axil_rready) axil_read_open <= 1'b0;
+    if (axil_arvalid && axil_arready) axil_read_open <= 1'b1;
+  end
+end
+
+axil_ready_rule :
+assert property (@(posedge clk) disable iff (!rst_n || !ready_rule_on)
+    (axil_awready || axil_aw_held) && (axil_wready || axil_w_held) &&
+    (axil_arready || axil_read_open))
+else
+  fail($sformatf(
+       "register port ready low with no transfer of its own open: AWREADY %b WREADY %b ARREADY %b, write held %b%b, read open %b",
+       $sampled(
+           axil_awready
+       ),
+       $sampled(
+           axil_wready
+       ),
+       $sampled(
+           axil_arready
+       ),
+       $sampled(
+           axil_aw_held
+       ),
+       $sampled(
+           axil_w_held
+       ),
+       $sampled(
+           axil_read_open
+       )
+       ));
+
 // REGISTER PORT BACKPRESSURE
 // While the job runs, one thread reads status and counters and another writes staging
 // registers, and the host holds BREADY and RREADY low for up to 300 cycles at a time. The
@@ -379,6 +432,7 @@ task automatic test_axil_backpressure(input string name, input int seed, input i
   load_scene(name, seed, variant);
   memory_random(1'b0);
   host_hold_max = 300;
+  ready_rule_on = 1'b1;
   tb_batch_begin();
   submit(id);
   watch_bound = tb_job_cycle_bound(id, 8);
@@ -418,6 +472,7 @@ task automatic test_axil_backpressure(input string name, input int seed, input i
   check_job(id, word, -1, 1'b1);
   finish_batch(0);
   host_hold_max = 0;
+  ready_rule_on = 1'b0;
 endtask
 
 // RECORD DATA IN MEMORY
@@ -1004,4 +1059,161 @@ task automatic test_abort_load(input int seed);
            early > 0 ? "hit" : "not hit", early, AbortLoadDelays);
   $display("COVER abort of a job taken from the queue before it started: %s (%0d of %0d)",
            unstarted > 0 ? "hit" : "not hit", unstarted, AbortLoadDelays);
+endtask
+
+// ONE AXI4-LITE DIRECTION WHILE THE OTHER'S RESPONSE WAITS
+// First a write of JOB_TAG whose B response the host holds with BREADY low for
+// DirectionHoldClocks clocks, while reads go on. Then a read whose R response the host holds
+// with RREADY low as long, while writes of BG_R go on. At least one transfer of the other
+// direction must complete while the held response waits, every read must return the value
+// written before it, and the ready rule is armed throughout.
+localparam int DirectionHoldClocks = 200;
+
+longint reads_in_hold = 0;
+longint writes_in_hold = 0;
+
+always @(posedge clk) begin : direction_counts
+  if (rst_n && axil_bvalid && !axil_bready && axil_rvalid && axil_rready) reads_in_hold += 1;
+  if (rst_n && axil_rvalid && !axil_rready && axil_bvalid && axil_bready) writes_in_hold += 1;
+end
+
+// A write with AW and W together whose response waits hold clocks after BVALID
+task automatic write_held(input int offset, input logic [31:0] data, input int hold,
+                          output logic [1:0] resp);
+  bit aw_done = 1'b0;
+  bit w_done = 1'b0;
+  int waited = 0;
+  @(negedge clk);
+  axil_awaddr  = AxilAddrW'(offset);
+  axil_wdata   = data;
+  axil_wstrb   = 4'hF;
+  axil_awvalid = 1'b1;
+  axil_wvalid  = 1'b1;
+  axil_bready  = 1'b0;
+  while (!(aw_done && w_done)) begin
+    sample_point();
+    if (axil_awvalid && axil_awready) aw_done = 1'b1;
+    if (axil_wvalid && axil_wready) w_done = 1'b1;
+    @(negedge clk);
+    if (aw_done) axil_awvalid = 1'b0;
+    if (w_done) axil_wvalid = 1'b0;
+    if (++waited > 2000) $fatal(1, "AXI-Lite write to 0x%03h not accepted", offset);
+  end
+  while (!axil_bvalid) begin
+    @(negedge clk);
+    if (++waited > 4000) $fatal(1, "AXI-Lite write to 0x%03h got no response", offset);
+  end
+  repeat (hold) @(negedge clk);
+  axil_bready = 1'b1;
+  sample_point();
+  if (!axil_bvalid) fail($sformatf("BVALID of the write to 0x%03h dropped while held", offset));
+  resp = axil_bresp;
+  @(negedge clk);
+  axil_bready = 1'b0;
+  tb_reg_write(offset, int'(data), 'hF);
+endtask
+
+// A read whose response waits hold clocks after RVALID
+task automatic read_held(input int offset, input int hold, output logic [31:0] data,
+                         output logic [1:0] resp);
+  int waited = 0;
+  bit ar_fire = 1'b0;
+  @(negedge clk);
+  axil_araddr  = AxilAddrW'(offset);
+  axil_arvalid = 1'b1;
+  axil_rready  = 1'b0;
+  while (!ar_fire) begin
+    sample_point();
+    ar_fire = axil_arready;
+    @(negedge clk);
+    if (ar_fire) axil_arvalid = 1'b0;
+    if (++waited > 2000) $fatal(1, "AXI-Lite read of 0x%03h not accepted", offset);
+  end
+  while (!axil_rvalid) begin
+    @(negedge clk);
+    if (++waited > 4000) $fatal(1, "AXI-Lite read of 0x%03h got no response", offset);
+  end
+  repeat (hold) @(negedge clk);
+  axil_rready = 1'b1;
+  sample_point();
+  if (!axil_rvalid) fail($sformatf("RVALID of the read of 0x%03h dropped while held", offset));
+  data = axil_rdata;
+  resp = axil_rresp;
+  @(negedge clk);
+  axil_rready = 1'b0;
+endtask
+
+task automatic test_axil_directions(input int seed);
+  logic [31:0] tag = 32'h0000_5A5A;
+  logic [31:0] background = '0;
+  logic [31:0] data;
+  logic [1:0] resp;
+  bit held_done;
+  int reads_done = 0;
+  int writes_done = 0;
+  int id;
+  logic [31:0] scene_background;
+  load_scene("smoke", seed, 0);
+  scene_background = tb_reg_shadow('h118);
+  ready_rule_on = 1'b1;
+
+  // reads while a write response waits
+  held_done = 1'b0;
+  reads_in_hold = 0;
+  fork
+    begin
+      write_held(RegJobTag, tag, DirectionHoldClocks, resp);
+      if (resp != RespOkay) fail($sformatf("held write of JOB_TAG: response %0d", resp));
+      held_done = 1'b1;
+    end
+    begin
+      // the first read waits for the held write to be accepted
+      while (!axil_bvalid) @(negedge clk);
+      while (!held_done) begin
+        case (reads_done % 3)
+          0: expect_reg(RegId, '1, 32'h4447_5352, "ID while a write response waits");
+          1: expect_reg(RegJobTag, '1, tag, "JOB_TAG while its write response waits");
+          default: expect_reg(RegState, 32'hFFF, 0, "STATE while a write response waits");
+        endcase
+        reads_done++;
+      end
+    end
+  join
+  $display("DIRECTIONS %0d reads completed, %0d of them while the write response waited",
+           reads_done, reads_in_hold);
+  $display("COVER read completed while a write response waits: %s",
+           reads_in_hold > 0 ? "hit" : "not hit");
+  if (reads_in_hold == 0) fail("no read completed while the write response waited");
+
+  // writes while a read response waits
+  held_done = 1'b0;
+  writes_in_hold = 0;
+  fork
+    begin
+      read_held(RegJobTag, DirectionHoldClocks, data, resp);
+      if (resp != RespOkay) fail($sformatf("held read of JOB_TAG: response %0d", resp));
+      if (data != tag) fail($sformatf("held read of JOB_TAG: 0x%08h, expected 0x%08h", data, tag));
+      held_done = 1'b1;
+    end
+    begin
+      while (!axil_rvalid) @(negedge clk);
+      while (!held_done) begin
+        background = $urandom;
+        reg_write('h118, background);
+        writes_done++;
+      end
+    end
+  join
+  $display("DIRECTIONS %0d writes completed, %0d of them while the read response waited",
+           writes_done, writes_in_hold);
+  $display("COVER write completed while a read response waits: %s",
+           writes_in_hold > 0 ? "hit" : "not hit");
+  if (writes_in_hold == 0) fail("no write completed while the read response waited");
+  expect_reg('h118, '1, background, "BG_R after the writes under a held read response");
+
+  // a job staged around the held responses renders the model's image
+  reg_write(RegIrqEnable, IrqJobDone);
+  reg_write(RegJobTag, 'h6E0);
+  reg_write('h118, scene_background);
+  run_one(-1, 1, id);
 endtask

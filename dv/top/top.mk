@@ -367,6 +367,13 @@ TOP_TESTS += test-top-abort-load
 test-top-abort-load: $(TOP_SO)
 	$(call top_sim,84,+TEST=abort_load)
 
+# EACH REGISTER PORT DIRECTION WHILE A RESPONSE OF THE OTHER WAITS
+TOP_TESTS += test-top-axil-directions
+.PHONY: test-top-axil-directions
+
+test-top-axil-directions: $(TOP_SO)
+	$(call top_sim,85,+TEST=axil_directions)
+
 # TERMINATION WINDOW OF THE 64-LANE BUILD
 # Its window of 11 splats is shorter than the 12 splats that the first and middle tiles of the
 # scene drop.
