@@ -80,6 +80,7 @@ task automatic test_spill_mem_error(input string name, input int seed, input int
     string what = on_write ? "run write" : "run read";
     memory_random(1'b0);
     tb_batch_begin();
+    stop_watch_start();
     submit(id);
     tb_job_region(id, RegionSpill, lo, hi);
     tb_mem_inject(1, lo, hi, 1 - on_write, on_write, 2, 0, 0, 0);
@@ -88,6 +89,9 @@ task automatic test_spill_mem_error(input string name, input int seed, input int
     word = statuses.pop_front();
     check_job(id, word, StatusMemCode, 1'b0);
     if (tb_mem_idle() == 0) fail("memory transfers outstanding after the MEM status word");
+    if (error_edge == NoEdge) fail($sformatf("%s: no error response handshake seen", what));
+    else check_stop($sformatf("MEM on a sorter %s", what), error_edge + MemStopClocks);
+    check_stopped_keys(id, word, 1'b1);
     tb_mem_injection_result(first_addr, first_write, taken);
     tb_mem_inject(0, 0, 0, 0, 0, 0, 0, 0, 0);
     reg_read(RegMemErrInfo, info);
