@@ -93,6 +93,8 @@ endfunction
 // Phase 0 aborts while records are fetched and projected, 1 in binner pass one, 2 in pass
 // two before any tile is written, 3 while tiles are sorted, blended and written, and 4 while
 // the last two tiles of the job are written. A second job waits in the queue at the abort.
+// The running job's handshakes from the stop point on must stay within the stop limits, and
+// the queued job never starts, so its STAT_KEYS is 0.
 localparam int AbortPhases = 5;
 localparam string AbortPhaseNames[AbortPhases] = '{
     "fetch and projection",
@@ -145,6 +147,7 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
   longint reads_later;
   longint writes_later;
   longint planes_at_abort;
+  longint stop_edge;
   int tiles_x;
   int views;
   bit in_phase;
@@ -182,7 +185,9 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
   in_phase = abort_in_phase(phase, scene_hi - scene_lo, plane_rows);
   planes_at_abort = write_bursts[TrafficPlanes];
   $display("ABORT in %s at cycle %0d: %s", AbortPhaseNames[phase], cycle, traffic_text());
+  stop_watch_start();
   reg_write(RegCmd, CmdAbort);
+  stop_edge = axil_bvalid_edge;
   $display("ABORT accepted at cycle %0d: %s", last_write_cycle, traffic_text());
   $display("COVER abort in %s: %s", AbortPhaseNames[phase], in_phase ? "hit" : "not hit");
   if (!in_phase) fail($sformatf("the abort was not taken in %s", AbortPhaseNames[phase]));
@@ -191,10 +196,12 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
   collect_status(2, bound);
   tb_mem_counts(reads_at_post, writes_at_post);
   if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status words");
+  check_stop(AbortPhaseNames[phase], stop_edge);
   expect_reg(RegState, 32'hFFF, 32'h000, "STATE after the aborted jobs");
   for (int k = 0; k < 2; k++) begin
     word = statuses.pop_front();
     check_job(ids[k], word, StatusAbortedCode, 1'b0);
+    check_stopped_keys(ids[k], word, k == 0);
   end
   $display("ABORT after the abort: %s", traffic_text());
   $display("ABORT plane bursts written after the abort point: %0d",
@@ -257,10 +264,15 @@ endtask
 
 // TERMINATION AT THE FIRST, MIDDLE AND LAST SPLAT
 // The model must agree with the scene's intent: three tiles terminate, dropping twelve,
-// twelve and no fillers. PERF_TERMINATED and PERF_PAIRS measure the implementation, so
-// they are printed beside the model's counts and not compared.
+// twelve and no fillers. Variants 1 to 3 keep one of the three tiles each, and variant 4 the
+// first with sixty fillers behind its opaque splat. The pairs that the design evaluates past
+// the model's are those of dropped splats (keys above the model's least count are evaluated
+// too, so they are taken off), and each terminated tile may evaluate at most TermLateSplats
+// of its dropped splats.
+localparam int TermLateSplats = 1 + 40 * Lanes / 256;
+localparam int TermDropped[5] = '{24, 12, 12, 0, 60};
+
 task automatic test_termination_points(input int seed);
-  int id;
   longint pairs;
   longint max_list;
   longint terminated;
@@ -269,16 +281,35 @@ task automatic test_termination_points(input int seed);
   longint nonfinite;
   longint tiles;
   longint keys_min;
+  longint dropped;
+  longint late;
+  longint allowed;
   reg_write(RegIrqEnable, IrqJobDone);
-  load_scene("termination_points", seed, 0);
-  run_one(-1, 1, id);
-  tb_job_model_counts(id, pairs, max_list, terminated);
-  tb_job_expected_perf(id, projected, culled, nonfinite, tiles, keys_min);
-  $display(
-      "TERMINATION model: %0d tiles terminated, %0d of %0d pairs evaluated; PERF_TERMINATED %0d, PERF_PAIRS %0d",
-      terminated, pairs, keys_min, perf[PerfTerminated], perf[PerfPairs]);
-  if (terminated != 3 || keys_min - pairs != 24)
-    fail("the scene does not terminate its three tiles at the first, middle and last splat");
+  for (int variant = 0; variant < 5; variant++) begin
+    int id;
+    load_scene("termination_points", seed, variant);
+    run_one(-1, 1, id);
+    tb_job_model_counts(id, pairs, max_list, terminated);
+    tb_job_expected_perf(id, projected, culled, nonfinite, tiles, keys_min);
+    dropped = keys_min - pairs;
+    late = perf[PerfPairs] - pairs - (perf[PerfKeys] - keys_min);
+    allowed = terminated * TermLateSplats < dropped ? terminated * TermLateSplats : dropped;
+    $display(
+        "TERMINATION variant %0d: model %0d tiles terminated, %0d of %0d pairs evaluated; PERF_TERMINATED %0d, PERF_PAIRS %0d, PERF_KEYS %0d; %0d dropped pairs evaluated, at most %0d allowed",
+        variant, terminated, pairs, keys_min, perf[PerfTerminated], perf[PerfPairs],
+        perf[PerfKeys], late, allowed);
+    if (variant == 0 && (terminated != 3 || dropped != TermDropped[0]))
+      fail("the scene does not terminate its three tiles at the first, middle and last splat");
+    if (variant > 0 && (terminated != 1 || dropped != TermDropped[variant]))
+      fail($sformatf("variant %0d does not terminate its one tile as the scene intends", variant));
+    if (late > allowed)
+      fail($sformatf(
+           "variant %0d: %0d pairs of dropped splats evaluated, at most %0d allowed",
+           variant,
+           late,
+           allowed
+           ));
+  end
 endtask
 
 // MEMORY PORT BACKPRESSURE AND FULL QUEUES
@@ -333,6 +364,59 @@ always @(posedge clk) begin : host_overlap
     write_past_read += 1;
 end
 
+// Open transfers of the register port: a write from its AW or W handshake to its B handshake,
+// a read from its AR handshake to its R handshake. With ready_rule_on, a ready may be low only
+// while its own direction has a transfer open. A test arms the rule only after its first
+// register accesses, so that the clocks after a reset are left to the reset check.
+bit axil_aw_held = 1'b0;
+bit axil_w_held = 1'b0;
+bit axil_read_open = 1'b0;
+bit ready_rule_on = 1'b0;
+
+always @(posedge clk or negedge rst_n) begin : axil_open
+  if (!rst_n) begin
+    axil_aw_held   <= 1'b0;
+    axil_w_held    <= 1'b0;
+    axil_read_open <= 1'b0;
+  end else begin
+    if (axil_bvalid && axil_bready) begin
+      axil_aw_held <= 1'b0;
+      axil_w_held  <= 1'b0;
+    end
+    if (axil_awvalid && axil_awready) axil_aw_held <= 1'b1;
+    if (axil_wvalid && axil_wready) axil_w_held <= 1'b1;
+    if (axil_rvalid && axil_rready) axil_read_open <= 1'b0;
+    if (axil_arvalid && axil_arready) axil_read_open <= 1'b1;
+  end
+end
+
+axil_ready_rule :
+assert property (@(posedge clk) disable iff (!rst_n || !ready_rule_on)
+    (axil_awready || axil_aw_held) && (axil_wready || axil_w_held) &&
+    (axil_arready || axil_read_open))
+else
+  fail($sformatf(
+       "register port ready low with no transfer of its own open: AWREADY %b WREADY %b ARREADY %b, write held %b%b, read open %b",
+       $sampled(
+           axil_awready
+       ),
+       $sampled(
+           axil_wready
+       ),
+       $sampled(
+           axil_arready
+       ),
+       $sampled(
+           axil_aw_held
+       ),
+       $sampled(
+           axil_w_held
+       ),
+       $sampled(
+           axil_read_open
+       )
+       ));
+
 // REGISTER PORT BACKPRESSURE
 // While the job runs, one thread reads status and counters and another writes staging
 // registers, and the host holds BREADY and RREADY low for up to 300 cycles at a time. The
@@ -348,6 +432,7 @@ task automatic test_axil_backpressure(input string name, input int seed, input i
   load_scene(name, seed, variant);
   memory_random(1'b0);
   host_hold_max = 300;
+  ready_rule_on = 1'b1;
   tb_batch_begin();
   submit(id);
   watch_bound = tb_job_cycle_bound(id, 8);
@@ -387,6 +472,7 @@ task automatic test_axil_backpressure(input string name, input int seed, input i
   check_job(id, word, -1, 1'b1);
   finish_batch(0);
   host_hold_max = 0;
+  ready_rule_on = 1'b0;
 endtask
 
 // RECORD DATA IN MEMORY
@@ -568,6 +654,7 @@ endtask
 // One job alone, then the same job with a second one queued behind it
 task automatic test_internal(input string name, input int seed, input int variant);
   int ids[3];
+  longint internal_keys[2];
   longint bound;
   longint reads_at_post;
   longint writes_at_post;
@@ -611,6 +698,7 @@ task automatic test_internal(input string name, input int seed, input int varian
   $display("COVER status INTERNAL: %s", word.code == StatusInternalCode ? "hit" : "not hit");
   check_job(ids[0], word, StatusInternalCode, 1'b0);
   check_internal_perf(ids[0], word);
+  internal_keys[0] = word.keys;
   reg_write(RegStatPop, 1);
   reg_write(RegIrqStatus, IrqJobDone);
   expect_reg(RegStatHead, '1, 0, "STAT_HEAD after the pop");
@@ -642,9 +730,26 @@ task automatic test_internal(input string name, input int seed, input int varian
   collect_status(2, bound);
   word = statuses.pop_front();
   check_job(ids[1], word, StatusInternalCode, 1'b0);
+  internal_keys[1] = word.keys;
   if (tb_job_check_writes(ids[1], 0) != 0) fail("the job changed bytes around its planes");
   word = statuses.pop_front();
   check_job(ids[2], word, -1, 1'b1);
+
+  // STAT_KEYS of an INTERNAL job counts the keys of pass two up to the stop. With the records
+  // of view 1 made invalid, pass two emits keys of view 0 alone, fewer than the whole job's.
+  $display("KEYS INTERNAL jobs %0d and %0d, the same job rendered %0d", internal_keys[0],
+           internal_keys[1], word.keys);
+  if (variant == 0) begin
+    foreach (internal_keys[k]) begin
+      if (internal_keys[k] >= word.keys)
+        fail($sformatf(
+             "INTERNAL job %0d: STAT_KEYS %0d, the rendered job has %0d",
+             ids[k],
+             internal_keys[k],
+             word.keys
+             ));
+    end
+  end
   finish_batch(0);
 endtask
 
@@ -748,10 +853,12 @@ endtask
 // ABORT IN THE FIRST CLOCKS OF A JOB
 // SUBMIT to an idle block, then ABORT 0 to 7 clocks after its response, both with AW and W
 // together, so that the earliest aborts meet the job before its first memory access. Every
-// job posts ABORTED and leaves nothing in flight.
+// job posts ABORTED within the stop limits and leaves nothing in flight, and a job that never
+// started has accessed no memory.
 task automatic test_abort_start(input int seed);
   int clean_id;
   int early = 0;
+  int unstarted = 0;
   reg_write(RegIrqEnable, IrqJobDone);
   memory_random(1'b0);
   load_scene("smoke", seed, 0);
@@ -766,6 +873,8 @@ task automatic test_abort_start(input int seed);
     longint writes_at_post;
     longint reads_later;
     longint writes_later;
+    longint stop_edge;
+    bit started;
     logic [1:0] resp;
     status_t word;
     tb_batch_begin();
@@ -776,7 +885,9 @@ task automatic test_abort_start(input int seed);
     if (resp != RespOkay) fail($sformatf("SUBMIT: response %0d", resp));
     id = tb_job_submitted();
     repeat (gap) @(negedge clk);
+    stop_watch_start();
     axil_write_raw(AxilAddrW'(RegCmd), CmdAbort, 4'hF, 0, resp);
+    stop_edge = axil_bvalid_edge;
     tb_mem_counts(reads_at_abort, writes_at_abort);
     if (resp != RespOkay) fail($sformatf("ABORT: response %0d", resp));
     if (reads_at_abort == reads_before && writes_at_abort == writes_before) early++;
@@ -786,8 +897,12 @@ task automatic test_abort_start(input int seed);
     collect_status(1, tb_job_cycle_bound(id, 8));
     tb_mem_counts(reads_at_post, writes_at_post);
     if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status word");
+    check_stop($sformatf("abort %0d clocks after the SUBMIT response", gap), stop_edge);
     word = statuses.pop_front();
     check_job(id, word, StatusAbortedCode, 1'b0);
+    stopped_job_started(id, reads_at_post - reads_before, writes_at_post - writes_before, started);
+    check_stopped_keys(id, word, started);
+    if (!started) unstarted++;
     repeat (100) @(negedge clk);
     tb_mem_counts(reads_later, writes_later);
     if (reads_later != reads_at_post || writes_later != writes_at_post)
@@ -802,6 +917,306 @@ task automatic test_abort_start(input int seed);
   end
   $display("COVER abort before the job's first memory access: %s (%0d of 8)",
            early > 0 ? "hit" : "not hit", early);
+  $display("COVER abort of a job taken from the queue before it started: %s (%0d of 8)",
+           unstarted > 0 ? "hit" : "not hit", unstarted);
   reg_write(RegJobTag, 'h6AF);
   run_one(-1, 1, clean_id);
+endtask
+
+// ABORT WHILE A POPPED JOB LOADS
+// SUBMIT to an idle block with AW and W together and BREADY high, then the ABORT with AW and
+// W together, first presented delay clocks after the edge of the SUBMIT's response (0 presents
+// it at that edge). The sweep puts one ABORT on each clock from the response on, across the
+// clocks in which the job pops from the queue and loads. Each aborted job is followed by one
+// that must render the model's image.
+localparam int AbortLoadDelays = 13;
+
+// Edges of the pair: SUBMIT accepted, SUBMIT response, ABORT accepted, ABORT response
+task automatic submit_then_abort(input int delay, output longint edges[4],
+                                 output logic [1:0] responses[2]);
+  bit aw_done = 1'b0;
+  bit w_done = 1'b0;
+  bit aborting = 1'b0;
+  bit raised = 1'b0;
+  bit done = 1'b0;
+  longint raise_edge = -1;
+  int waited = 0;
+  @(negedge clk);
+  axil_awaddr  = AxilAddrW'(RegCmd);
+  axil_wdata   = CmdSubmit;
+  axil_wstrb   = 4'hF;
+  axil_awvalid = 1'b1;
+  axil_wvalid  = 1'b1;
+  axil_bready  = 1'b1;
+  forever begin
+    bit aw_fire;
+    bit w_fire;
+    bit b_fire;
+    sample_point();
+
+    // response of the SUBMIT, and the ABORT raised for its edge
+    b_fire = axil_bvalid && axil_bready;
+    if (b_fire && !aborting) begin
+      edges[1] = longint'(cycle);
+      responses[0] = axil_bresp;
+      raise_edge = longint'(cycle) + delay;
+      aborting = 1'b1;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+    end else if (b_fire) begin
+      edges[3] = longint'(cycle);
+      responses[1] = axil_bresp;
+      done = 1'b1;
+    end
+    if (aborting && !raised && longint'(cycle) == raise_edge) begin
+      axil_wdata = CmdAbort;
+      axil_awvalid = 1'b1;
+      axil_wvalid = 1'b1;
+      raised = 1'b1;
+    end
+
+    // address and data handshakes, sampled once the readies have seen a raise
+    #1;
+    aw_fire = axil_awvalid && axil_awready;
+    w_fire  = axil_wvalid && axil_wready;
+    if (aw_fire) aw_done = 1'b1;
+    if (w_fire) w_done = 1'b1;
+    if ((aw_fire || w_fire) && aw_done && w_done) begin
+      if (aborting) edges[2] = longint'(cycle);
+      else edges[0] = longint'(cycle);
+    end
+    @(negedge clk);
+    if (aw_fire) axil_awvalid = 1'b0;
+    if (w_fire) axil_wvalid = 1'b0;
+    if (done) break;
+    if (++waited > 4000) $fatal(1, "SUBMIT and ABORT pair with delay %0d did not complete", delay);
+  end
+  axil_bready = 1'b0;
+endtask
+
+task automatic test_abort_load(input int seed);
+  int early = 0;
+  int unstarted = 0;
+  reg_write(RegIrqEnable, IrqJobDone);
+  memory_random(1'b0);
+  load_scene("smoke", seed, 0);
+  for (int delay = 0; delay < AbortLoadDelays; delay++) begin
+    int id;
+    int clean_id;
+    longint edges[4];
+    longint reads_before;
+    longint writes_before;
+    longint reads_at_abort;
+    longint writes_at_abort;
+    longint reads_at_post;
+    longint writes_at_post;
+    longint reads_later;
+    longint writes_later;
+    longint stop_edge;
+    logic [1:0] responses[2];
+    bit started;
+    status_t word;
+    tb_batch_begin();
+    reg_write(RegJobTag, 'h6C0 + delay);
+    tb_mem_counts(reads_before, writes_before);
+    stop_watch_start();
+    submit_then_abort(delay, edges, responses);
+    stop_edge = axil_bvalid_edge;
+    tb_mem_counts(reads_at_abort, writes_at_abort);
+    id = tb_job_submitted();
+    if (responses[0] != RespOkay) fail($sformatf("SUBMIT: response %0d", responses[0]));
+    if (responses[1] != RespOkay) fail($sformatf("ABORT: response %0d", responses[1]));
+    if (reads_at_abort == reads_before && writes_at_abort == writes_before) early++;
+    $display(
+        "ABORT delay %0d: SUBMIT accepted at edge %0d, response %0d; ABORT accepted %0d clocks after the SUBMIT, %0d after its response; %0d read bursts before the ABORT response",
+        delay, edges[0], edges[1], edges[2] - edges[0], edges[2] - edges[1],
+        reads_at_abort - reads_before);
+
+    // ABORTED, the requests stopped and drained, no write to the planes
+    collect_status(1, tb_job_cycle_bound(id, 8));
+    tb_mem_counts(reads_at_post, writes_at_post);
+    if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status word");
+    check_stop($sformatf("abort at delay %0d", delay), stop_edge);
+    word = statuses.pop_front();
+    check_job(id, word, StatusAbortedCode, 1'b0);
+    stopped_job_started(id, reads_at_post - reads_before, writes_at_post - writes_before, started);
+    check_stopped_keys(id, word, started);
+    if (!started) unstarted++;
+    repeat (100) @(negedge clk);
+    tb_mem_counts(reads_later, writes_later);
+    if (reads_later != reads_at_post || writes_later != writes_at_post)
+      fail($sformatf(
+           "%0d reads and %0d writes issued after the status word",
+           reads_later - reads_at_post,
+           writes_later - writes_at_post
+           ));
+    expect_reg(RegState, 32'hFFF, 0, "STATE after the aborted job");
+    if (tb_job_check_writes(id, 0) != 0) fail("the aborted job changed bytes around its planes");
+    finish_batch(0);
+
+    // the next job renders the model's image
+    reg_write(RegJobTag, 'h6D0 + delay);
+    run_one(-1, 1, clean_id);
+  end
+  $display("COVER abort before the job's first memory access: %s (%0d of %0d)",
+           early > 0 ? "hit" : "not hit", early, AbortLoadDelays);
+  $display("COVER abort of a job taken from the queue before it started: %s (%0d of %0d)",
+           unstarted > 0 ? "hit" : "not hit", unstarted, AbortLoadDelays);
+endtask
+
+// ONE AXI4-LITE DIRECTION WHILE THE OTHER'S RESPONSE WAITS
+// First a write of JOB_TAG whose B response the host holds with BREADY low for
+// DirectionHoldClocks clocks, while reads go on. Then a read whose R response the host holds
+// with RREADY low as long, while writes of BG_R go on. At least one transfer of the other
+// direction must complete while the held response waits, every read must return the value
+// written before it, and the ready rule is armed throughout.
+localparam int DirectionHoldClocks = 200;
+
+longint reads_in_hold = 0;
+longint writes_in_hold = 0;
+
+always @(posedge clk) begin : direction_counts
+  if (rst_n && axil_bvalid && !axil_bready && axil_rvalid && axil_rready) reads_in_hold += 1;
+  if (rst_n && axil_rvalid && !axil_rready && axil_bvalid && axil_bready) writes_in_hold += 1;
+end
+
+// A write with AW and W together whose response waits hold clocks after BVALID
+task automatic write_held(input int offset, input logic [31:0] data, input int hold,
+                          output logic [1:0] resp);
+  bit aw_done = 1'b0;
+  bit w_done = 1'b0;
+  int waited = 0;
+  @(negedge clk);
+  axil_awaddr  = AxilAddrW'(offset);
+  axil_wdata   = data;
+  axil_wstrb   = 4'hF;
+  axil_awvalid = 1'b1;
+  axil_wvalid  = 1'b1;
+  axil_bready  = 1'b0;
+  while (!(aw_done && w_done)) begin
+    sample_point();
+    if (axil_awvalid && axil_awready) aw_done = 1'b1;
+    if (axil_wvalid && axil_wready) w_done = 1'b1;
+    @(negedge clk);
+    if (aw_done) axil_awvalid = 1'b0;
+    if (w_done) axil_wvalid = 1'b0;
+    if (++waited > 2000) $fatal(1, "AXI-Lite write to 0x%03h not accepted", offset);
+  end
+  while (!axil_bvalid) begin
+    @(negedge clk);
+    if (++waited > 4000) $fatal(1, "AXI-Lite write to 0x%03h got no response", offset);
+  end
+  repeat (hold) @(negedge clk);
+  axil_bready = 1'b1;
+  sample_point();
+  if (!axil_bvalid) fail($sformatf("BVALID of the write to 0x%03h dropped while held", offset));
+  resp = axil_bresp;
+  @(negedge clk);
+  axil_bready = 1'b0;
+  tb_reg_write(offset, int'(data), 'hF);
+endtask
+
+// A read whose response waits hold clocks after RVALID
+task automatic read_held(input int offset, input int hold, output logic [31:0] data,
+                         output logic [1:0] resp);
+  int waited = 0;
+  bit ar_fire = 1'b0;
+  @(negedge clk);
+  axil_araddr  = AxilAddrW'(offset);
+  axil_arvalid = 1'b1;
+  axil_rready  = 1'b0;
+  while (!ar_fire) begin
+    sample_point();
+    ar_fire = axil_arready;
+    @(negedge clk);
+    if (ar_fire) axil_arvalid = 1'b0;
+    if (++waited > 2000) $fatal(1, "AXI-Lite read of 0x%03h not accepted", offset);
+  end
+  while (!axil_rvalid) begin
+    @(negedge clk);
+    if (++waited > 4000) $fatal(1, "AXI-Lite read of 0x%03h got no response", offset);
+  end
+  repeat (hold) @(negedge clk);
+  axil_rready = 1'b1;
+  sample_point();
+  if (!axil_rvalid) fail($sformatf("RVALID of the read of 0x%03h dropped while held", offset));
+  data = axil_rdata;
+  resp = axil_rresp;
+  @(negedge clk);
+  axil_rready = 1'b0;
+endtask
+
+task automatic test_axil_directions(input int seed);
+  logic [31:0] tag = 32'h0000_5A5A;
+  logic [31:0] background = '0;
+  logic [31:0] data;
+  logic [1:0] resp;
+  bit held_done;
+  int reads_done = 0;
+  int writes_done = 0;
+  int id;
+  logic [31:0] scene_background;
+  load_scene("smoke", seed, 0);
+  scene_background = tb_reg_shadow('h118);
+  ready_rule_on = 1'b1;
+
+  // reads while a write response waits
+  held_done = 1'b0;
+  reads_in_hold = 0;
+  fork
+    begin
+      write_held(RegJobTag, tag, DirectionHoldClocks, resp);
+      if (resp != RespOkay) fail($sformatf("held write of JOB_TAG: response %0d", resp));
+      held_done = 1'b1;
+    end
+    begin
+      // the first read waits for the held write to be accepted
+      while (!axil_bvalid) @(negedge clk);
+      while (!held_done) begin
+        case (reads_done % 3)
+          0: expect_reg(RegId, '1, 32'h4447_5352, "ID while a write response waits");
+          1: expect_reg(RegJobTag, '1, tag, "JOB_TAG while its write response waits");
+          default: expect_reg(RegState, 32'hFFF, 0, "STATE while a write response waits");
+        endcase
+        reads_done++;
+      end
+    end
+  join
+  $display("DIRECTIONS %0d reads completed, %0d of them while the write response waited",
+           reads_done, reads_in_hold);
+  $display("COVER read completed while a write response waits: %s",
+           reads_in_hold > 0 ? "hit" : "not hit");
+  if (reads_in_hold == 0) fail("no read completed while the write response waited");
+
+  // writes while a read response waits
+  held_done = 1'b0;
+  writes_in_hold = 0;
+  fork
+    begin
+      read_held(RegJobTag, DirectionHoldClocks, data, resp);
+      if (resp != RespOkay) fail($sformatf("held read of JOB_TAG: response %0d", resp));
+      if (data != tag) fail($sformatf("held read of JOB_TAG: 0x%08h, expected 0x%08h", data, tag));
+      held_done = 1'b1;
+    end
+    begin
+      while (!axil_rvalid) @(negedge clk);
+      while (!held_done) begin
+        background = $urandom;
+        reg_write('h118, background);
+        writes_done++;
+      end
+    end
+  join
+  $display("DIRECTIONS %0d writes completed, %0d of them while the read response waited",
+           writes_done, writes_in_hold);
+  $display("COVER write completed while a read response waits: %s",
+           writes_in_hold > 0 ? "hit" : "not hit");
+  if (writes_in_hold == 0) fail("no write completed while the read response waited");
+  expect_reg('h118, '1, background, "BG_R after the writes under a held read response");
+
+  // a job staged around the held responses renders the model's image
+  reg_write(RegIrqEnable, IrqJobDone);
+  reg_write(RegJobTag, 'h6E0);
+  reg_write('h118, scene_background);
+  run_one(-1, 1, id);
 endtask

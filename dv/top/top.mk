@@ -360,6 +360,29 @@ test-top-abort-error: $(TOP_SO)
 test-top-abort-start: $(TOP_SO)
 	$(call top_sim,82,+TEST=abort_start)
 
+# ABORT WHILE A POPPED JOB LOADS
+TOP_TESTS += test-top-abort-load
+.PHONY: test-top-abort-load
+
+test-top-abort-load: $(TOP_SO)
+	$(call top_sim,84,+TEST=abort_load)
+
+# EACH REGISTER PORT DIRECTION WHILE A RESPONSE OF THE OTHER WAITS
+TOP_TESTS += test-top-axil-directions
+.PHONY: test-top-axil-directions
+
+test-top-axil-directions: $(TOP_SO)
+	$(call top_sim,85,+TEST=axil_directions)
+
+# TERMINATION WINDOW OF THE 64-LANE BUILD
+# Its window of 11 splats is shorter than the 12 splats that the first and middle tiles of the
+# scene drop.
+TOP_TESTS += test-top-term-points-lanes64
+.PHONY: test-top-term-points-lanes64
+
+test-top-term-points-lanes64: $(TOP_SO)
+	$(call top_sim,86,+TEST=termination_points +define+DGS_LANES=64)
+
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
 # cell models and the macro models, outside the test run. Both start the block from unknown
