@@ -6,6 +6,7 @@ module dgs_sorter_load
   import dgs_sorter_pkg::*;
 #(
     parameter  int unsigned SortEntries = 4096,
+    parameter  int unsigned RunGroups   = RunWords,          // groups per run, a power of 2
     localparam int unsigned BankWords   = SortEntries / 4,
     localparam int unsigned BankAddrW   = $clog2(BankWords)
 ) (
@@ -48,6 +49,8 @@ module dgs_sorter_load
   localparam int unsigned GroupIdxW = $clog2(SortEntries / 4 + 1);
   localparam int unsigned BeatIdxW = $clog2(SortEntries / 8 + 1);
   localparam int unsigned PipeStages = 3;
+  localparam int unsigned RunShift = $clog2(RunGroups);
+  localparam int unsigned MergeStages = RunShift;
 
   // TILE START AND REGION CHOICE
   logic busy_q, busy_d;
@@ -65,11 +68,11 @@ module dgs_sorter_load
   logic place_ready;
 
   // Lists of more than sixteen runs are padded to whole pairs of every pass
-  assign raw_runs = 7'((tile_i.count + ListCountW'(RunKeys - 1)) >> 6);
+  assign raw_runs = 7'((tile_i.count + ListCountW'(4 * RunGroups - 1)) >> (RunShift + 2));
   assign passes = (raw_runs > 7'd32) ? 2'd2 : (raw_runs > 7'd16) ? 2'd1 : 2'd0;
   assign padded_runs = (passes == 2'd2) ? ((raw_runs + 7'd3) & ~7'd3) :
       (passes == 2'd1) ? ((raw_runs + 7'd1) & ~7'd1) : raw_runs;
-  assign groups = GroupIdxW'({padded_runs, 4'b0});
+  assign groups = GroupIdxW'(padded_runs) << RunShift;
   assign whole_bank = (tile_i.count > ListCountW'(RegionKeys));
 
   // Region r sits in bank r[0] and half r[1], and a list with passes takes both banks
@@ -210,7 +213,7 @@ module dgs_sorter_load
   group_t pipe_group[PipeStages+1];
   logic [PipeStages-1:0] pipe_valid_q;
   group_t pipe_q[PipeStages];
-  logic stage_ready[5];
+  logic stage_ready[MergeStages+1];
 
   assign pipe_valid[0] = emit;
   assign pipe_group[0] = group;
@@ -255,14 +258,14 @@ module dgs_sorter_load
 
   assign pipe_ready_v[PipeStages] = stage_ready[0];
 
-  // STREAMING MERGES, runs of 4 to runs of 64
-  logic   stage_valid[5];
-  group_t stage_group[5];
+  // STREAMING MERGES, runs of 4 to runs of 4 * RunGroups
+  logic   stage_valid[MergeStages+1];
+  group_t stage_group[MergeStages+1];
 
   assign stage_valid[0] = pipe_valid[PipeStages];
   assign stage_group[0] = pipe_group[PipeStages];
 
-  for (genvar m = 0; m < 4; m++) begin : g_merge
+  for (genvar m = 0; m < MergeStages; m++) begin : g_merge
     dgs_sorter_merge4 #(
         .Groups(1 << m)
     ) u_merge (
@@ -304,19 +307,19 @@ module dgs_sorter_load
   );
 
   assign last_write = (written_q == GroupIdxW'(head.groups) - 1'b1);
-  assign load_write = place_valid && (written_q != GroupIdxW'(head.groups)) && stage_valid[4] &&
-      (!last_write || (head.passes != '0) || done_ready_i);
-  assign stage_ready[4] = load_write && write_grant_i;
+  assign load_write = place_valid && (written_q != GroupIdxW'(head.groups)) &&
+      stage_valid[MergeStages] && (!last_write || (head.passes != '0) || done_ready_i);
+  assign stage_ready[MergeStages] = load_write && write_grant_i;
 
   assign write_valid_o = load_write || pass_write_valid;
   assign load_addr = BankAddrW'(head.base) + BankAddrW'(written_q);
   assign write_bank_o = load_write ? head.load_bank : pass_write_bank;
   assign write_addr_o = load_write ? load_addr : pass_write_addr;
-  assign write_data_o = load_write ? stage_group[4] : pass_write_data;
+  assign write_data_o = load_write ? stage_group[MergeStages] : pass_write_data;
 
   assign done_o = head;
   assign done_valid_o = place_valid && ((head.groups == '0) || sorted_q ||
-      (stage_ready[4] && last_write && (head.passes == '0)));
+      (stage_ready[MergeStages] && last_write && (head.passes == '0)));
   assign place_pop = done_valid_o && done_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,7 +330,7 @@ module dgs_sorter_load
       written_q <= '0;
       sorted_q  <= 1'b0;
     end else begin
-      if (stage_ready[4]) begin
+      if (stage_ready[MergeStages]) begin
         written_q <= written_q + 1'b1;
       end
       if (pass_done) begin
@@ -338,12 +341,13 @@ module dgs_sorter_load
 
   // MERGE PASSES
   dgs_sorter_pass #(
-      .SortEntries(SortEntries)
+      .SortEntries(SortEntries),
+      .RunGroups  (RunGroups)
   ) u_pass (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
-      .start_i      (stage_ready[4] && last_write && (head.passes != '0)),
+      .start_i      (stage_ready[MergeStages] && last_write && (head.passes != '0)),
       .bank_i       (head.load_bank),
       .base_i       (head.base),
       .groups_i     (head.groups),
@@ -376,6 +380,12 @@ module dgs_sorter_load
   `DGS_ASSERT_NEVER(beat_without_tile, beat_valid_i && beat_ready_o && !busy_q, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(list_too_long, tile_valid_i && (tile_i.count > ListCountW'(SortEntries)),
                     clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(stray_group, stage_valid[4] && !place_valid && !clear_i, clk_i, rst_ni)
+  if ((RunGroups < 2) || (RunGroups > RunWords) || ((1 << RunShift) != RunGroups) ||
+      (SortEntries > 16 * RunGroups * MergeWays)) begin : g_run_check
+    $error("dgs_sorter_load: RunGroups does not suit SortEntries");
+  end
+
+  `DGS_ASSERT_NEVER(stray_group, stage_valid[MergeStages] && !place_valid && !clear_i, clk_i,
+                    rst_ni)
 
 endmodule

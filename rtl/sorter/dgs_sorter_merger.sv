@@ -6,6 +6,7 @@ module dgs_sorter_merger
   import dgs_sorter_pkg::*;
 #(
     parameter  int unsigned SortEntries = 4096,
+    parameter  int unsigned RunGroups   = RunWords,                 // groups per loaded run
     localparam int unsigned BankAddrW   = $clog2(SortEntries / 4),
     localparam int unsigned LeafW       = $clog2(MergeWays)
 ) (
@@ -55,6 +56,7 @@ module dgs_sorter_merger
 
   localparam int unsigned Leaves = MergeWays;
   localparam int unsigned GroupW = 4 * KeyW;
+  localparam int unsigned RunShift = $clog2(RunGroups);
 
   typedef enum logic [1:0] {
     MgIdle,
@@ -140,8 +142,8 @@ module dgs_sorter_merger
       cur_d.to_runs = tile_i.info.chunk;
       cur_d.count = LongCountW'(tile_i.info.count);
       cur_d.runs = tile_i.runs;
-      cur_d.run_words = LeafWordsW'(RunWords) << tile_i.passes;
-      cur_d.last_words = LeafWordsW'(RunWords) << tile_i.passes;
+      cur_d.run_words = LeafWordsW'(RunGroups) << tile_i.passes;
+      cur_d.last_words = LeafWordsW'(RunGroups) << tile_i.passes;
       cur_d.regions = tile_i.regions;
       cur_d.bank = tile_i.bank;
       cur_d.base = tile_i.base;
@@ -227,7 +229,7 @@ module dgs_sorter_merger
   assign read_valid_o = tree_on && pick_valid;
   assign read_leaf_o = pick;
   assign read_bank_o = cur_q.bank;
-  assign read_addr_o  = BankAddrW'(cur_q.base) + (BankAddrW'({pick, 4'b0}) << cur_q.passes) +
+  assign read_addr_o  = BankAddrW'(cur_q.base) + ((BankAddrW'(pick) << RunShift) << cur_q.passes) +
       BankAddrW'(cur_q.run_words - words_left_q[pick]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,7 +415,7 @@ module dgs_sorter_merger
   `DGS_ASSERT_NEVER(item_is_pad, s_pop[1] && (s_key[1] == PadKey), clk_i, rst_ni)
   `DGS_ASSERT(
       runs_cover_count,
-      (tree_on && !cur_q.from_memory) |-> ((LongCountW'(cur_q.runs) << (6 + cur_q.passes)) >= cur_q.count),
+      (tree_on && !cur_q.from_memory) |-> ((LongCountW'(cur_q.runs) << (RunShift + 2 + 32'(cur_q.passes))) >= cur_q.count),
       clk_i, rst_ni)
   `DGS_ASSERT(
       words_cover_count,

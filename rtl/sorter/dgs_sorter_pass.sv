@@ -6,6 +6,7 @@ module dgs_sorter_pass
   import dgs_sorter_pkg::*;
 #(
     parameter  int unsigned SortEntries = 4096,
+    parameter  int unsigned RunGroups   = RunWords,
     localparam int unsigned BankAddrW   = $clog2(SortEntries / 4)
 ) (
     input  logic                      clk_i,
@@ -13,7 +14,7 @@ module dgs_sorter_pass
     input  logic                      clear_i,
     // one tile at a time
     input  logic                      start_i,
-    input  logic                      bank_i,         // bank that holds the runs of 64
+    input  logic                      bank_i,         // bank that holds the loaded runs
     input  logic   [ScratchAddrW-1:0] base_i,
     input  logic   [ GroupCountW-1:0] groups_i,
     input  logic   [             1:0] passes_i,
@@ -34,7 +35,7 @@ module dgs_sorter_pass
 );
 
   localparam int unsigned SideDepth = 4;
-  localparam int unsigned MaxRunGroups = RunWords << 2;  // also the run length after the last pass
+  localparam int unsigned MaxRunGroups = RunGroups << 2;  // also the run length after the last pass
   localparam int unsigned RunCntW = $clog2(MaxRunGroups + 1);
 
   logic active_q, src_q;
@@ -44,7 +45,7 @@ module dgs_sorter_pass
   logic [RunCntW-1:0] run_groups, a_read_q, b_read_q;
   logic reads_done_q;
 
-  assign run_groups = RunCntW'(RunWords) << pass_q;
+  assign run_groups = RunCntW'(RunGroups) << pass_q;
 
   // SIDE BUFFERS, refilled from the source bank, key j of a word to lane j
   logic [1:0][3:0] side_valid, side_pop;
