@@ -631,6 +631,22 @@ asserted in the first clock of every trace.
        once, reads only in the run's words of the tile's bank, and the
        tile's regions freed at its end
      - bmc depth 17
+   * - ``sorter_path``
+     - ``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger``
+       on one scratch of 32 sort entries with runs of 2 groups
+       (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up
+       to two runs and four groups, key values 0 to 15
+     - every write inside the tile's runs in its load bank, only key or pad
+       values written, the descriptor's count, runs and region, stream
+       reads only of words the loader wrote for the tile in its bank, then
+       TokStart, exactly the tile's count of items and TokEnd, items
+       strictly increasing, no pad key among them, a watched key delivered
+       exactly once, and the tile's regions freed once at its end
+     - bmc depth 20
+   * - ``sorter_path_full_rate``
+     - as ``sorter_path``, with every offer, grant and ready given at once
+     - as ``sorter_path``
+     - bmc depth 26
 
 The environment of each harness is its assumptions:
 
@@ -703,6 +719,19 @@ The environment of each harness is its assumptions:
   the run's word one clock after each grant, with distinct keys in
   increasing order and pad keys after the count. No term, clear or memory
   job is driven. Every register starts at zero.
+- ``sorter_path``: reset only in the first clock. The tile and each of
+  its beats are offered at a time the solver picks and held until taken,
+  with distinct keys up to the count and free values in the lanes past it.
+  The free regions are constant and chosen by the solver. The harness
+  holds both scratch banks. A stream read takes its bank ahead of a
+  scratch write, as the bank ports of ``dgs_sorter`` do, and read grants,
+  write grants on a free bank and the stream's ready are otherwise at
+  random. A bank that was not read in the clock before returns pad keys.
+  No term, clear or memory job is driven. Every register starts at zero.
+- ``sorter_path_full_rate``: as ``sorter_path``, but the tile, its beats,
+  every scratch write and read and the stream's ready are given in every
+  clock (``Stalls`` set to 0). This is the fastest trace of the harness,
+  so a tile reaches its end at the smallest depth.
 - ``sorter_run_writer``: one run descriptor at a time, keys numbered in
   order, write responses only for bursts already sent, no flush and no job
   start. Every register and the beat ring start at zero, as in the merger
@@ -714,9 +743,11 @@ pair of two-group runs merged out (``sorter_merge_core``), the end of a job
 of two runs (``sorter_merger``), a run of five or more keys written out
 (``sorter_run_writer``), a group of four keys written to the scratch
 (``sorter_load``), the end of a scratch tile of four keys
-(``sorter_scratch_merge``), an ID issued again after its last beat and a
-beat of a later request filled while an earlier request of the client is
-open (``mem_rd``), and the watched key's slot evicted, and a band-end flush
+(``sorter_scratch_merge``), the end of a tile of nine keys in two runs
+(``sorter_path``, to depth 37 for both of its proofs, deeper than
+either), an ID issued again after its last beat and a beat of a later
+request filled while an earlier request of the client is open
+(``mem_rd``), and the watched key's slot evicted, and a band-end flush
 started with the key still queued (``binner_wcb``, on the own-block harness),
 the end of a band of one and of three keys with the watched key written
 (``binner_wcb_band_end``), a slot allocated again after its response and a
@@ -758,32 +789,65 @@ at step 8 too, so it runs to depth 9. A burst of 8 or 16 beats is not sent
 whole within that depth, so the response checks apply to bursts of up to
 four beats, while the AW and W checks apply to every beat sent.
 
-The scratch path is proved in two parts that do not fully meet.
-``sorter_load`` proves the first group that the loader writes for a tile of
-up to four keys: sorted, every key once and pad keys after them.
-``sorter_scratch_merge`` assumes a whole run of that form, with distinct
-keys as the (depth, index) keys of a tile are, and proves the stream. The
-pad groups after the first are assumed by the merger proof but not proved
-of the loader, and the scratch arbitration of ``dgs_sorter`` between the
-two is in neither proof.
+The scratch path has one harness, ``sorter_path``, from the loader's tile
+and list beats through the scratch banks to the merger's stream. The
+loader, the pass unit and the merger take the run length in groups as the
+``RunGroups`` parameter. It defaults to 16 groups of four keys, the run of
+64 keys of every build, and the harness sets it to 2, so that the loader
+has one streaming merge stage and a run holds 8 keys. With 32 sort entries
+a tile of 9 keys takes two beats and two runs of two groups, the last
+group holding pad keys only, and the merger reads the runs from two
+leaves.
 
-A single proof from the loader's input to the merger's output, at a small
-scratch size and with tiles of more than one group and more than one run,
-was not closed, and no joined harness was run. The loader writes a whole
-run of 16 groups for every tile, so even a tile of one key is handed to the
-merger at step 49 at the earliest, as the ``sorter_load`` cover run found.
-A tile of two runs has at least 65 keys in 32 groups. Its first group is
-written at step 34 at the earliest and then one group per clock, so it is
-handed over after step 65, and its 65 or more items leave the merger one
-per clock, which puts its TokEnd beyond step 130. The loader alone did not
-finish bounded runs to depth 52, so a bounded proof of the joined path is
-out of reach of the CI budget. No unbounded proof of the loader's merge
-network was attempted. In simulation, ``test-sorter`` checks
-the joined path instead: ``dgs_sorter_path_props``, bound into
-``dgs_sorter``, keeps a sorted copy of the keys of every tile that fits the
-scratch, taken from the list beats, and requires every item of the tile's
-stream to equal the next key of that copy and TokEnd to come after the
-full count unless a term dropped the tile.
+The joined proof is not closed within the CI budget. A tile of 9 keys in
+two runs first ends at step 36, which the cover run reaches (it starts its
+checks at step 34 with ``skip``, because the steps before cost solver time
+only). A bounded proof to depth 37 would take the TokEnd check for every
+count of the harness, but its cost grows steeply. At full rate the solver
+needed 112 s to reach step 26, 224 s to step 27 and 592 s to step 28,
+after which the run was stopped. A run that checked steps 28 to 37 only
+(``skip``) was stopped after 6 minutes on step 28. The CI therefore runs
+two shorter proofs:
+
+- ``sorter_path`` to depth 20, with stalls. The write, descriptor and read
+  checks apply to every step, and the loader hands a tile of one run to
+  the merger within that depth, but no tile reaches its stream end.
+- ``sorter_path_full_rate`` to depth 26, without stalls. A tile of one key
+  ends at step 24 and a tile of four keys at step 27 (cover runs of this
+  harness), so the TokEnd, count and watched-key checks apply to tiles of
+  fewer than four keys. A tile of two runs does not end within the depth.
+
+A ``make formal`` run of the three files, three at a time on a loaded
+machine, took 373 s for ``sorter_path``, 299 s for
+``sorter_path_full_rate`` and 378 s for ``sorter_path_reach``. They are
+not yet part of the ``.ci/run`` results below.
+
+The order and exactly-once checks of a tile of more than one run are
+therefore shown reachable but not proved. The other limits of the harness
+are these:
+
+- One tile at a time, so a second tile in the same bank and the reuse of
+  freed regions are not covered.
+- A merge pass needs more than 16 runs, so ``dgs_sorter_pass`` is
+  instantiated but never started.
+- The bank ports are the harness's own copy of the sorter's rule, not the
+  RTL of ``dgs_sorter``. The other merger's reads appear only as refused
+  grants.
+- The shipped builds run runs of 16 groups, whose first hand-off comes at
+  step 49 (``sorter_load`` cover run). ``sorter_load`` and
+  ``sorter_scratch_merge`` cover the loader and the merger at that run
+  length, in two parts that do not fully meet: the pad groups after the
+  first are assumed by the merger proof but not proved of the loader.
+
+In simulation, ``test-sorter`` checks the joined path at the shipped run
+length: ``dgs_sorter_path_props``, bound into ``dgs_sorter``, keeps a
+sorted copy of the keys of every tile that fits the scratch, taken from
+the list beats, and requires every item of the tile's stream to equal the
+next key of that copy and TokEnd to come after the full count unless a
+term dropped the tile. These are the order and exactly-once checks of
+``sorter_path`` as concurrent assertions. The harness's write,
+descriptor, read and region checks have no concurrent form in the unit
+test.
 
 Per-client order across IDs is also proved in two parts:
 ``mem_rd`` proves that each beat fills the slot reserved for it, which is
