@@ -255,7 +255,7 @@ module sorter_path_formal
     if (write_grant) ram_q[write_bank][write_addr] <= word_in;
   end
 
-  // A bank not read in the last clock returns pad keys, which keeps the solver off the high key bits
+  // Banks not read in the clock before return pad keys
   always_comb begin
     bank_data = '1;
     if (read_q) begin
