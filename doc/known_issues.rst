@@ -65,24 +65,45 @@ Not built or not run
   (``make synth-raster_lane64``) misses setup on its netlist by 22.9 ps from
   ``alpha_cap_i`` with the 600 ps port budget. The synthesis estimates, with
   buffers, pass (+31 ps and +11 ps).
-- Formal proofs of terminations, the spill unit and the merge passes, of
-  scratch tiles of more than one run, of the memory port's write side and of
-  the grant bound while eligibility changes. The scratch path is proved in two
-  parts that do not fully meet: ``sorter_load`` covers the loader's first
-  group of a tile of up to four keys, while ``sorter_scratch_merge`` assumes
-  the whole run, pad groups included. Both stop at four keys. Per-client
-  order across IDs rests on two proofs as well (``mem_rd`` and ``mem_rob``).
+- Formal proofs of terminations, the spill unit and the merge passes, and
+  of the read side's grant bound while eligibility changes. The scratch path
+  has one joined proof (``sorter_path``) from the loader's input to the
+  merger's output at runs of 2 groups (``RunGroups``), one tile at a time.
+  Its cover run reaches the end of a tile of two runs at step 36, but the
+  proofs that fit the CI time stop at depths 20 and 26, so the order, count
+  and exactly-once checks at the tile's end are proved only for tiles of one
+  run with fewer than four keys. At the shipped run length of 16 groups the
+  loader and the merger are still proved in two parts that do not fully
+  meet (``sorter_load``, ``sorter_scratch_merge``). In simulation
+  ``test-sorter`` checks the joined path at every size
+  (``dgs_sorter_path_props``). Per-client read order across IDs rests on two
+  proofs (``mem_rd`` and ``mem_rob``). The write side (``mem_wr``) is
+  proved to depth 9, where only bursts of up to four beats get their
+  response, and its grant bound (``mem_wr_grant``) only for weights of 0 to
+  3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
+  a band of one tile only, and a band of two tiles reaches no band end
+  within a cover run of depth 24.
 - ``.ci/run`` took 2,417 s (40 minutes) on a clean clone of commit 4eff040,
   above the half hour aimed at. ``make coverage`` sets the time: its
   top-level Verilator build runs beside ``make test`` and ends after about 30
   minutes, and its two longest runs (``top-throughput`` and
   ``top-spill-term-passes``) follow. No run has been shortened yet.
-- Three functional cover points are not hit (``make coverage``): a list
-  that needs two spill passes (only ``test-top-one-tile-all`` has one, and
-  it runs for 41 minutes), ABORT in the two clocks in which a job loads, and
-  status INTERNAL, which ``cov-run-top-internal`` posts but which the cover
-  point as written does not count. ``dv/coverage/exclusions.txt`` gives the
-  reasons.
+- The top-level cover point of a list that needs two spill passes is not
+  hit by ``make coverage``, because only ``test-top-one-tile-all`` (41
+  minutes) has such a list at the top level. The sorter testbench reaches two
+  spill passes at 128 sort entries (``make test-sorter-two-pass`` and its
+  coverage run, which counts the unit's own cover point twice), but the
+  coverage report reads only the top-level points, so the top-level point
+  stays in ``dv/coverage/exclusions.txt``.
+- An ABORT after a SUBMIT can meet only the second of the two clocks in
+  which a popped job loads, because the sequencer pops one clock after the
+  SUBMIT's register write and the earliest following ABORT lands three
+  clocks after that write. ``test-top-abort-load`` sweeps the ABORT over 13
+  delays and reaches that clock at two of them.
+- The sorter does not run below 128 sort entries. At 64 entries the list
+  beat count is 4 bits wide, a 16-beat burst is compared with 0, and the list
+  read of a chunk never ends (cycle watchdog of ``tb_sorter`` with
+  ``SortEntries=64``). The builds run 1,024 to 4,096 entries.
 - ``make coverage`` does not build the raster testbench, whose 256, 128 and
   64-lane arrays were still verilating after 17 minutes with 2.3 GB. The
   raster is counted at 64 lanes through the top level, and the five group
@@ -94,13 +115,13 @@ Not built or not run
 Weaknesses
 ----------
 
-- A terminated tile drops its list several splats late. In
-  ``test-top-term-points`` (scene seed 1) the model ends three tiles and
-  skips 24 of 95 pairs, and the design counts 1 terminated tile and skips 8.
-  Alone, the tile that is done at its first splat still evaluates 8 of the
-  12 splats behind it (variant 1 of the ``termination_points`` scene, run as
-  a plain scene test). The output is unchanged, because done pixels take no
-  splats, so only the time of such tiles is lost.
+- A terminated tile still evaluates up to 1 + 40 x Lanes/256 splats after
+  the one that terminated its last pixel (41 at 256 lanes), as the interface
+  note states. The window is the 39-clock path from the array's intake to
+  the termination check and 3 clocks of done-flag reduction. It was not
+  shortened. The output is unchanged and only time is lost.
+  ``test-top-term-points`` checks the window through PERF_PAIRS of the whole
+  job, so its variant 0 is checked as a sum over three tiles.
 
 - Netlist timing without buffering fails on nets that fan out to many macro
   pins (the sorter's prefetch ring address, the binner's write masks and
@@ -137,11 +158,6 @@ Weaknesses
   the RTL taken as any value (``make pnr-ctrl``), because the reference holds
   x for reads past the end of the status FIFO (9 entries) and of the queue's
   submit entry. With x kept free the check gave no answer in 1,800 s.
-- After reset the netlist drives ``m_axi_wlast_o`` unknown while
-  ``m_axi_wvalid_o`` is low, because the flag comes from the storage of a
-  write-beat FIFO that is not reset (``make test-gl-reset-x``). The port
-  gives it no meaning then, but a checker at the port that flags unknown
-  values on every pin would report it.
 - The RAM wrappers give the same result whatever a register file returns on
   a read of the row being written and whatever a single-port RAM's read data
   does during a write (``make test-ram`` runs old, new and unknown data). They
@@ -186,29 +202,33 @@ Weaknesses
 - The TILING register resets to a run-ahead cap of 192, while the
   specification's measured scene uses 320, which covers the fill latency of
   that scene with margin.
-- The specification does not say whether ABORT counts as an error that stops
-  new work (``test-top-abort-blend`` sees four plane bursts written after
-  the abort point), what STAT_KEYS holds for an aborted job, how soon a
-  terminated tile drops the rest of its list, or whether one AXI4-Lite
-  direction may hold its ready low while the other's response waits. The
-  tests report these and do not check them.
+- The stop rule of the interface note bounds the number of memory
+  handshakes after a stop point (7 AR and 6 AW), not their time. A request
+  held in the memory port went out 39 clocks after the stop point of a fetch
+  read error (``test-top-mem-error``, seed 5) and, in an earlier testbench
+  build, 140 clocks after an ABORT's response, so a stopped job's drain is
+  bounded only by the testbench's watchdog.
+- In the Verilator build ``$assertcontrol`` ignores its scope, so every
+  assertion of the top-level model is off from the record rewrite of
+  ``cov-run-top-internal`` and ``cov-run-top-internal-more`` until the job
+  posts. In the simulator of ``make test`` only ``count_check`` is off.
 - The specification gives no legal way to reach status INTERNAL, since both
   binner passes compute coverage in one block and software must leave the
   record arrays alone while a job runs. It does not say which count is
-  compared (per tile, per band or per job), what STAT_KEYS holds for such a
-  job, or where pass two may write keys beyond the counts of pass one.
-  ``test-top-internal`` and ``test-top-internal-more`` rewrite the 2D
-  records of view 1 between the passes, take keys away and add them, and
-  check only the status, the drain, the counters of pass one and that no
-  byte outside the job's objects is written. The binner's assertion
+  compared (per tile, per band or per job), or where pass two may write keys
+  beyond the counts of pass one. ``test-top-internal`` and
+  ``test-top-internal-more`` rewrite the 2D records of view 1 between the
+  passes, take keys away and add them, and check the status, the drain, the
+  counters of pass one, that STAT_KEYS equals PERF_KEYS and lies below the
+  rendered job's keys, and that no byte outside the job's objects is
+  written. The binner's assertion
   ``count_check`` fires on these jobs and is turned off for them.
 - The ports do not show when the design detects an error, so the rule that
   the first error detected sets the code is checked only with an ABORT
   written 16 clocks after the error response was taken
-  (``test-top-abort-error``). Whether an ABORT of ``test-top-abort-start``
-  meets the job in the clocks in which it loads cannot be seen either. On
-  its seed, two of its eight aborts were accepted before the job's first
-  memory access.
+  (``test-top-abort-error``). A job that an ABORT meets before it starts
+  leaves the counters unchanged, which ``test-top-abort-load`` sees at 2 of
+  its 13 delays. ``test-top-abort-start`` has none on its seed.
 - Only the wide job of ``test-binner`` (1440 pixels) reaches the third slot
   of a binner counter word and the last fill-state column. No top-level test
   does.
@@ -244,8 +264,9 @@ Weaknesses
   test of the suite renders FP16 output at that dilation.
 - The formal proofs run at small sizes, and those of the combining buffer,
   the read side, the reorder buffer, the merge core, the loader, the merger
-  and the run writer are bounded (depths 10 to 35). Within depth 13 the
-  combining buffer writes no key out, so its band-end check is not reached.
+  and the run writer are bounded (depths 9 to 37). The combining buffer's
+  band end is reached only in ``binner_wcb_band_end``, on a band of one
+  tile, at depth 19.
   The bounded proofs other than the reorder buffer's start every register
   and RAM word at zero (the merge core proof its data registers), so a fault
   that reads a word before it was written is outside them. ``mem_rd`` runs
