@@ -70,14 +70,14 @@ known-issues list of the README.
      - medium
      - Nine entries, and a submit is accepted only while queued, running and
        unread number fewer than nine.
-     - ``test-ctrl`` and ``test-top-queue-full``: a full queue, a refused submit and nine ABORTED words after an abort.
+     - ``test-ctrl`` and ``test-top-queue-full``: a full queue, a refused submit and nine ABORTED words after an abort. ``test-top-abort-load`` aborts a popped job at 13 delays after its SUBMIT, and the abort-phase tests check the stop rule of the interface note (at most 7 AR and 6 AW handshakes after the stop point) and the counters of each stopped job.
    * - R9
      - SLVERR on a record read-back gave garbage keys and status INTERNAL, and
        on a splat-fetch read it installed a valid cache line.
      - medium
      - Error beats are marked and dropped by every client, and the count
        check is off after a memory error.
-     - ``test-mem`` error phases, the pass-two read error of ``test-binner``, and ``test-top-mem-error`` with errors on all five clients and a clean job after.
+     - ``test-mem`` error phases, the pass-two read error of ``test-binner``, and ``test-top-mem-error`` with errors on all five clients and a clean job after. ``test-top-mem-error`` and ``test-top-spill-mem-error`` also check the stop rule from the fourth clock after the failing response.
    * - R10
      - A 256-byte combining slot at list offset 0xF40 and a 128-byte FP16 row
        at 0xFC0 crossed a 4 KB boundary.
@@ -119,7 +119,7 @@ known-issues list of the README.
        about 4.8 ns against 2.08 ns.
      - high
      - A tree of 15 two-input merge nodes with small FIFOs.
-     - ``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``) and on a scratch tile of one run of up to 4 keys to depth 17 (``sorter_scratch_merge``).
+     - ``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``) and on a scratch tile of one run of up to 4 keys to depth 17 (``sorter_scratch_merge``). ``sorter_path`` joins the loader and the merger at runs of 2 groups, proved to depths 20 and 26 (tiles of one run with fewer than four keys reach their end), and its cover run reaches the end of a two-run tile at step 36.
    * - S1
      - A 45-degree needle with variances 90,000 and 0.5 px^2 has a conic of
        1.0000056, -0.9999944, 1.0000056. With 16-bit significands it becomes
