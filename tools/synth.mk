@@ -53,3 +53,12 @@ comma := ,
 space := $(subst ,, )
 
 SYN_TOOL_COMMANDS = gatesyn laypnr eqcheck
+
+# $(call model_run,TOP,NETLIST,SDC,OUT): Liberty models of a netlist, OUT_slow.lib and OUT_fast.lib
+model_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" STA_TOP=$(1) STA_NETLIST=$(2) \
+  STA_SDC=$(3) STA_MODEL=$(4) laypnr -no_init -no_splash -threads $(SYN_THREADS) -exit syn/sta.tcl \
+  > $(4).log 2>&1 && [ -s $(4)_slow.lib ] && [ -s $(4)_fast.lib ]
+
+# $(call syn_slack,OUTDIR): the setup slack of the layout estimate in OUTDIR/summary.txt, in ps
+syn_slack = sed -n -e 's/.* is met with \([0-9.]*\) ps to spare.*/\1/p' \
+  -e 's/.* is missed by \([0-9.]*\) ps.*/-\1/p' $(1)/summary.txt | head -n 1
