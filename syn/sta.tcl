@@ -85,6 +85,18 @@ read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
+# TIMING MODEL
+# The arcs leave out the delays that the constraints give the ports, so the
+# block that holds the cell times them with its own drivers and loads.
+if {[info exists ::env(STA_MODEL)]} {
+  set top $::env(STA_TOP)
+  foreach corner {slow fast} {
+    write_timing_model -corner $corner -cell_name $top -library_name ${top}_$corner \
+      $::env(STA_MODEL)_$corner.lib
+  }
+  return
+}
+
 set outdir $::env(STA_OUTDIR)
 report_checks -corner slow -path_delay max -group_path_count 5 > $outdir/sta_setup_slow.txt
 report_checks -corner fast -path_delay min -group_path_count 5 > $outdir/sta_hold_fast.txt

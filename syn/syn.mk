@@ -124,8 +124,28 @@ $(eval $(call syn_unit,tile_writer,dgs_tile_writer,writer raster,,))
 SYN_ALL_FOLDERS := ctrl mem front binner sorter splat raster writer top
 $(eval $(call syn_unit,top,dgs_top,$(SYN_ALL_FOLDERS),,))
 
-# Whole block with black-box lanes, which are timed alone (synth-raster_lane)
+# Whole block with the lanes as cells of a timing model of synth-raster_lane
 $(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,dgs_raster_lane))
+
+# LANE MODEL
+# The model is written from the lane netlist, timed with ideal clocks and no
+# wires, and holds the arcs and checks of the lane's ports at both corners.
+# The library cell takes the place of the black box, so the block is timed
+# across the lane boundary. The cell ignores the Lanes parameter, which is why
+# the model serves the default build of 256 lanes only.
+SYN_LANE_MODEL := $(SYN_DIR)/raster_lane/model
+.PHONY: synth-raster_lane_model
+synth-raster_lane_model:
+	@test -s $(SYN_DIR)/raster_lane/netlist.v || \
+	  { echo "synth-raster_lane_model: no lane netlist, run make synth-raster_lane"; exit 1; }
+	@if $(call model_run,dgs_raster_lane,$(SYN_DIR)/raster_lane/netlist.v,$(SYN_SDC),$(SYN_LANE_MODEL)); then \
+	  echo "synth-raster_lane_model: $(SYN_LANE_MODEL)_slow.lib, $(SYN_LANE_MODEL)_fast.lib"; \
+	else \
+	  echo "synth-raster_lane_model: failed, see $(SYN_LANE_MODEL).log"; exit 1; \
+	fi
+
+synth-top_shell sta-top_shell: SYN_SLOW_LIBS += $(SYN_LANE_MODEL)_slow.lib
+synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_LANE_MODEL)_fast.lib
 
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
@@ -157,6 +177,16 @@ synth-top_gl-join:
 .PHONY: synth-units synth
 synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-raster64,$(SYN_UNITS))
 
-synth: synth-top
+# The default build at 256 lanes in one figure: the lane alone and the block
+# around the lane model, which holds every path across the lane boundary
+synth:
+	@$(MAKE) --no-print-directory synth-raster_lane
+	@$(MAKE) --no-print-directory synth-raster_lane_model
+	@$(MAKE) --no-print-directory synth-top_shell
+	@block=$$($(call syn_slack,$(SYN_DIR)/top_shell)); lane=$$($(call syn_slack,$(SYN_DIR)/raster_lane)); \
+	if [ -z "$$block" ] || [ -z "$$lane" ]; then echo "synth: no setup estimate in a summary"; exit 1; fi; \
+	worst=$$(printf '%s\n%s\n' "$$block" "$$lane" | sort -g | head -n 1); \
+	echo "synth: default build, 256 lanes, worst setup slack $$worst ps by the layout estimate" \
+	  "(block with lane models $$block ps, lane alone $$lane ps)"
 
 include syn/pnr.mk
