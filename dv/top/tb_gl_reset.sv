@@ -4,7 +4,7 @@ module tb_gl_reset;
 
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned CheckCycles = 200;
-  localparam int unsigned Controls = 13;
+  localparam int unsigned Controls = 14;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -120,6 +120,7 @@ module tb_gl_reset;
       "s_axil_rresp_o",
       "m_axi_awvalid_o",
       "m_axi_wvalid_o",
+      "m_axi_wlast_o",
       "m_axi_bready_o",
       "m_axi_arvalid_o",
       "m_axi_rready_o",
@@ -137,6 +138,7 @@ module tb_gl_reset;
     ^axil_rresp,
     axi_awvalid,
     axi_wvalid,
+    axi_wlast,
     axi_bready,
     axi_arvalid,
     axi_rready,
@@ -148,10 +150,8 @@ module tb_gl_reset;
   assign data = {axil_rdata, axi_awaddr, axi_araddr, axi_wdata};
 
   // CHECK
-  // The last flag is payload of the write channel, so it is checked only where it is valid
   int errors = 0;
   int unknown_in_reset = 0;
-  int unknown_last = 0;
 
   initial begin : main
     repeat (ResetCycles) @(negedge clk);
@@ -169,19 +169,10 @@ module tb_gl_reset;
           if (errors <= 20) $error("clock %0d after reset: %s is unknown", cycle + 1, names[i]);
         end
       end
-      if ($isunknown(axi_wlast)) begin
-        unknown_last++;
-        if (axi_wvalid) begin
-          errors++;
-          $error("clock %0d after reset: m_axi_wlast_o is unknown with m_axi_wvalid_o", cycle + 1);
-        end
-      end
     end
 
     $display("%0d control outputs unknown at the end of reset, %0d unknown data bits after it",
              unknown_in_reset, $countbits(data, 1'bx, 1'bz));
-    $display("m_axi_wlast_o unknown with m_axi_wvalid_o low in %0d of %0d clocks", unknown_last,
-             CheckCycles);
     if (errors != 0) $fatal(1, "TEST gl_reset: FAIL, %0d unknown control samples", errors);
     $display("TEST gl_reset: PASS, %0d control outputs known for %0d clocks after reset", Controls,
              CheckCycles);
