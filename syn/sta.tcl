@@ -101,6 +101,122 @@ set outdir $::env(STA_OUTDIR)
 report_checks -corner slow -path_delay max -group_path_count 5 > $outdir/sta_setup_slow.txt
 report_checks -corner fast -path_delay min -group_path_count 5 > $outdir/sta_hold_fast.txt
 
+# REGISTERED UNIT PORTS
+# The unit runs give these ports 250 ps (reg_max of the constraints) in place
+# of the 600 ps port budget. Here the paths behind each are timed inside the
+# block. Only registers and macros keep the names of their units in the flat
+# netlist, so the port is placed by the cells: an input after the source
+# register and the buffers and inverters that follow it, and an output before
+# the buffers, the inverters and one enable cell in front of the capture
+# register. The figure is the arrival at that pin for an input, and for an
+# output the time from that pin to the clock edge, uncertainty left out. The
+# netlist has no wires and no buffer trees yet, so both miss the tree that
+# carries the signal across the block.
+proc is_buffer {pin} {
+  set cell [get_property [$pin instance] ref_name]
+  return [expr {[string match BUF* $cell] || [string match INV* $cell] || [string match HB* $cell]}]
+}
+
+# The pin that stands for the unit port on a path, from its pins in order
+proc port_pin {pins direction} {
+  if {$direction eq "in"} {
+    # The register's clock and output pins come first, then an input and an output pin of each cell
+    set index 3
+    while {$index + 1 < [llength $pins] && [is_buffer [lindex $pins $index]]} {
+      incr index 2
+    }
+    return [lindex $pins $index]
+  }
+  set index [expr {[llength $pins] - 3}]
+  while {$index > 1 && [is_buffer [lindex $pins $index]]} {
+    incr index -2
+  }
+  if {$index > 1} {
+    incr index -2
+  }
+  return [lindex $pins [expr {$index + 1}]]
+}
+
+if {[info exists ::env(STA_BORDERS)]} {
+  set period [sta::time_sta_ui [[lindex [all_clocks] 0] period]]
+  set paths_per_border 200
+
+  # port, direction, registers outside the unit, prefix of the unit's cells
+  set borders {
+    {job_i in u_ctrl.u_seq.job_q* u_mem_port.}
+    {job_i in u_ctrl.u_seq.job_q* u_fetch.}
+    {job_i in u_ctrl.u_seq.job_q* u_project.}
+    {job_i in u_ctrl.u_seq.job_q* u_sh.}
+    {job_i in u_ctrl.u_seq.job_q* u_binner.}
+    {job_i in u_ctrl.u_seq.job_q* u_sorter.}
+    {job_i in u_ctrl.u_seq.job_q* u_splat_fetch.}
+    {job_i in u_ctrl.u_seq.job_q* u_raster.}
+    {job_i in u_ctrl.u_seq.job_q* u_tile_writer.}
+    {rd_weight_i in u_ctrl.u_regs.rd_weight_q* u_mem_port.}
+    {wr_weight_i in u_ctrl.u_regs.wr_weight_q* u_mem_port.}
+    {rd_req_i[0] in {u_fetch.req_valid_q* u_fetch.req_q*} u_mem_port.}
+    {rd_req_i[2] in {u_sorter.req_valid_q* u_sorter.req_q*} u_mem_port.}
+    {term_seq_i in u_raster.u_ctrl.cur_tile_q* u_splat_fetch.}
+    {term_seq_i in u_raster.u_ctrl.cur_tile_q* u_sorter.}
+    {mem_err_o out {u_ctrl.u_regs.memerr_write_q* u_ctrl.u_regs.memerr_client_q*
+      u_ctrl.u_regs.memerr_addr_q*} u_mem_port.}
+    {rd_beat_o[0] out {u_fetch.beat0_q* u_fetch.raw_q*} u_mem_port.}
+    {perf_gather_o out u_ctrl.u_perf.event_q* u_splat_fetch.}
+  }
+
+  set channel [open $::env(STA_BORDERS) w]
+  set columns "%-14s %-4s %-14s %6s %8s %8s %6s %s"
+  puts $channel [format $columns port dir unit paths delay slack fanout pin]
+  foreach border $borders {
+    lassign $border port direction registers prefix
+    set unit [string trimright $prefix .]
+    set cells [get_cells -quiet $registers]
+    if {[llength $cells] == 0} {
+      puts $channel [format $columns $port $direction $unit 0 - - - "no register fits $registers"]
+      continue
+    }
+    set unit_cells [get_cells -quiet $prefix*]
+    if {$direction eq "in"} {
+      set ends [find_timing_paths -from $cells -to $unit_cells -path_delay max \
+        -group_path_count $paths_per_border -endpoint_path_count 1 -corner slow]
+    } else {
+      set ends [find_timing_paths -from $unit_cells -to $cells -path_delay max \
+        -group_path_count $paths_per_border -endpoint_path_count 1 -corner slow]
+    }
+    if {[llength $ends] == 0} {
+      puts $channel [format $columns $port $direction $unit 0 - - - "no path into the unit"]
+      continue
+    }
+
+    set worst ""
+    set worst_pin ""
+    set worst_slack ""
+    foreach end $ends {
+      set slack [sta::time_sta_ui [$end slack]]
+      if {$worst_slack eq "" || $slack < $worst_slack} {
+        set worst_slack $slack
+      }
+      set pin [port_pin [lreverse [[$end path] pins]] $direction]
+      set arrival [expr {max([get_property $pin arrival_max_rise], [get_property $pin arrival_max_fall])}]
+      if {$direction eq "in"} {
+        set delay $arrival
+      } else {
+        set uncertainty [sta::time_sta_ui [expr {[$end target_clk_time] - [$end margin] -
+          [$end data_required_time]}]]
+        set delay [expr {$period - $uncertainty - $arrival - [get_property $pin slack_max]}]
+      }
+      if {$worst eq "" || $delay > $worst} {
+        set worst $delay
+        set worst_pin $pin
+      }
+    }
+    set fanout [expr {[llength [get_pins -of_objects [get_nets -of_objects $worst_pin]]] - 1}]
+    puts $channel [format "%-14s %-4s %-14s %6d %8.1f %8.1f %6d %s" $port $direction $unit \
+      [llength $ends] $worst $worst_slack $fanout [get_full_name $worst_pin]]
+  }
+  close $channel
+}
+
 # Setup is worst at the slow corner and hold at the fast one
 report_worst_slack -max > $outdir/sta_summary.txt
 report_worst_slack -min >> $outdir/sta_summary.txt

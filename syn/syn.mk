@@ -147,6 +147,10 @@ synth-raster_lane_model:
 synth-top_shell sta-top_shell: SYN_SLOW_LIBS += $(SYN_LANE_MODEL)_slow.lib
 synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_LANE_MODEL)_fast.lib
 
+# Netlist timing of the block also times the paths behind the registered unit ports
+SYN_BORDERS := $(SYN_DIR)/top_shell/borders.txt
+synth-top_shell sta-top_shell: export STA_BORDERS := $(abspath $(SYN_BORDERS))
+
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
 # degree 3, because the smoke scene is lit at degree 3 and a build without SH refuses it.
@@ -188,5 +192,9 @@ synth:
 	worst=$$(printf '%s\n%s\n' "$$block" "$$lane" | sort -g | head -n 1); \
 	echo "synth: default build, 256 lanes, worst setup slack $$worst ps by the layout estimate" \
 	  "(block with lane models $$block ps, lane alone $$lane ps)"
+	@test -s $(SYN_BORDERS) || { echo "synth: no timing of the registered unit ports"; exit 1; }
+	@cat $(SYN_BORDERS)
+	@if grep -q -e 'no register fits' -e 'no path into' $(SYN_BORDERS); then \
+	  echo "synth: a registered unit port was not timed"; exit 1; fi
 
 include syn/pnr.mk
