@@ -217,6 +217,40 @@ if {[info exists ::env(STA_BORDERS)]} {
   close $channel
 }
 
+# LANE BOUNDARY
+# Paths into and out of the lanes, where the block holds them as cells of a
+# timing model. The inputs that every lane shares reach 256 pins through one
+# driver here, which layout splits into a buffer tree.
+if {[info exists ::env(STA_LANES)]} {
+  set lanes [get_cells -quiet $::env(STA_LANES)]
+  set channel [open $outdir/lanes.txt w]
+  if {[llength $lanes] == 0} {
+    puts $channel "no cell fits $::env(STA_LANES)"
+  } else {
+    puts $channel "lanes [llength $lanes]"
+    foreach {name direction corner min_max} {
+      into_setup -to slow max out_setup -from slow max into_hold -to fast min out_hold -from fast min
+    } {
+      set ends [find_timing_paths $direction $lanes -path_delay $min_max -corner $corner \
+        -group_path_count 1]
+      if {[llength $ends] == 0} {
+        puts $channel "$name none"
+        continue
+      }
+      set end [lindex $ends 0]
+      set pins [[$end path] pins]
+      # The net at the lane pin: driven by the pin before the end, or by the lane's output
+      set pin [expr {$direction eq "-to" ? [lindex $pins 1] : [lindex [lreverse $pins] 2]}]
+      set fanout [expr {[llength [get_pins -of_objects [get_nets -of_objects $pin]]] - 1}]
+      puts $channel [format "%s %.1f ps, fan-out %d at %s" $name \
+        [sta::time_sta_ui [$end slack]] $fanout [get_full_name $pin]]
+      report_checks $direction $lanes -path_delay $min_max -corner $corner -group_path_count 5 \
+        > $outdir/lanes_$name.txt
+    }
+  }
+  close $channel
+}
+
 # Setup is worst at the slow corner and hold at the fast one
 report_worst_slack -max > $outdir/sta_summary.txt
 report_worst_slack -min >> $outdir/sta_summary.txt

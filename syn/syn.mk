@@ -150,6 +150,7 @@ synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_LANE_MODEL)_fast.lib
 # Netlist timing of the block also times the paths behind the registered unit ports
 SYN_BORDERS := $(SYN_DIR)/top_shell/borders.txt
 synth-top_shell sta-top_shell: export STA_BORDERS := $(abspath $(SYN_BORDERS))
+synth-top_shell sta-top_shell: export STA_LANES := u_raster.g_lane*.u_lane
 
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
