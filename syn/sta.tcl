@@ -109,32 +109,41 @@ report_checks -corner fast -path_delay min -group_path_count 5 > $outdir/sta_hol
 # register and the buffers and inverters that follow it, and an output before
 # the buffers, the inverters and one enable cell in front of the capture
 # register. The figure is the arrival at that pin for an input, and for an
-# output the time from that pin to the clock edge, uncertainty left out. The
+# output the delay from that pin to the register with its setup time. The
 # netlist has no wires and no buffer trees yet, so both miss the tree that
 # carries the signal across the block.
-proc is_buffer {pin} {
-  set cell [get_property [$pin instance] ref_name]
+proc is_buffer {point} {
+  set cell [get_property [[$point pin] instance] ref_name]
   return [expr {[string match BUF* $cell] || [string match INV* $cell] || [string match HB* $cell]}]
 }
 
-# The pin that stands for the unit port on a path, from its pins in order
-proc port_pin {pins direction} {
+proc is_output {point} {
+  return [expr {[get_property [$point pin] direction] eq "output"}]
+}
+
+# The point of a path that stands for the unit port, from the points that run
+# from the register's output to the end
+proc port_point {points direction} {
   if {$direction eq "in"} {
-    # The register's clock and output pins come first, then an input and an output pin of each cell
-    set index 3
-    while {$index + 1 < [llength $pins] && [is_buffer [lindex $pins $index]]} {
-      incr index 2
+    foreach point [lrange $points 1 end] {
+      if {![is_output $point] && ![is_buffer $point]} {
+        return $point
+      }
     }
-    return [lindex $pins $index]
+    return [lindex $points end]
   }
-  set index [expr {[llength $pins] - 3}]
-  while {$index > 1 && [is_buffer [lindex $pins $index]]} {
-    incr index -2
+  set enable_seen 0
+  foreach point [lreverse [lrange $points 0 end-1]] {
+    if {![is_output $point] || [is_buffer $point]} {
+      continue
+    }
+    if {!$enable_seen} {
+      set enable_seen 1
+      continue
+    }
+    return $point
   }
-  if {$index > 1} {
-    incr index -2
-  }
-  return [lindex $pins [expr {$index + 1}]]
+  return [lindex $points 0]
 }
 
 if {[info exists ::env(STA_BORDERS)]} {
@@ -196,14 +205,15 @@ if {[info exists ::env(STA_BORDERS)]} {
       if {$worst_slack eq "" || $slack < $worst_slack} {
         set worst_slack $slack
       }
-      set pin [port_pin [lreverse [[$end path] pins]] $direction]
-      set arrival [expr {max([get_property $pin arrival_max_rise], [get_property $pin arrival_max_fall])}]
+      set points [$end points]
+      set point [port_point $points $direction]
+      set pin [$point pin]
+      set arrival [sta::time_sta_ui [$point arrival]]
       if {$direction eq "in"} {
         set delay $arrival
       } else {
-        set uncertainty [sta::time_sta_ui [expr {[$end target_clk_time] - [$end margin] -
-          [$end data_required_time]}]]
-        set delay [expr {$period - $uncertainty - $arrival - [get_property $pin slack_max]}]
+        set delay [expr {[sta::time_sta_ui [[lindex $points end] arrival]] - $arrival +
+          [sta::time_sta_ui [$end margin]]}]
       }
       if {$worst eq "" || $delay > $worst} {
         set worst $delay
