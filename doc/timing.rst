@@ -4,9 +4,10 @@ Timing
 We synthesize the block and each of its units at the slow corner of ASAP7 and
 time them against the 2,080 ps clock of ``syn/dgs_top.sdc``. The RAM wrappers
 build every array of more than 4,096 bits from the platform's RAM macros and
-keep smaller ones in flops. The whole block is built around black-box lanes,
-which are timed in a run of their own. Most figures below are estimates before
-layout. Sign-off belongs to layout, which takes the same constraints
+keep smaller ones in flops. The whole block is built with its lanes as cells
+of a timing model, which is written from the netlist of the lane's own run, so
+the paths across the lane boundary are timed with the block. Most figures
+below are estimates before layout. Sign-off belongs to layout, which takes the same constraints
 (``make pnr-<run>`` for one run).
 
 Flow
@@ -19,8 +20,12 @@ tool that runs them are in ``tools/`` (``tools/synth.mk`` and
 - ``make synth-<run>`` collects the sources of the unit's folders (with the
   package, the common wrappers and the operators), synthesizes the top module
   of the run and then times the netlist at both corners (``make sta-<run>``).
-- ``make synth`` builds the whole default block at full size
-  (``synth-top``). It has not been run, see "Whole block".
+- ``make synth`` times the whole default build at 256 lanes. It
+  synthesizes the lane (``synth-raster_lane``), writes its timing model
+  (``synth-raster_lane_model``), synthesizes the block around 256 cells of
+  that model (``synth-top_shell``) and prints the worst setup slack of the
+  two runs, then the timing of the registered unit ports (see "Whole
+  block").
 - Results go to ``build/syn/<run>/``: the netlist, the synthesis log, the
   result summary, path reports, cell usage and the timing reports of both
   corners.
@@ -110,10 +115,10 @@ selects), every ready and response port, ``idle_o``,
 ``mem_err_o``, ``job_start_i`` and ``job_flush_i`` (a decode of the
 sequencer state), and the key, splat and ``term_valid_i`` ports of splat
 fetch. The AXI ports of the memory port are pins of the block and keep the
-budget too. The paths between the units are timed end to end in ``make
-synth-top_shell``, which has not been run again since the rule was added, so
-the 250 ps is not yet confirmed there. Unit rows measured before the rule are
-marked (port) where they start at ``job_i``.
+budget too. The netlist timing of ``synth-top_shell`` times the paths behind
+the registered ports inside the block, and "Registered unit ports" below gives
+what it showed. Unit rows measured before the rule are marked (port) where
+they start at ``job_i``.
 
 The RAM macros are timed by their own Liberty files, which give 218 ps from
 the clock to the read data, and 50 ps of setup and of hold on every input.
@@ -465,96 +470,246 @@ critical.
      - Hold slack (ps)
      - Critical path
    * - ``synth-top_shell``
-     - ``dgs_top``, default build, lanes as black boxes, 858 macros
-     - 2,008,232
-     - 369,821
-     - 511,845
-     - +0
-     - -22
-     - ``u_binner.half_base`` to the write data of the address RAM in
-       ``u_mem_port.u_wr.u_addr_ram`` (macro pin)
+     - ``dgs_top``, default build, 256 lanes as cells of the lane model,
+       823 macros
+     - 2,218,858 and 256 lane cells
+     - 439,102 outside the lanes
+     - 508,318 outside the lanes
+     - +4
+     - -21.9
+     - ``u_project.in_q[34]`` to
+       ``u_project.u_view.g_row[2].g_col[0].u_mul.part_lo_q[35]``,
+       multiplier stage 1
    * - ``synth-raster_lane``
      - ``dgs_raster_lane``, 256 lanes
-     - 25,758
+     - 26,305
      - 2,860
-     - 3,504
-     - +15
-     - +8
+     - 3,541
+     - +7
+     - +8.2
      - (lane alone)
 
 Whole block
 -----------
 
-``make synth`` (``synth-top``) synthesizes the default build at full size. It
-was not run. The 256 lanes hold 256 x 25,758 cells, so the block comes to
-about 8.6 million cells. ``synth-top_shell`` took 7.0 GB for 2.0 million
-cells, and the full block would need about four times that, more than the
-machine's 23 GB, which seven other people share. The run was split instead
-into the block around black-box lanes (``synth-top_shell``) and one lane of
-the same build (``synth-raster_lane``), both from ``syn/syn.mk`` with
-``syn/dgs_top.sdc``. In the shell the lanes' pins are timed with the budgets
-that synthesis gives a black box, and in the lane run with the port budget of
-the constraints, so no path across a lane's boundary is timed end to end.
+The default build does not fit the machine as one flat run. Its 256 lanes
+hold 256 x 26,305 cells, so the block comes to about 8.9 million cells, and
+``synth-top_shell`` alone takes 6.5 GB for 2.2 million. We synthesize one lane
+(``synth-raster_lane``) and write a timing model from its netlist
+(``synth-raster_lane_model``), one Liberty cell for each corner with the
+lane's port arcs, setup and hold checks and pin loads. The block run
+(``synth-top_shell``) reads the slow model with the cell libraries, so the
+cell takes the place of the lane's text in all 256 places, and its netlist
+timing reads both. Every path of the block, those across the lane boundary
+included, is thus timed in one run, and only the paths inside a lane are left
+to the lane run.
 
-.. list-table:: Default build at full size, from the split runs
+The model is written from the lane netlist with ideal clocks and no wires, as
+the netlist timing of every run. It ignores the ``Lanes`` parameter, so it
+serves the default build of 256 lanes only, and the gate-level build keeps
+its black-box lanes.
+
+.. list-table:: Default build at 256 lanes, RTL commit 630184f
    :header-rows: 1
 
    * - Figure
      - Value
      - Make target
    * - Worst setup slack, estimate of layout
-     - +0 ps (shell +0.4, lane +15)
-     - ``synth-top_shell``, ``synth-raster_lane``
+     - +4 ps (block with lane models +4, lane alone +7)
+     - ``synth-top_shell``, ``synth-raster_lane`` (``make synth`` prints the
+       lesser)
    * - Total negative setup slack, estimate of layout
      - 0 ps, no path fails
      - ``synth-top_shell``, ``synth-raster_lane``
    * - Cell area, macros included
-     - 1,408,920 um2 (shell 511,845 and 256 x 3,504)
-     - ``synth-top_shell``, ``synth-raster_lane``
+     - 1,414,870 um2 (the block 508,318 and 256 x 3,541)
+     - ``synth-top_shell``
    * - Area of macros
-     - 226,487 um2
+     - 188,828 um2
      - ``synth-top_shell``
    * - Registers
-     - 1,101,981 (shell 369,821 and 256 x 2,860)
+     - 1,171,262 (the block 439,102 and 256 x 2,860)
      - ``synth-top_shell``, ``synth-raster_lane``
    * - Macros
-     - 858 (663 ``fakeregfile_128x64``, 45 ``fakeregfile_64x64``, 142
+     - 823 (507 ``fakeregfile_128x64``, 13 ``fakeregfile_64x64``, 295
        ``fakeregfile_32x46``, 8 ``fakeram7_256x256``)
      - ``synth-top_shell``
    * - Worst hold slack on the netlist, fast corner, ideal clocks
-     - -22 ps (shell), +8 ps (lane)
-     - ``synth-top_shell``, ``synth-raster_lane``
+     - -21.9 ps (block), +8.2 ps (lane)
+     - ``sta-top_shell``, ``synth-raster_lane``
 
-``synth-top_shell`` took 1,954 s of synthesis and 113 s of netlist timing on
-3 threads, with a peak of 7.0 GB, while the machine carried a load of about
-24. The estimate gives the four latest paths of each kind only, so the total
+The figures come from the targets that ``make synth`` runs, each run on its
+own on 3 threads (``SYN_THREADS=3``), and from its last step, which we ran
+on their results. ``synth-top_shell`` took 2,183 s of synthesis (1,528 s of
+CPU, 6.5 GB) while the machine carried a load of 20 to 60 and was at times
+out of memory. The lane took 18 s and its model about 3 minutes. The
+estimate gives the four latest paths of each kind only, so the total
 negative slack above is what the estimate reports as failing (none), not a
-sum over all endpoints. The synthesis report of slacks before repair, with
-ideal clocks and wires by fan-out alone, gives -2,925 ps worst and
--5,839,846 ps in all. Its worst ends are the read addresses of the 34 macros
-of ``u_sh.g_basis.u_coef_ram``, driven by one register each without
-buffers, which layout builds. Netlist timing gives -23,000 ps for setup for
-the same reason (``u_binner.u_count.sweeping_q`` drives the enables of 144
-macros unbuffered).
+sum over all endpoints. The latest path of the block runs inside the
+projection unit, and the two after it inside SH and the tile writer, so no
+path across a unit or lane boundary is among the latest.
 
-Hold fails on the netlist by up to 22 ps, with -137,280 ps in all, where a
+Netlist timing (``make sta-top_shell``, 277 s, 7.5 GiB) misses setup by
+65,787 ps. One inverter drives the shift input of all 256 lanes, so its slew
+reaches tens of nanoseconds and the setup tables of the lane model are read
+far outside their range. The netlist holds no buffer trees, which layout
+builds, so this figure is no measure of the design. The synthesis report of slacks
+before repair, with ideal clocks and wires by fan-out alone, gives -1,992 ps
+worst, at the forward registers of the sorter's spill ring and SH's
+coefficient RAM.
+
+.. list-table:: Paths at the lane boundary, netlist timing
+   :header-rows: 1
+
+   * - Paths
+     - Worst slack (ps)
+     - Net at the lane pin
+   * - Into a lane, setup, slow corner
+     - -65,787
+     - fan-out 256, the shared shift input
+   * - Out of a lane, setup, slow corner
+     - +74.6
+     - fan-out 4, a colour sum into an output join adder
+       (``u_raster.u_out.g_col[0].g_ch[3].u_join``)
+   * - Into a lane, hold, fast corner
+     - +28.2
+     - fan-out 1
+   * - Out of a lane, hold, fast corner
+     - +21.2
+     - fan-out 1, ``done_o``
+
+The paths out of the lanes drive few loads, so their netlist figures stand
+for the design, and they meet. The paths into the lanes are broadcast, and
+only the estimate, which builds their trees, times them. Its figure holds
+them, and they are not among its latest paths.
+
+Hold fails on the netlist by up to 21.9 ps, with -244,165 ps in all, where a
 register drives a data, address or enable pin of a macro with no logic
 between. The macros ask 50 ps of hold, and the netlist is timed with ideal
 clocks and no wires. Layout must repair these with hold buffers, which has
-not been run.
+not been run on the whole block.
 
-A first run of the shell, over the RTL of an hour earlier with 840 macros,
+The first run of the block around black-box lanes, with 840 macros,
 missed the estimate by 17 ps: from the job register ``u_ctrl.u_seq.job_q``
 into the first stage of an adder of SH (``u_sh.g_channel[1]...u_add.sign_q``,
 -17 and -16 ps), and from a lane's colour sum into the output join adders of
 the array (``u_raster.u_out.g_col[9].g_ch[2].u_join.sign_q``, -5 and -4 ps).
 Both ended at the sign of ``dgs_fp32_add``, which waited for the zero test of
 the whole sum. The adder now takes an exact zero from the operands (equal
-magnitudes of opposite sign, or two zeros), and the second run meets.
+magnitudes of opposite sign, or two zeros), and the second run met.
 
 The write channel of the memory port, which missed by 64 ps in the last run
-with black-box RAMs, now passes with 212 ps
+with black-box RAMs, passed with 212 ps in that second run
 (``u_mem_port.u_wr.u_w_fifo.rd_ptr_q`` to ``m_axi_wlast_o``).
+
+Registered unit ports
+~~~~~~~~~~~~~~~~~~~~~
+
+The netlist timing of the block also times the paths behind the ports that
+take 250 ps in the unit runs (``build/syn/top_shell/borders.txt``). In the
+flat netlist only registers and macros keep the names of their units, so the
+port is placed by the cells. On an input it is the first pin after the
+source register and the buffers and inverters that follow it, and the figure
+is the arrival there, clock-to-output included. On an output it is the last
+pin before the buffers, the inverters and one enable cell in front of the
+capture register, and the figure is the delay from there to the register with
+its setup time. The worst of 200 paths is taken for each port and unit. The
+netlist has no wires and no buffer trees, so the figures leave out the tree
+across the block that the 250 ps is meant to cover.
+
+.. list-table:: Registered unit ports in the block, netlist timing (``make sta-top_shell``)
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Figure (ps)
+     - Fan-out of the net
+     - Worst path slack (ps)
+   * - ``job_i``
+     - memory port, binner, sorter, splat fetch
+     - 131.7
+     - 8
+     - +328.9 or more
+   * - ``job_i``
+     - fetch
+     - 319.0
+     - 162
+     - +357.2
+   * - ``job_i``
+     - projection
+     - 2,361.9
+     - 259
+     - -1,043.2
+   * - ``job_i``
+     - SH
+     - 236.4
+     - 17
+     - +317.9
+   * - ``job_i``
+     - blend array
+     - 2,239.9
+     - 257 (``alpha_cap_i`` of every lane)
+     - -2,225.4
+   * - ``job_i``
+     - tile writer
+     - 115.8
+     - 6
+     - +1,869.8
+   * - ``rd_weight_i``, ``wr_weight_i``
+     - memory port
+     - 107.1, 97.1
+     - 3, 5
+     - +832.1, +991.9
+   * - ``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2)
+     - memory port
+     - 151.6, 121.6
+     - 10, 8
+     - +664.2, +718.8
+   * - ``term_seq_i``
+     - splat fetch, sorter
+     - 159.5
+     - 15
+     - -365.8, +619.7
+   * - ``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``
+     - memory port
+     - 275.0
+     - 45
+     - +1,486.7
+   * - ``rd_beat_o`` (client 0)
+     - memory port
+     - 319.7
+     - 6
+     - +1,439.6
+   * - ``perf_gather_o``
+     - splat fetch
+     - 99.8
+     - 3
+     - +1,140.9
+
+The check showed this:
+
+- Where the source register drives up to 17 loads, the register and its
+  inverter take 97 to 236 ps, so 250 ps leaves 14 to 153 ps for the tree
+  across the block. For the memory port, the binner, the sorter, splat
+  fetch, SH and the tile writer the budget holds in the netlist.
+- Three fields of ``job_q`` drive one net each to far more loads: 162 in
+  fetch, 259 in the projection unit and 257 in the blend array, where every
+  lane reads ``alpha_cap_i``. Unbuffered, they arrive at 319, 2,362 and
+  2,240 ps. The 250 ps is not confirmed for these ports. A tree over the
+  whole array has to reach all 256 lanes in 250 ps, and no layout has timed
+  it. The estimate builds such trees and meets the clock, so its end-to-end
+  figure is the one that holds until layout.
+- The output figures take the worst path to the capture registers. Those
+  of ``mem_err_*`` (275.0 ps) and ``rd_beat_o`` (319.7 ps) run through the
+  capture enable, which comes from the valid ports (``mem_err_o`` and the
+  beat valid) that keep the 600 ps budget, so they are not figures of the
+  data bits. We did not separate the data bits, because their pins have no
+  names in the flat netlist. ``perf_gather_o`` takes 99.8 ps.
+- The negative slacks of the projection and the blend array follow from
+  the unbuffered job field itself. That of splat fetch (-365.8 ps) lies
+  beyond the port, whose figure is 159.5 ps, and we did not trace it further.
+  The estimate meets the clock on all of these paths.
 
 Failing paths
 -------------
@@ -589,15 +744,14 @@ These are to be fixed in the RTL. The clock stays at 2,080 ps.
        20 ps and netlist timing passes with +165 ps. No logic of the unit
        stands in front of the failing adder stage.
    * - ``synth-top_shell``
-     - none fails. The latest path, with 0.4 ps to spare, runs from
-       ``u_binner.half_base`` (binner) to the write data of the macro in
-       ``u_mem_port.u_wr.u_addr_ram`` (memory port).
-     - The address is formed in the binner and written into the macro in the
-       same clock, and the macro asks 50 ps of setup. A register on the
-       request address at the memory port's input would give the path a
-       clock of its own, at one clock more of request latency, so it is
-       left to the binner and memory port together. The sign paths of the
-       first run are fixed (see "Whole block").
+     - none fails. The latest path, with 4.3 ps to spare, runs inside the
+       projection unit (``u_project.in_q[34]`` to a multiplier's stage 1 in
+       ``u_project.u_view``).
+     - In the earlier run with black-box lanes the latest path, with 0.4 ps
+       to spare, ran from ``u_binner.half_base`` to the write data of the
+       macro in ``u_mem_port.u_wr.u_addr_ram``, formed in the binner and
+       written in the same clock. It is no longer among the four latest.
+       The sign paths of the first run are fixed (see "Whole block").
    * - ``synth-splat_lookup``
      - ``issued_i`` to ``tags_next_o``
      - Combinational module run alone. Inside ``synth-splat_fetch`` it meets
@@ -605,7 +759,7 @@ These are to be fixed in the RTL. The clock stays at 2,080 ps.
 
 Paths from ``job_i`` fail only under the port budget of a unit run. In the
 whole block they start at the job register of the control unit, and none of
-them fails in the second run of ``synth-top_shell``.
+them fails in the estimate of ``synth-top_shell``.
 
 Macros
 ------
@@ -1435,11 +1589,13 @@ unknown values.
 Not run
 -------
 
-- ``synth-top`` (``make synth``) and ``synth-raster64``. A lane is now
-  25,758 cells, so the default build holds about 6.6 million cells in its
-  lanes alone, and the 64-lane array about 2.5 million. Neither fits the
-  memory of a shared machine. The whole block is covered by
-  ``synth-top_shell`` and ``synth-raster_lane`` (see "Whole block").
+- ``synth-top`` and ``synth-raster64``, the flat runs of the default block
+  and of the 64-lane array. A lane is now 26,305 cells, so the default build
+  holds about 6.7 million cells in its lanes alone, and the 64-lane array
+  about 2.5 million. Neither fits the memory of a shared machine. ``make
+  synth`` times the default block with a model of the lane instead (see
+  "Whole block"). The whole of ``make synth`` was not run in one call. Its
+  three runs were made one by one and its last step on their results.
 - The unit runs with macros, but for ``synth-mem_port``, ``synth-top_shell``
   and ``synth-raster_lane``. The other rows of the unit tables still come
   from runs with black-box RAMs.
