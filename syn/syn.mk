@@ -47,6 +47,10 @@ syn_sta = if $(call sta_run,$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_SDC),$(SYN_DIR)
   cat $(SYN_DIR)/$(1)/sta_summary.txt; \
   else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
 
+# Netlist timing after each run. SYN_STA=0 leaves it out where its memory
+# is not to be had, and make sta-<run> runs it later.
+SYN_STA ?= 1
+
 # UNITS
 # $(call syn_unit,NAME,TOP,FOLDERS,PARAMETERS,BLACKBOXES,LOOPS)
 # A loop is NAME=FROM_CELLS:TO_CELLS, register patterns of the flat design.
@@ -66,7 +70,7 @@ synth-$(1):
 	else \
 	  echo "synth-$(1): $(2) failed, see $(SYN_DIR)/$(1)/synth.log"; exit 1; \
 	fi
-	@$$(call syn_sta,$(1),$(2))
+	@$$(if $$(filter 0,$$(SYN_STA)),echo "sta-$(1): netlist timing not run (SYN_STA=0)",$$(call syn_sta,$(1),$(2)))
 
 # Both corners on the netlist, with ideal clocks
 .PHONY: sta-$(1)
