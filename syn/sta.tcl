@@ -94,7 +94,7 @@ if {[info exists ::env(STA_MODEL)]} {
     write_timing_model -corner $corner -cell_name $top -library_name ${top}_$corner \
       $::env(STA_MODEL)_$corner.lib
   }
-  return
+  exit
 }
 
 set outdir $::env(STA_OUTDIR)
