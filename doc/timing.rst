@@ -1500,7 +1500,7 @@ nothing more of the build: 64 x 64 pixels per view, 200 Gaussians and
 lists of at most 29 keys.
 
 The netlist is joined from two runs, because a flat run of the block would
-hold about 4.3 million cells. ``make synth-top_gl`` runs the block around
+hold about 4.4 million cells. ``make synth-top_gl`` runs the block around
 black-box lanes (``synth-top_gl_shell``) and the 64-lane lane
 (``synth-raster_lane64``), gives the lane module the name that synthesis gave
 the black box, and renames the block to ``dgs_top_gl``. Every lane is the
@@ -1520,44 +1520,42 @@ delays and timing checks off) and the macro models of ``rtl/macros``.
      - Setup estimate (ps)
      - Netlist setup / hold (ps)
    * - ``synth-top_gl_shell``, 64 lanes as black boxes
-     - 2,193,415
-     - 427,357
-     - 486,150
-     - +31
-     - -7,813 / -21.9
+     - 2,228,429
+     - 439,125
+     - 493,321
+     - +18
+     - not timed
    * - ``synth-raster_lane64``
      - 33,410
      - 4,879
      - 4,623
      - +11
-     - -22.9 / +8.2
+     - -22.9 / +8.2 (``sta-raster_lane64``)
    * - ``synth-top_gl``, the shell and 64 lanes
-     - 4,331,655
-     - 739,613
-     - 782,047
+     - 4,366,669
+     - 751,381
+     - 789,218
      -
      - not timed
 
-The netlist was built from the RTL of commit e607dc4, after the binner's
-counters and fill states were restructured. The joined row is the sum of
-the two runs. The setup figures are the synthesis estimate of the layout
-(wires, clock tree and buffers at the ports), whose latest paths in the
-shell lie inside the SH color unit, the binner and the projection unit.
+The netlist was built from the RTL of commit c4e12a8, the last change of
+the RTL, with the latest changes to the control unit, the binner and the
+sorter. The joined row is the sum of the two runs. The setup figures are the
+synthesis estimate of the layout (wires, clock tree and buffers at the
+ports), whose latest paths in the shell lie inside SH, the projection unit,
+the binner's cover and the tile writer.
 
-``synth-top_gl_shell`` took 2,654 s on 3 threads (2,488 s of CPU) with a
-peak of 7.1 GB, on a machine that carried a load of 20 to 29. The netlist
-timing inside ``make synth-top_gl`` was stopped after about a minute at 5.7
-GB, because the memory left on the machine fell under 2 GB, and the join was
-then run alone (``make synth-top_gl-join``). ``make sta-top_gl_shell`` later
-timed the shell netlist in 245 s with a peak of 7.6 GB. Its setup figure
-comes from the synchronized reset, which reaches about 12,000 loads through
-one inverter (6,910 ps) on its way to the binner's scatter banks, and its
-hold figure from the write data registers of the macros in the binner's
-group delay line. Both are the unbuffered fan-out and unrepaired hold that
-layout deals with, as in the whole-block run. ``synth-raster_lane64`` took
-12 s on 2 threads. Its netlist misses setup from ``alpha_cap_i``, with the
-600 ps port budget, to ``pass_q``. Netlist timing uses ideal clocks and no
-wires, with setup at the slow corner and hold at the fast one.
+``make synth-top_gl SYN_STA=0`` took 1,105 s for the shell on 3 threads
+(1,106 s of CPU, a peak of 7.1 GB) and 17 s for the lane, on the shared
+machine at a load of about 30. The netlist timing of the shell was left out,
+because it took 7.6 GB in the run before, over the memory that one run may
+take on the shared machine. In that run (RTL commit e607dc4) it failed setup
+by 7,813 ps, from the synchronized reset, which reaches about 12,000 loads through one inverter, and hold by
+21.9 ps at the write data registers of macros, the unbuffered fan-out and
+unrepaired hold that layout deals with. The lane netlist misses setup by
+22.9 ps from ``alpha_cap_i``, with the 600 ps port budget, to ``pass_q``.
+Netlist timing uses ideal clocks and no wires, with setup at the slow corner
+and hold at the fast one.
 
 .. list-table::
    :header-rows: 1
@@ -1568,20 +1566,25 @@ wires, with setup at the slow corner and hold at the fast one.
      - Result
    * - ``test-gl-reset-x``
      - unknown values, reset held 8 clocks
-     - valid and ready of every channel of both ports, both response codes
-       and the interrupt, at each of the 200 clocks after reset, and the
-       write last flag wherever write valid is high
-     - pass, 13 outputs known from the first clock, 1 min 33 s, 5.1 GB
+     - every bit of valid, ready and last of every channel of both ports, of
+       both response codes and of the interrupt, at each of the 200 clocks
+       after reset; one unknown bit fails the test
+     - pass, 14 outputs known from the first clock, 1 min 35 s, 5.1 GB
    * - ``test-gl-smoke``
      - unknown values
      - ``test-top-smoke``'s scene and checks against the model
-     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 6,172
-       clocks, 6,839 clocks in all, 4 min 44 s, 5.2 GB
+     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 5,903
+       clocks, 6,555 clocks of memory traffic, 4 min 34 s, 5.6 GB
 
-The write last flag is unknown for all 200 clocks while write valid is low,
-because it comes from the storage of the write-beat FIFO, which is not reset.
-592 bits of the data outputs (read data, addresses and write data) are
-unknown too. The ports give no meaning to them while valid is low. A start
+Both ran on the netlist of RTL commit c4e12a8. The write last flag is gated
+with write valid in the RTL, so it leaves reset known like the other
+controls. Before that change it was unknown for all 200 clocks while write
+valid was low, because it came from the storage of the write-beat FIFO,
+which is not reset. The test now fails on that: a copy of the RTL with the
+old assignment fails it in RTL simulation at every one of the 200 clocks.
+592 bits of the data outputs (read data, addresses and write data) are still
+unknown after reset. The test counts them and does not fail on them, because
+the ports give no meaning to them while valid is low. A start
 from random two-state values, as in ``test-top-smoke``, took over 12 GB of
 memory before the scene was loaded and was stopped, so both runs start from
 unknown values.
