@@ -201,5 +201,9 @@ synth:
 	@cat $(SYN_BORDERS)
 	@if grep -q -e 'no register fits' -e 'no path into' $(SYN_BORDERS); then \
 	  echo "synth: a registered unit port was not timed"; exit 1; fi
+	@test -s $(SYN_DIR)/top_shell/lanes.txt || { echo "synth: no timing of the lane boundary"; exit 1; }
+	@cat $(SYN_DIR)/top_shell/lanes.txt
+	@if grep -q -e 'no cell fits' -e ' none$$' $(SYN_DIR)/top_shell/lanes.txt; then \
+	  echo "synth: a path of the lane boundary was not timed"; exit 1; fi
 
 include syn/pnr.mk
