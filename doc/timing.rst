@@ -24,8 +24,8 @@ tool that runs them are in ``tools/`` (``tools/synth.mk`` and
   synthesizes the lane (``synth-raster_lane``), writes its timing model
   (``synth-raster_lane_model``), synthesizes the block around 256 cells of
   that model (``synth-top_shell``) and prints the worst setup slack of the
-  two runs, then the timing of the registered unit ports (see "Whole
-  block").
+  two runs, then the timing of the registered unit ports and of the lane
+  boundary (see "Whole block").
 - Results go to ``build/syn/<run>/``: the netlist, the synthesis log, the
   result summary, path reports, cell usage and the timing reports of both
   corners.
