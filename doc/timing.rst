@@ -472,14 +472,14 @@ critical.
    * - ``synth-top_shell``
      - ``dgs_top``, default build, 256 lanes as cells of the lane model,
        823 macros
-     - 2,218,858 and 256 lane cells
-     - 439,102 outside the lanes
-     - 508,318 outside the lanes
-     - +4
+     - 2,230,218 and 256 lane cells
+     - 439,301 outside the lanes
+     - 508,955 outside the lanes
+     - +5
      - -21.9
-     - ``u_project.in_q[34]`` to
-       ``u_project.u_view.g_row[2].g_col[0].u_mul.part_lo_q[35]``,
-       multiplier stage 1
+     - ``u_project.u_cov.g_n_row[1].g_n_col[0].u_sum.y_q`` to
+       ``u_project.u_cov.g_minor[1].u_neg.part_lo_q[35]``, multiplier
+       stage 1
    * - ``synth-raster_lane``
      - ``dgs_raster_lane``, 256 lanes
      - 26,305
@@ -509,27 +509,27 @@ the netlist timing of every run. It ignores the ``Lanes`` parameter, so it
 serves the default build of 256 lanes only, and the gate-level build keeps
 its black-box lanes.
 
-.. list-table:: Default build at 256 lanes, RTL commit 630184f
+.. list-table:: Default build at 256 lanes, RTL commit c4e12a8
    :header-rows: 1
 
    * - Figure
      - Value
      - Make target
    * - Worst setup slack, estimate of layout
-     - +4 ps (block with lane models +4, lane alone +7)
+     - +5 ps (block with lane models +5, lane alone +7)
      - ``synth-top_shell``, ``synth-raster_lane`` (``make synth`` prints the
        lesser)
    * - Total negative setup slack, estimate of layout
      - 0 ps, no path fails
      - ``synth-top_shell``, ``synth-raster_lane``
    * - Cell area, macros included
-     - 1,414,870 um2 (the block 508,318 and 256 x 3,541)
+     - 1,415,508 um2 (the block 508,955 and 256 x 3,541)
      - ``synth-top_shell``
    * - Area of macros
      - 188,828 um2
      - ``synth-top_shell``
    * - Registers
-     - 1,171,262 (the block 439,102 and 256 x 2,860)
+     - 1,171,461 (the block 439,301 and 256 x 2,860)
      - ``synth-top_shell``, ``synth-raster_lane``
    * - Macros
      - 823 (507 ``fakeregfile_128x64``, 13 ``fakeregfile_64x64``, 295
@@ -541,23 +541,24 @@ its black-box lanes.
 
 The figures come from the targets that ``make synth`` runs, each run on its
 own on 3 threads (``SYN_THREADS=3``), and from its last step, which we ran
-on their results. ``synth-top_shell`` took 2,183 s of synthesis (1,528 s of
-CPU, 6.5 GB) while the machine carried a load of 20 to 60 and was at times
-out of memory. The lane took 18 s and its model about 3 minutes. The
-estimate gives the four latest paths of each kind only, so the total
-negative slack above is what the estimate reports as failing (none), not a
-sum over all endpoints. The latest path of the block runs inside the
-projection unit, and the two after it inside SH and the tile writer, so no
-path across a unit or lane boundary is among the latest.
+on their results. The lane's sources have not changed since RTL commit
+630184f, where its run and model were made. ``synth-top_shell`` took 797 s
+of synthesis (1,094 s of CPU) and 883 s with its netlist timing, with a peak
+of 9.0 GB. A first run on RTL commit 630184f took 2,183 s of synthesis, while
+the machine carried a load of 20 to 60 and was at times out of memory, and
+gave +4 ps. The lane took 18 s and its model about 3 minutes. The estimate
+gives the four latest paths of each kind only, so the total negative slack
+above is what the estimate reports as failing (none), not a sum over all
+endpoints. The latest paths of the block run inside the projection unit and
+the tile writer, so no path across a unit or lane boundary is among them.
 
-Netlist timing (``make sta-top_shell``, 277 s, 7.5 GiB) misses setup by
+Netlist timing misses setup by
 65,787 ps. One inverter drives the shift input of all 256 lanes, so its slew
 reaches tens of nanoseconds and the setup tables of the lane model are read
 far outside their range. The netlist holds no buffer trees, which layout
 builds, so this figure is no measure of the design. The synthesis report of slacks
-before repair, with ideal clocks and wires by fan-out alone, gives -1,992 ps
-worst, at the forward registers of the sorter's spill ring and SH's
-coefficient RAM.
+before repair, with ideal clocks and wires by fan-out alone, gives -1,983 ps
+worst, at the forward registers of SH's coefficient RAM.
 
 .. list-table:: Paths at the lane boundary, netlist timing
    :header-rows: 1
@@ -569,22 +570,22 @@ coefficient RAM.
      - -65,787
      - fan-out 256, the shared shift input
    * - Out of a lane, setup, slow corner
-     - +74.6
-     - fan-out 4, a colour sum into an output join adder
-       (``u_raster.u_out.g_col[0].g_ch[3].u_join``)
+     - +135.3
+     - fan-out 1, a colour sum into an output join adder
+       (``u_raster.u_out.g_col[1].g_ch[3].u_join``)
    * - Into a lane, hold, fast corner
      - +28.2
      - fan-out 1
    * - Out of a lane, hold, fast corner
-     - +21.2
-     - fan-out 1, ``done_o``
+     - +23.6
+     - fan-out 1, ``trans_bank_o``
 
 The paths out of the lanes drive few loads, so their netlist figures stand
 for the design, and they meet. The paths into the lanes are broadcast, and
 only the estimate, which builds their trees, times them. Its figure holds
 them, and they are not among its latest paths.
 
-Hold fails on the netlist by up to 21.9 ps, with -244,165 ps in all, where a
+Hold fails on the netlist by up to 21.9 ps, with -248,022 ps in all, where a
 register drives a data, address or enable pin of a macro with no logic
 between. The macros ask 50 ps of hold, and the netlist is timed with ideal
 clocks and no wires. Layout must repair these with hold buffers, which has
@@ -618,7 +619,7 @@ its setup time. The worst of 200 paths is taken for each port and unit. The
 netlist has no wires and no buffer trees, so the figures leave out the tree
 across the block that the 250 ps is meant to cover.
 
-.. list-table:: Registered unit ports in the block, netlist timing (``make sta-top_shell``)
+.. list-table:: Registered unit ports in the block, netlist timing (``make synth-top_shell``)
    :header-rows: 1
 
    * - Port
@@ -627,15 +628,20 @@ across the block that the 250 ps is meant to cover.
      - Fan-out of the net
      - Worst path slack (ps)
    * - ``job_i``
-     - memory port, binner, sorter, splat fetch
-     - 131.7
-     - 8
-     - +328.9 or more
+     - memory port, sorter, splat fetch
+     - 121.9
+     - 6
+     - +378.9 or more
+   * - ``job_i``
+     - binner
+     - 133.3
+     - 1
+     - +463.5
    * - ``job_i``
      - fetch
-     - 319.0
-     - 162
-     - +357.2
+     - 342.7
+     - 219
+     - +459.2
    * - ``job_i``
      - projection
      - 2,361.9
@@ -643,9 +649,9 @@ across the block that the 250 ps is meant to cover.
      - -1,043.2
    * - ``job_i``
      - SH
-     - 236.4
-     - 17
-     - +317.9
+     - 230.3
+     - 9
+     - +287.6
    * - ``job_i``
      - blend array
      - 2,239.9
@@ -653,62 +659,62 @@ across the block that the 250 ps is meant to cover.
      - -2,225.4
    * - ``job_i``
      - tile writer
-     - 115.8
-     - 6
+     - 111.3
+     - 4
      - +1,869.8
    * - ``rd_weight_i``, ``wr_weight_i``
      - memory port
-     - 107.1, 97.1
-     - 3, 5
-     - +832.1, +991.9
+     - 101.5, 97.2
+     - 4, 5
+     - +897.2, +907.6
    * - ``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2)
      - memory port
-     - 151.6, 121.6
-     - 10, 8
-     - +664.2, +718.8
+     - 133.5, 125.9
+     - 9, 9
+     - +651.4, +684.8
    * - ``term_seq_i``
      - splat fetch, sorter
-     - 159.5
-     - 15
-     - -365.8, +619.7
+     - 160.1
+     - 16
+     - -476.1, +734.7
    * - ``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``
      - memory port
-     - 275.0
-     - 45
-     - +1,486.7
+     - 319.8
+     - 46
+     - +1,448.6
    * - ``rd_beat_o`` (client 0)
      - memory port
-     - 319.7
+     - 336.6
      - 6
-     - +1,439.6
+     - +1,358.8
    * - ``perf_gather_o``
      - splat fetch
-     - 99.8
-     - 3
-     - +1,140.9
+     - 105.9
+     - 36
+     - +1,144.7
 
 The check showed this:
 
-- Where the source register drives up to 17 loads, the register and its
-  inverter take 97 to 236 ps, so 250 ps leaves 14 to 153 ps for the tree
+- Where the source register drives up to 16 loads, the register and its
+  inverter take 97 to 230 ps, so 250 ps leaves 20 to 153 ps for the tree
   across the block. For the memory port, the binner, the sorter, splat
   fetch, SH and the tile writer the budget holds in the netlist.
-- Three fields of ``job_q`` drive one net each to far more loads: 162 in
+- Three fields of ``job_q`` drive one net each to far more loads: 219 in
   fetch, 259 in the projection unit and 257 in the blend array, where every
-  lane reads ``alpha_cap_i``. Unbuffered, they arrive at 319, 2,362 and
+  lane reads ``alpha_cap_i``. Unbuffered, they arrive at 343, 2,362 and
   2,240 ps. The 250 ps is not confirmed for these ports. A tree over the
   whole array has to reach all 256 lanes in 250 ps, and no layout has timed
   it. The estimate builds such trees and meets the clock, so its end-to-end
   figure is the one that holds until layout.
 - The output figures take the worst path to the capture registers. Those
-  of ``mem_err_*`` (275.0 ps) and ``rd_beat_o`` (319.7 ps) run through the
+  of ``mem_err_*`` (319.8 ps) and ``rd_beat_o`` (336.6 ps) run through the
   capture enable, which comes from the valid ports (``mem_err_o`` and the
   beat valid) that keep the 600 ps budget, so they are not figures of the
   data bits. We did not separate the data bits, because their pins have no
-  names in the flat netlist. ``perf_gather_o`` takes 99.8 ps.
+  names in the flat netlist. ``perf_gather_o`` takes 105.9 ps.
 - The negative slacks of the projection and the blend array follow from
-  the unbuffered job field itself. That of splat fetch (-365.8 ps) lies
-  beyond the port, whose figure is 159.5 ps, and we did not trace it further.
+  the unbuffered job field itself. That of splat fetch (-476.1 ps) lies
+  beyond the port, whose figure is 160.1 ps, and we did not trace it further.
   The estimate meets the clock on all of these paths.
 
 Failing paths
@@ -744,9 +750,9 @@ These are to be fixed in the RTL. The clock stays at 2,080 ps.
        20 ps and netlist timing passes with +165 ps. No logic of the unit
        stands in front of the failing adder stage.
    * - ``synth-top_shell``
-     - none fails. The latest path, with 4.3 ps to spare, runs inside the
-       projection unit (``u_project.in_q[34]`` to a multiplier's stage 1 in
-       ``u_project.u_view``).
+     - none fails. The latest path, with 4.8 ps to spare, runs inside the
+       projection unit (a sum of ``u_project.u_cov`` into a multiplier's
+       stage 1).
      - In the earlier run with black-box lanes the latest path, with 0.4 ps
        to spare, ran from ``u_binner.half_base`` to the write data of the
        macro in ``u_mem_port.u_wr.u_addr_ram``, formed in the binner and
