@@ -494,7 +494,7 @@ Whole block
 
 The default build does not fit the machine as one flat run. Its 256 lanes
 hold 256 x 26,305 cells, so the block comes to about 8.9 million cells, and
-``synth-top_shell`` alone takes 6.5 GB for 2.2 million. We synthesize one lane
+``synth-top_shell`` alone takes up to 7.6 GB for 2.2 million. We synthesize one lane
 (``synth-raster_lane``) and write a timing model from its netlist
 (``synth-raster_lane_model``), one Liberty cell for each corner with the
 lane's port arcs, setup and hold checks and pin loads. The block run
@@ -537,7 +537,7 @@ its black-box lanes.
      - ``synth-top_shell``
    * - Worst hold slack on the netlist, fast corner, ideal clocks
      - -21.9 ps (block), +8.2 ps (lane)
-     - ``sta-top_shell``, ``synth-raster_lane``
+     - ``synth-top_shell``, ``synth-raster_lane``
 
 The figures come from the targets that ``make synth`` runs, each run on its
 own on 3 threads (``SYN_THREADS=3``), and from its last step, which we ran
@@ -552,13 +552,13 @@ above is what the estimate reports as failing (none), not a sum over all
 endpoints. The latest paths of the block run inside the projection unit and
 the tile writer, so no path across a unit or lane boundary is among them.
 
-Netlist timing misses setup by
-65,787 ps. One inverter drives the shift input of all 256 lanes, so its slew
-reaches tens of nanoseconds and the setup tables of the lane model are read
-far outside their range. The netlist holds no buffer trees, which layout
-builds, so this figure is no measure of the design. The synthesis report of slacks
-before repair, with ideal clocks and wires by fan-out alone, gives -1,983 ps
-worst, at the forward registers of SH's coefficient RAM.
+Netlist timing misses setup by 65,787 ps. One inverter drives the shift
+input of all 256 lanes, so its slew reaches tens of nanoseconds and the
+setup tables of the lane model are read far outside their range. The netlist
+holds no buffer trees, which layout builds, so this figure is no measure of
+the design. The synthesis report of slacks before repair, with ideal clocks
+and wires by fan-out alone, gives -1,983 ps worst, at the forward registers
+of SH's coefficient RAM.
 
 .. list-table:: Paths at the lane boundary, netlist timing
    :header-rows: 1
