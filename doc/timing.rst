@@ -507,7 +507,9 @@ to the lane run.
 The model is written from the lane netlist with ideal clocks and no wires, as
 the netlist timing of every run. It ignores the ``Lanes`` parameter, so it
 serves the default build of 256 lanes only, and the gate-level build keeps
-its black-box lanes.
+its black-box lanes. Inputs that the block ties to constants (``col_i``,
+``row_i`` and some bits of ``ctl_i``) are free in the lane run, so the model
+times the paths behind them as if they switched.
 
 .. list-table:: Default build at 256 lanes, RTL commit c4e12a8
    :header-rows: 1
