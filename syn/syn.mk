@@ -47,6 +47,10 @@ syn_sta = if $(call sta_run,$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_SDC),$(SYN_DIR)
   cat $(SYN_DIR)/$(1)/sta_summary.txt; \
   else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
 
+# Netlist timing after each run. SYN_STA=0 leaves it out where its memory
+# is not to be had, and make sta-<run> runs it later.
+SYN_STA ?= 1
+
 # UNITS
 # $(call syn_unit,NAME,TOP,FOLDERS,PARAMETERS,BLACKBOXES,LOOPS)
 # A loop is NAME=FROM_CELLS:TO_CELLS, register patterns of the flat design.
@@ -66,7 +70,7 @@ synth-$(1):
 	else \
 	  echo "synth-$(1): $(2) failed, see $(SYN_DIR)/$(1)/synth.log"; exit 1; \
 	fi
-	@$$(call syn_sta,$(1),$(2))
+	@$$(if $$(filter 0,$$(SYN_STA)),echo "sta-$(1): netlist timing not run (SYN_STA=0)",$$(call syn_sta,$(1),$(2)))
 
 # Both corners on the netlist, with ideal clocks
 .PHONY: sta-$(1)
@@ -124,8 +128,33 @@ $(eval $(call syn_unit,tile_writer,dgs_tile_writer,writer raster,,))
 SYN_ALL_FOLDERS := ctrl mem front binner sorter splat raster writer top
 $(eval $(call syn_unit,top,dgs_top,$(SYN_ALL_FOLDERS),,))
 
-# Whole block with black-box lanes, which are timed alone (synth-raster_lane)
+# Whole block with the lanes as cells of a timing model of synth-raster_lane
 $(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,dgs_raster_lane))
+
+# LANE MODEL
+# The model is written from the lane netlist, timed with ideal clocks and no
+# wires, and holds the arcs and checks of the lane's ports at both corners.
+# The library cell takes the place of the black box, so the block is timed
+# across the lane boundary. The cell ignores the Lanes parameter, which is why
+# the model serves the default build of 256 lanes only.
+SYN_LANE_MODEL := $(SYN_DIR)/raster_lane/model
+.PHONY: synth-raster_lane_model
+synth-raster_lane_model:
+	@test -s $(SYN_DIR)/raster_lane/netlist.v || \
+	  { echo "synth-raster_lane_model: no lane netlist, run make synth-raster_lane"; exit 1; }
+	@if $(call model_run,dgs_raster_lane,$(SYN_DIR)/raster_lane/netlist.v,$(SYN_SDC),$(SYN_LANE_MODEL)); then \
+	  echo "synth-raster_lane_model: $(SYN_LANE_MODEL)_slow.lib, $(SYN_LANE_MODEL)_fast.lib"; \
+	else \
+	  echo "synth-raster_lane_model: failed, see $(SYN_LANE_MODEL).log"; exit 1; \
+	fi
+
+synth-top_shell sta-top_shell: SYN_SLOW_LIBS += $(SYN_LANE_MODEL)_slow.lib
+synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_LANE_MODEL)_fast.lib
+
+# Netlist timing of the block also times the paths behind the registered unit ports
+SYN_BORDERS := $(SYN_DIR)/top_shell/borders.txt
+synth-top_shell sta-top_shell: export STA_BORDERS := $(abspath $(SYN_BORDERS))
+synth-top_shell sta-top_shell: export STA_LANES := u_raster.g_lane*.u_lane
 
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
@@ -157,6 +186,24 @@ synth-top_gl-join:
 .PHONY: synth-units synth
 synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-raster64,$(SYN_UNITS))
 
-synth: synth-top
+# The default build at 256 lanes in one figure: the lane alone and the block
+# around the lane model, which holds every path across the lane boundary
+synth:
+	@$(MAKE) --no-print-directory synth-raster_lane
+	@$(MAKE) --no-print-directory synth-raster_lane_model
+	@$(MAKE) --no-print-directory synth-top_shell
+	@block=$$($(call syn_slack,$(SYN_DIR)/top_shell)); lane=$$($(call syn_slack,$(SYN_DIR)/raster_lane)); \
+	if [ -z "$$block" ] || [ -z "$$lane" ]; then echo "synth: no setup estimate in a summary"; exit 1; fi; \
+	worst=$$(printf '%s\n%s\n' "$$block" "$$lane" | sort -g | head -n 1); \
+	echo "synth: default build, 256 lanes, worst setup slack $$worst ps by the layout estimate" \
+	  "(block with lane models $$block ps, lane alone $$lane ps)"
+	@test -s $(SYN_BORDERS) || { echo "synth: no timing of the registered unit ports"; exit 1; }
+	@cat $(SYN_BORDERS)
+	@if grep -q -e 'no register fits' -e 'no path into' $(SYN_BORDERS); then \
+	  echo "synth: a registered unit port was not timed"; exit 1; fi
+	@test -s $(SYN_DIR)/top_shell/lanes.txt || { echo "synth: no timing of the lane boundary"; exit 1; }
+	@cat $(SYN_DIR)/top_shell/lanes.txt
+	@if grep -q -e 'no cell fits' -e ' none$$' $(SYN_DIR)/top_shell/lanes.txt; then \
+	  echo "synth: a path of the lane boundary was not timed"; exit 1; fi
 
 include syn/pnr.mk
