@@ -42,10 +42,16 @@ Missed targets
 Not built or not run
 --------------------
 
-- Whole-block synthesis at full size (``make synth``) was not run, because it
-  needs about 28 GB. Timing comes from ``make synth-top_shell`` (the block
-  with black-box lanes, estimate +0.4 ps) and ``make synth-raster_lane``
-  (+15 ps), so paths across a lane's boundary are not timed end to end.
+- The default build is synthesized as the block around 256 timing-model
+  cells of the lane and the lane alone (``make synth``: +5 ps by the
+  synthesis estimate on RTL c4e12a8), not as one netlist, which needs about
+  28 GB. The lane model leaves the tied lane inputs (``col_i``, ``row_i``
+  and some bits of ``ctl_i``) free. Setup into the lanes is judged by the
+  estimate only, because their broadcast inputs have no buffer tree in the
+  netlist. The block's netlist timing fails setup (-65,787 ps) and hold
+  (-21.9 ps) on those unbuffered broadcast nets and unrepaired hold, so only
+  the estimate and the layout runs count. ``make synth`` was run as its
+  three steps one by one, not in one call.
 - Layout and equivalence of ``dgs_binner`` (659,000 cells) and of the blend
   array around its lanes (650,000 cells at 64 lanes, its smallest build).
   Neither has a parameter that gives a build near the size of one layout
@@ -56,15 +62,17 @@ Not built or not run
   out at 1,024 entries only, not at 2,048 or 4,096.
   The whole block is laid out only through its units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
-  pass on a netlist of the 64-lane, 1,024-entry build joined from two
-  synthesis runs, not on the default build. Both start from unknown values,
-  because a start from random two-state values took over 12 GB of memory and
-  was stopped. The joined netlist was not timed. The shell netlist (``make
-  sta-top_gl_shell``) misses setup by 7,813 ps on the unbuffered reset fan-out
-  and hold by 21.9 ps at macro write data, and the lane of the 64-lane build
-  (``make synth-raster_lane64``) misses setup on its netlist by 22.9 ps from
-  ``alpha_cap_i`` with the 600 ps port budget. The synthesis estimates, with
-  buffers, pass (+31 ps and +11 ps).
+  pass on a netlist of the 64-lane, 1,024-entry build (RTL c4e12a8) joined
+  from two synthesis runs, not on the default build. Both start from unknown
+  values, because a start from random two-state values took over 12 GB of
+  memory and was stopped. The joined netlist was not timed, and the netlist
+  timing of its shell was skipped (``SYN_STA=0``) for memory. The lane of the
+  64-lane build (``make sta-raster_lane64``) misses setup on its netlist by
+  22.9 ps from ``alpha_cap_i`` with the 600 ps port budget. The synthesis
+  estimates, with buffers, pass (+18 ps and +11 ps). The sorter's
+  ``RunGroups`` parameter came after that RTL. At its default the loader and
+  the merger were proved equal to their earlier RTL by Yosys's equivalence
+  passes, not by a new netlist.
 - Formal proofs of terminations, the spill unit and the merge passes, and
   of the read side's grant bound while eligibility changes. The scratch path
   has one joined proof (``sorter_path``) from the loader's input to the
@@ -151,9 +159,16 @@ Weaknesses
   the buffers, which has not been tried.
 - The SDC marks as registered only the unit ports listed in
   ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
-  Ports that we did not trace to a register keep the pessimistic budget. The
-  250 ps has not been checked against ``make synth-top_shell`` with the
-  current SDC.
+  Ports that we did not trace to a register keep the pessimistic budget.
+  ``make synth-top_shell`` (``borders.txt``) confirms the 250 ps for the
+  memory port, binner, sorter, splat fetch, SH and tile writer (97 to 230 ps
+  from the source register), but not for three fields of the job register
+  that each drive one unbuffered net: to fetch (219 loads, 343 ps), to the
+  projection (259 loads, 2,362 ps) and to every lane's ``alpha_cap_i`` (257
+  loads, 2,240 ps). No layout has timed that tree. The output figures of
+  ``mem_err_*`` and ``rd_beat_o`` include the capture enable, and their data
+  bits were not separated. ``term_seq_i`` into splat fetch has -476 ps in
+  the block's netlist, beyond its port figure, and was not traced.
 - The control unit is proved equal to its routed netlist only with an x of
   the RTL taken as any value (``make pnr-ctrl``), because the reference holds
   x for reads past the end of the status FIFO (9 entries) and of the queue's
