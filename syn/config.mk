@@ -43,6 +43,7 @@ PNR_SETTINGS_sh             := 35 0.60 2 2
 PNR_SETTINGS_project        := 35 0.60 5 2
 PNR_SETTINGS_sorter1024     := 35 0.60 5 2
 PNR_SETTINGS_binner_cover   := 35 0.60 2 2
+PNR_SETTINGS_binner         := 35 0.60 5 2
 
 PNR_SETTINGS = $(or $(PNR_SETTINGS_$(PNR_RUN)),$(error no layout settings for run $(PNR_RUN)))
 export CORE_UTILIZATION = $(word 1,$(PNR_SETTINGS))
