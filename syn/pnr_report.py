@@ -14,6 +14,8 @@ SIGNOFF_LINES = [
     (re.compile(r"unrouted nets (\d+)$"), "unrouted"),
 ]
 
+PEAK_LINE = re.compile(r"Peak memory: (\d+)KB")
+
 DRC_LINES = re.compile(r"\s*(srcs:|bbox|type:|layer|comment:)")
 
 
@@ -86,6 +88,22 @@ def read_times(path):
     return times
 
 
+def read_peak_memory(folder):
+    # Each step of the flow ends its log with its wall time and peak memory
+    logs = sorted(folder.glob("*.log"))
+    if not logs:
+        raise ReportError("no flow logs")
+    peaks = {}
+    for log in logs:
+        match = PEAK_LINE.search(log.read_text(errors="replace"))
+        if match:
+            peaks[log.stem] = int(match.group(1))
+    if not peaks:
+        raise ReportError("no peak memory in the flow logs")
+    step = max(peaks, key=peaks.get)
+    return peaks[step] / 1024 / 1024, step
+
+
 def report_run(folder, run):
     base = Path(folder) / run
     reports = base / "reports" / "asap7" / f"dgs_{run}" / "base"
@@ -93,6 +111,7 @@ def report_run(folder, run):
     drc = read_drc(reports / "5_route_drc.rpt")
     equivalence, rule = read_equivalence(base / "eq")
     times = read_times(base / "time.txt")
+    peak, peak_step = read_peak_memory(base / "logs" / "asap7" / f"dgs_{run}" / "base")
 
     print(f"pnr-{run}")
     print(f"  cells {figures['cells']}, area {figures['area']:.1f} um2, macros {figures['macros']}")
@@ -103,7 +122,8 @@ def report_run(folder, run):
               f"worst setup {setup:.1f} ps, worst hold {hold:.1f} ps")
     print(f"  unrouted nets {figures['unrouted']}, DRC {drc}, equivalence {equivalence}{rule}")
     print(f"  time: layout {times.get('layout', '?')} s, "
-          f"equivalence {times.get('equivalence', '?')} s")
+          f"equivalence {times.get('equivalence', '?')} s, "
+          f"peak memory {peak:.1f} GB ({peak_step})")
 
     misses = []
     for corner in CORNERS:
