@@ -42,6 +42,7 @@ PNR_SETTINGS_raster_lane    := 40 0.60 2 2
 PNR_SETTINGS_sh             := 35 0.60 2 2
 PNR_SETTINGS_project        := 35 0.60 5 2
 PNR_SETTINGS_sorter1024     := 35 0.60 5 2
+PNR_SETTINGS_sorter         := 35 0.60 5 2
 PNR_SETTINGS_binner_cover   := 35 0.60 2 2
 PNR_SETTINGS_binner         := 35 0.60 5 2
 
@@ -58,8 +59,18 @@ export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 4,$(PNR_SETTINGS))
 # 15 ps the tile writer still lost 17 ps at one pin and misses by 2.3 ps.
 PNR_HOLD_MARGIN_splat_fetch := 10
 PNR_HOLD_MARGIN_sorter1024  := 20
+PNR_HOLD_MARGIN_sorter      := 20
 PNR_HOLD_MARGIN_tile_writer := 15
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_RUN)),0)
+
+# Hold repair on the routed design, with a margin in picoseconds, for the runs
+# that set one. It mends what detailed routing takes back at the macro pins.
+PNR_ROUTE_HOLD_MARGIN_tile_writer := 2
+PNR_ROUTE_HOLD_MARGIN_sorter      := 2
+ifneq ($(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN)),)
+export ROUTE_HOLD_MARGIN = $(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN))
+export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/../tools/route_repair.tcl
+endif
 
 # FLOW
 export TNS_END_PERCENT = 100
