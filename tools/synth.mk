@@ -17,8 +17,10 @@ sta_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" STA_
 # $(call pnr_flow,FOLDER,ARGUMENTS): the stock OpenROAD flow in FOLDER, with the router as its OpenROAD
 pnr_flow = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$$(command -v laypnr) $(2)
 
-# $(call eq_ref,TOP,FILELIST,PARAMETERS,LIBS,OUT): the RTL as the reference of an equivalence check
+# $(call eq_ref,TOP,FILELIST,PARAMETERS,LIBS,OUT,BLACKBOXES): the RTL as the reference of an equivalence check
+# Boxes are named by their parameters, as synthesis names them.
 eq_ref = gatesyn ref --top $(1) -F $(2) $(addprefix -G ,$(3)) $(addprefix --lib ,$(4)) \
+  $(addprefix --blackbox ,$(6)) $(if $(6),--boxes-by-parameters) \
   --findings $(5).findings -o $(5)
 
 # $(call eq_run,FOLDER,TOP,LIBS,CLOCK): prove in/net.v equal to in/ref.v, macros compared at their pins
