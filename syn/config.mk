@@ -39,6 +39,8 @@ PNR_SETTINGS_mem_port       := 35 0.60 5 2
 PNR_SETTINGS_splat_fetch    := 30 0.60 5 2
 PNR_SETTINGS_tile_writer    := 35 0.60 2 2
 PNR_SETTINGS_raster_lane    := 40 0.60 2 2
+PNR_SETTINGS_raster_lane64  := 40 0.60 2 2
+PNR_SETTINGS_raster64       := 55 0.60 2 2
 PNR_SETTINGS_sh             := 35 0.60 2 2
 PNR_SETTINGS_project        := 35 0.60 5 2
 PNR_SETTINGS_sorter1024     := 35 0.60 5 2
@@ -70,6 +72,16 @@ PNR_ROUTE_HOLD_MARGIN_sorter      := 2
 ifneq ($(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN)),)
 export ROUTE_HOLD_MARGIN = $(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN))
 export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/../tools/route_repair.tcl
+endif
+
+# LANE MACROS
+# The array run places the lane's abstract as a macro, timed by the lane
+# run's own model of each corner.
+ifeq ($(PNR_RUN),raster64)
+export ADDITIONAL_LEFS += $(PNR_LANE_RESULTS)/dgs_raster_lane.lef
+export ADDITIONAL_GDS = $(PNR_LANE_RESULTS)/6_final.gds
+export WC_LIB_FILES += $(PNR_LANE_RESULTS)/dgs_raster_lane_WC.lib
+export BC_LIB_FILES += $(PNR_LANE_RESULTS)/dgs_raster_lane_BC.lib
 endif
 
 # FLOW

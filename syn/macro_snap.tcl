@@ -54,6 +54,11 @@ foreach inst [$block getInsts] {
   if {![string match BLOCK* [[$inst getMaster] getType]]} {
     continue
   }
+
+  # Hardened blocks keep their own pin pattern
+  if {![string match fake* [[$inst getMaster] getName]]} {
+    continue
+  }
   set found [signal_pin_box $inst]
   if {$found eq ""} {
     continue
