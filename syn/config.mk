@@ -69,6 +69,7 @@ export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_RUN)),0)
 # that set one. It mends what detailed routing takes back at the macro pins.
 PNR_ROUTE_HOLD_MARGIN_tile_writer := 2
 PNR_ROUTE_HOLD_MARGIN_sorter      := 2
+PNR_ROUTE_HOLD_MARGIN_binner      := 2
 ifneq ($(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN)),)
 export ROUTE_HOLD_MARGIN = $(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN))
 export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/../tools/route_repair.tcl
