@@ -878,12 +878,11 @@ each as its own synthesis run, from ``syn/config.mk`` and
 default build as before.
 
 ``PNR_RUNS`` holds the fetch unit, the control unit, the memory port, splat
-fetch, SH, the projection and the tile writer at their default sizes, one
-blend lane (``raster_lane``), and the sorter at a reduced size of 1,024
-entries (``sorter1024``), the smallest build that the tests run. The binner
-is laid out unit by unit, and so far only its coverage block
-(``binner_cover``) has a run. The array around the lanes has no run (see
-"Not run").
+fetch, SH, the projection, the tile writer and the binner at their default
+sizes, one blend lane (``raster_lane``), the sorter at a reduced size of
+1,024 entries (``sorter1024``), the smallest build that the tests run, and
+the binner's coverage block (``binner_cover``). The runs at other sizes and
+the 64-lane array with hardened lanes are described under "Layout results".
 
 - ``make pnr-<run>`` synthesizes the run (``synth-<run>``), hands its
   netlist and constraints to the stock OpenROAD flow for ASAP7 and runs it
@@ -914,7 +913,7 @@ hold at both corners after clock tree synthesis and again after global
 routing, which is where the hold misses at macro inputs driven straight from
 registers are fixed.
 
-Three steps are added to the stock flow.
+Four steps are added to the stock flow.
 
 - ``syn/macro_snap.tcl`` runs after macro placement
   (``POST_MACRO_PLACE_TCL``) and shifts each macro by less than one track
@@ -928,6 +927,12 @@ Three steps are added to the stock flow.
   and writes ``signoff.txt`` with the slacks of each corner, the cells, area
   and macros, and the signal nets that have no wire, and the five worst paths
   of each kind per corner.
+- Runs that set a route hold margin in ``syn/config.mk`` repair hold once
+  more after detailed routing (``POST_DETAIL_ROUTE_TCL``), on parasitics
+  extracted from the routes, and route the changed nets again. The router's
+  command for this is in ``tools/``. It mends the few picoseconds that
+  detailed routing takes back at RAM macro write data pins, which a margin on
+  the earlier repairs could not be sized for.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
