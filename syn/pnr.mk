@@ -6,7 +6,7 @@ PNR_THREADS ?= 3
 # out as pnr-<run>. make pnr takes the units below, and doc/timing.rst
 # ("Layout") says why the others are left out.
 PNR_RUNS := fetch ctrl mem_port splat_fetch raster_lane sh project sorter1024 \
-  tile_writer binner_cover binner
+  tile_writer binner_cover binner sorter
 
 # $(call pnr_results,RUN): results folder of the flow
 pnr_results = $(abspath $(PNR_DIR)/$(1)/results/asap7/dgs_$(1)/base)
