@@ -878,11 +878,12 @@ each as its own synthesis run, from ``syn/config.mk`` and
 default build as before.
 
 ``PNR_RUNS`` holds the fetch unit, the control unit, the memory port, splat
-fetch, SH, the projection, the tile writer and the binner at their default
-sizes, one blend lane (``raster_lane``), the sorter at a reduced size of
-1,024 entries (``sorter1024``), the smallest build that the tests run, and
-the binner's coverage block (``binner_cover``). The runs at other sizes and
-the 64-lane array with hardened lanes are described under "Layout results".
+fetch, SH, the projection, the tile writer, the binner and the sorter at
+their default sizes, one blend lane (``raster_lane``), the sorter at a
+reduced size of 1,024 entries (``sorter1024``), the smallest build that the
+tests run, and the binner's coverage block (``binner_cover``). The lane of
+the 64-lane build and the array around hardened lanes are described under
+"Layout results".
 
 - ``make pnr-<run>`` synthesizes the run (``synth-<run>``), hands its
   netlist and constraints to the stock OpenROAD flow for ASAP7 and runs it
@@ -982,7 +983,9 @@ e8a677f (see below the table). Slacks are in picoseconds and area in square
 micrometres, with the macros included and fill, tap and end cells left out.
 Setup is given as worst slack and total negative slack, hold as worst slack.
 Time is the wall time of layout and of the equivalence check, on 3 threads,
-and on 2 threads for SH and the projection.
+and on 2 threads for SH and the projection. The rows of the 64-lane build's
+lane, the sorter at 4,096 entries and the whole binner come from RTL commit
+630184f, on 2, 4 and 4 threads (see "Runs from RTL commit 630184f").
 
 .. list-table::
    :header-rows: 1
@@ -1108,6 +1111,39 @@ and on 2 threads for SH and the projection.
      - 0, 0
      - proved
      - 1,375 + 405
+   * - ``pnr-raster_lane64``
+     - 47,320
+     - 5,738.2
+     - 0
+     - +31.3, 0
+     - +30.6
+     - +744.0, 0
+     - +3.3
+     - 0, 0
+     - proved
+     - 1,019 + 184
+   * - ``pnr-sorter``
+     - 261,443
+     - 67,719.8
+     - 52
+     - +40.2, 0
+     - +61.5
+     - +529.8, 0
+     - +15.6
+     - 0, 0
+     - proved, x as any value
+     - 1,018 + 119
+   * - ``pnr-binner``
+     - 1,022,464
+     - 228,085.1
+     - 341
+     - -497.1, -230,027.9
+     - +24.9
+     - +351.6, 0
+     - +2.6
+     - 0, 0
+     - proved, x as any value
+     - 7,027 + 895
 
 ``pnr-fetch``, ``pnr-raster_lane`` and ``pnr-ctrl`` route with no DRC
 violation and meet setup and hold at both corners. Hold is closed with hold
@@ -1331,7 +1367,7 @@ repair added 12,992 buffers after clock tree synthesis and 2,209 after
 global routing. Global routing began 2,910 tracks over capacity and ended
 with 1. The peak was about 3.6 GB, in detailed routing. The equivalence tool
 proved the routed netlist equal to the RTL with no x rule. The
-rest of the binner, around a black-box cover, is not set up for layout yet.
+binner has since been laid out whole (``pnr-binner``, below).
 
 The reference of the control unit holds x where a read can pass the end of
 an array (the status FIFO of 9 entries and the queue's submit entry), so its
@@ -1339,6 +1375,110 @@ proof takes such an x as any value of the netlist. A first check with x kept
 free gave no answer within its budget of 1,800 s. The proofs of
 ``pnr-fetch`` and ``pnr-raster_lane`` need no such rule, because their
 references hold no x.
+
+Hold repair after routing
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+What detailed routing takes back at RAM macro write data pins cannot be
+covered by a margin on the earlier repairs, so runs that set
+``PNR_ROUTE_HOLD_MARGIN_<run>`` in ``syn/config.mk`` now repair hold once
+more on the routed design. The step runs in the flow's hook after detailed
+routing. It extracts parasitics from the routes, repairs hold to the margin
+(2 ps), routes the changed nets again and keeps a round only if timing gets
+better, for at most two rounds. The tile writer, the sorter at 4,096 entries
+and the binner set the margin. The step ran on a small run
+(``pnr-fp32_add``, where it found nothing to repair) and in ``pnr-sorter``
+and ``pnr-binner`` below, where it took BC hold on the routed design from
++0.2 ps to +15.6 ps and from -9.3 ps to +2.6 ps. The tile writer has not been
+laid out again with it, so its hold miss at BC stands.
+
+Runs from RTL commit 630184f
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The lane of the 64-lane build, the sorter at 4,096 entries and the binner as
+a whole were laid out from RTL commit 630184f, with ``syn/dgs_top.sdc`` as
+of commit a7ea835. The machine was shared with the simulation and synthesis runs of the rest of the
+team, at a load of 25 to 65, and its memory was at times fully used. A first
+synthesis of the binner was killed there when the machine ran out of memory,
+and the run was started again. Peak memory is the largest figure that the
+flow's steps give in their logs, which ``syn/pnr_report.py`` now prints with
+the step. It does not include synthesis or the equivalence check.
+
+- ``pnr-raster_lane64`` lays out the lane of the 64-lane build
+  (``synth-raster_lane64``, 33,410 cells) with the settings of
+  ``pnr-raster_lane``, on 2 threads. It routes with no unrouted net and no
+  DRC violation and meets setup and hold at both corners (+31.3 ps setup at
+  WC, +3.3 ps hold at BC). Its netlist misses setup by 22.9 ps from
+  ``alpha_cap_i`` with the 600 ps port budget, which the layout meets. The
+  equivalence tool proved the routed netlist equal to the RTL with no x
+  rule. The peak was 0.7 GB, in detailed routing.
+- ``pnr-sorter`` lays out the sorter at its default 4,096 entries, on
+  4 threads, with the settings of ``pnr-sorter1024`` (5 um halo, hold margin
+  of 20 ps) and the route hold margin. Synthesis gives 211,013 cells (52,931
+  registers) and 52 macros (8 ``fakeram7_256x256``, 32
+  ``fakeregfile_128x64`` and 12 ``fakeregfile_32x46``), close to the
+  1,024-entry build, because the extra entries lie in six more
+  ``fakeram7_256x256``. The run routes with no unrouted net and no DRC
+  violation and meets setup and hold at both corners. The worst BC hold end
+  (+15.6 ps) is a write data pin of a macro of the spill ring
+  (``u_spill.u_writer.u_ring``, bank 0, column 5), which had 0.2 ps on the
+  routed design before the repair after routing. Hold repair added 26,858
+  buffers after clock tree synthesis and 1,851 after global routing. The
+  worst WC setup path starts at ``job_start_i`` (port). The peak was 4.0 GB,
+  in detailed routing. The reference holds an x constant, so the proof takes
+  x as any value. ``pnr-sorter1024`` is kept beside it.
+- ``pnr-binner`` lays out the binner whole, on 4 threads. Synthesis gives
+  735,515 cells (172,992 registers), against 659,302 in the unit notes, and
+  341 macros (306 ``fakeregfile_128x64``, 11 ``fakeregfile_64x64`` and 24
+  ``fakeregfile_32x46``), so the halo is 5 um on the left and right. The
+  macros hold 2,587,136 bits, of which 234,976 hold no word of a wrapper,
+  the figure of the binner's unit notes ("Macros"). The die is 763 um
+  square. Hold repair added 154,316 buffers after clock tree synthesis and
+  20,309 after global routing, and the layout holds 1,022,464 cells. Global
+  routing began 394,645 tracks over capacity and ended with 1,736. Detailed
+  routing stopped after four rounds with 874 violations, most of them on M2
+  and M3 (371 dead ends, 199 end-of-line keep-outs, 96 end-of-line spacings
+  and 67 shorts among them). The routed design then missed hold at BC by
+  9.3 ps. The repair after routing undid its first round, which left 424
+  violations, and kept its second, whose routing ended with none. The
+  layout has no unrouted net and no DRC violation, and meets hold at both
+  corners (+2.6 ps at BC, between two key registers of a write-combining
+  buffer) and setup at BC (+351.6 ps). The equivalence tool proved the
+  routed netlist equal to the RTL in 895 s, with an x of the RTL taken as
+  any value, because the reference holds x at a memory read and a constant.
+- It misses setup at WC by 497.1 ps (TNS -230,027.9 ps, 957 failing ends).
+  The five worst ends are bits of ``mem_rd_req_o`` (port), reached from the
+  read-back base register ``rb_base`` through the adder of the read-back
+  address. The clock reaches ``rb_base`` 771 ps after the edge, while the
+  port's output delay of 600 ps counts from the ideal edge, so the tree
+  alone takes more than the miss. The other failing ends were not sorted
+  by kind. The final report also lists 158 pins past their slew limit.
+  There was no second attempt. The peak was 14.1 GB, in detailed routing
+  and the repair after it (11.9 GB in detailed routing alone). The layout
+  time runs to the end of the final report. The GDS merge was stopped then,
+  to leave the machine's memory to the equivalence check, which took
+  10.3 GB, so this run has no GDS.
+
+The 64-lane array around hardened lanes (``pnr-raster64``) is set up but was
+not laid out, because the binner's and the sorter's runs took the time that
+was left, and only one large layout runs at a time on the shared machine.
+
+- ``pnr-raster64`` first writes the abstract of the lane run
+  (``make pnr-raster_lane64-abstract``): a LEF view, and a timing model per
+  corner that the stock flow writes from the routed lane with its extracted
+  parasitics. The array run then lays out ``synth-raster64_shell`` with the
+  black-box lanes renamed to the abstract's macro, which the flow places
+  64 times, timed at WC and BC by the lane's own models. Its equivalence
+  check proves the array around black-box lanes, and ``pnr-raster_lane64``
+  proves the lane. The abstract was written from the lane run above. The
+  lane macro is 109.5 um square, with 3,477 pins on M4 and M5, and blocks
+  M1 to M7 over its whole area. Writing the WC model took 451 s. The 64
+  lanes alone cover 767,500 um2, so the die at the run's utilization of 55%
+  is about 1.25 mm on a side. ``syn/macro_snap.tcl`` now leaves such blocks
+  where the placer puts them, because it is meant for the RAM macros' pin
+  edge. The array run itself has not been started, so the paths across the
+  lane boundary are still untimed in layout, and whether the lanes' pins can
+  be reached through 2 um halos is not known.
 
 Gate-level simulation
 ---------------------
@@ -1448,19 +1588,9 @@ Not run
 - The unit runs with macros, but for ``synth-mem_port``, ``synth-top_shell``
   and ``synth-raster_lane``. The other rows of the unit tables still come
   from runs with black-box RAMs.
-- Layout of the blend array around its lanes. A tile of 256 pixels takes at
-  most four lane groups, so the smallest build has 64 lanes, and its array
-  around black-box lanes (``raster64_shell``) is about 650,000 cells. There
-  is no reduced build, and the array was not laid out unit by unit. The lane
-  itself is laid out (``pnr-raster_lane``).
-- Layout of ``dgs_binner`` (659,302 cells in ``synth-binner``) as a whole.
-  Its one parameter, ``WcbSets``, sizes only the write-combining buffers, and
-  the 16 banks, the counters and the four lanes of the cover do not depend
-  on it. We judged from the RTL that no value of it gives a build near the
-  size of the runs above, and did not synthesize the binner at other values.
-  It is laid out unit by unit instead. The cover has a run
-  (``pnr-binner_cover``), and the rest of the binner around a black-box
-  cover is not set up yet.
-- Layout of the sorter at 2,048 and 4,096 entries. Only the 1,024-entry
-  build is laid out (``pnr-sorter1024``), and the cell counts of the larger
-  builds were not measured.
+- Layout of the 64-lane array around its hardened lanes
+  (``pnr-raster64``). It is set up, and the lane of that build is laid out
+  with its abstract written, but the array run was not started (see "Layout
+  results").
+- Layout of the sorter at 2,048 entries. The sorter is laid out at 1,024
+  and 4,096 entries (``pnr-sorter1024``, ``pnr-sorter``).
