@@ -1387,8 +1387,8 @@ routing. It extracts parasitics from the routes, repairs hold to the margin
 (2 ps), routes the changed nets again and keeps a round only if timing gets
 better, for at most two rounds. The tile writer, the sorter at 4,096 entries
 and the binner set the margin. The step ran on a small run
-(``pnr-fp32_add``, where it found nothing to repair) and in ``pnr-sorter``
-and ``pnr-binner`` below, where it took BC hold on the routed design from
+(``pnr-fp32_add``, with a margin set for that run by hand, where it found
+nothing to repair) and in ``pnr-sorter`` and ``pnr-binner`` below, where it took BC hold on the routed design from
 +0.2 ps to +15.6 ps and from -9.3 ps to +2.6 ps. The tile writer has not been
 laid out again with it, so its hold miss at BC stands.
 
