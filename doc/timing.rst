@@ -1451,8 +1451,13 @@ the step. It does not include synthesis or the equivalence check.
   read-back base register ``rb_base`` through the adder of the read-back
   address. The clock reaches ``rb_base`` 771 ps after the edge, while the
   port's output delay of 600 ps counts from the ideal edge, so the tree
-  alone takes more than the miss. The other failing ends were not sorted
-  by kind. The final report also lists 158 pins past their slew limit.
+  alone takes more than the miss. A timer run on the routed design and its
+  parasitics at WC, outside the make targets, sorts the failing ends: 656
+  are output ports (577 bits of ``mem_wr_beat_o``, 48 of ``mem_wr_req_o``
+  and 31 of ``mem_rd_req_o``) and 301 are registers, the worst of them
+  ``u_recwr.u_jobs.mem_q`` (-375.4 ps) and ``u_recwr.fill_buf_q``
+  (-349.5 ps) of the record writer. The paths to these registers were not
+  traced. The final report also lists 158 pins past their slew limit.
   There was no second attempt. The peak was 14.1 GB, in detailed routing
   and the repair after it (11.9 GB in detailed routing alone). The layout
   time runs to the end of the final report. The GDS merge was stopped then,
