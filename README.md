@@ -48,14 +48,15 @@ data corruption or hang is known. Release 1.0 is not stated yet, because these c
 requirements' sign-off are still open, each with its figure in the known
 issues:
 
-- Layout (`make pnr`) has ten runs. Every net routes with no DRC violation
-  and every routed netlist is proved equal to its RTL, but the tile writer
-  misses hold at BC by 2.3 ps. The binner is laid out only in its coverage
-  block, the blend array only as one lane, and the sorter only at 1,024
-  entries.
-- The whole default build was not synthesized in one run (`make synth`),
-  because it needs about 28 GB. It is synthesized as the block around
-  black-box lanes and one lane.
+- Layout (`make pnr`) has thirteen runs. Every net routes with no DRC
+  violation and every routed netlist is proved equal to its RTL, but the
+  binner as a whole misses setup at WC by 497.1 ps and the tile writer
+  misses hold at BC by 2.3 ps. The 64-lane array around hardened lanes is
+  set up (`make pnr-raster64`) but has not been run, so no path across the
+  lane boundary is timed in layout.
+- The whole default build is timed in one figure (`make synth`, +5 ps by the
+  synthesis estimate) as the block around 256 timing models of the lane and
+  the lane alone, not as one netlist, which needs about 28 GB.
 
 Missed targets that a release may carry, listed with their figures: the
 scatter at 1440 x 1440 meets the 72 Hz stereo budget only in the spatially
@@ -111,21 +112,26 @@ with the mutants.
   branches. It gives 99.8% of lines, 99.2% of branches and 65 of 68 cover
   points (see the verification plan).
 - `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
-  `dgs_mem_port`, `dgs_splat_fetch`, `dgs_sh`, `dgs_project` and
-  `dgs_tile_writer`, one blend lane (`dgs_raster_lane`), the sorter at
-  1,024 entries (`pnr-sorter1024`) and the binner's coverage block
-  (`pnr-binner_cover`), each as its own run (`make pnr-<run>`)
-  from `syn/config.mk` and `syn/dgs_top.sdc`, proves each routed netlist
-  equal to its RTL and prints the figures of every run. The block is laid
-  out unit by unit because it is far past the size of one layout run (about
-  2 million cells around black-box lanes). The sorter is laid out at the
-  smallest size that the tests run, and the lane alone stands for the blend
-  array, whose smallest build is 64 lanes. The binner is laid out unit by
-  unit, and only its coverage block has a run so far. `doc/timing.rst` says
-  why the binner as a whole and the array have no run.
+  `dgs_mem_port`, `dgs_splat_fetch`, `dgs_sh`, `dgs_project`,
+  `dgs_tile_writer` and `dgs_binner`, the sorter at 4,096 and 1,024 entries
+  (`pnr-sorter`, `pnr-sorter1024`), the binner's coverage block
+  (`pnr-binner_cover`) and the blend lane of the 256 and 64-lane builds
+  (`pnr-raster_lane`, `pnr-raster_lane64`), each as its own run (`make
+  pnr-<run>`) from `syn/config.mk` and `syn/dgs_top.sdc`, proves each routed
+  netlist equal to its RTL and prints the figures of every run. The block is
+  laid out unit by unit because it is far past the size of one layout run
+  (about 2.2 million cells around the lanes). The blend array is to be laid
+  out at 64 lanes with the lane's layout as 64 hardened blocks (`make
+  pnr-raster64`, set up, not yet run), and the default 256-lane array is
+  represented by that run and the lane run.
+- `make synth` times the default build in one figure: the lane, its timing
+  model, and the block around 256 instances of that model.
 - `make test-gl-smoke` and `make test-gl-reset-x`, outside CI, run the
   top-level smoke test and a reset from unknown values on the synthesized
-  netlist of the 64-lane, 1,024-entry build (`make synth-top_gl`).
+  netlist of the 64-lane, 1,024-entry build (`make synth-top_gl`). The
+  reset test fails on any unknown bit of the register port's and memory
+  port's valid, ready and last signals, the interrupt and the status
+  outputs.
 
 The tool commands are in `tools/tools.mk`, and `tools/README.rst` says which
 tool runs each step.
@@ -199,11 +205,14 @@ of a 64-lane array. RGBA8 is 100% within 1 LSB and gather is 1,895,232
 bytes.
 
 Synthesis runs at the slow ASAP7 corner against the 2,080 ps clock, with every
-RAM wrapper above 4,096 bits built from the platform's macros. The whole
-default build at full size did not fit the machine's memory, so it was split:
-the block with black-box lanes (`make synth-top_shell`, 2,008,232 cells, 858
-macros before the RAM shapes were reworked) meets the synthesis estimate with
-0.4 ps, and one lane (`make synth-raster_lane`) with 15 ps. In their unit runs
+RAM wrapper above 4,096 bits built from the platform's macros. The default
+build at 256 lanes is timed in one figure (`make synth`, RTL commit c4e12a8):
+the block around 256 instances of the lane's timing model (`make
+synth-top_shell`, 2,230,218 cells outside the lanes, 823 macros, 9.0 GB)
+meets the synthesis estimate with 5 ps, and the lane itself (`make
+synth-raster_lane`, 26,305 cells) with 7 ps. Across the lane boundary the
+netlist gives +135.3 ps of setup out of a lane and +28.2 ps and +23.6 ps of
+hold into and out of it. In their unit runs
 the projection meets the estimate with 16 ps (`make synth-project`), splat
 fetch with 5 ps at 2,080 ps and 33 ps at 1,980 ps (`make
 synth-splat_fetch`), and the tile writer misses it by 85 ps (`make
@@ -212,10 +221,13 @@ synth-tile_writer`). Per-unit figures are in `doc/timing.rst`.
 Layout (`make pnr-<run>`, at both corners). The fetch, lane and control unit
 runs come from RTL commit 1256976, the memory port and splat fetch runs from
 commits eb05554 and f3eda4e with the registered-port rule of the SDC, the SH
-and projection runs from commit 7829d32, and the sorter, tile writer and
-binner coverage block runs from commit e8a677f. Every run but the tile
-writer's meets setup and hold at both corners. `doc/timing.rst` ("Layout
-results") gives the areas, times and notes of each run:
+and projection runs from commit 7829d32, the 1,024-entry sorter, tile
+writer and binner coverage block runs from commit e8a677f, and the binner,
+the 4,096-entry sorter and the 64-lane build's lane from commit 630184f,
+with a hold repair after detailed routing. Every run but the binner's and
+the tile writer's meets setup and hold at both corners. `doc/timing.rst`
+("Layout results") gives the areas, times and notes of each run, and `python3
+syn/pnr_report.py build/pnr` prints them:
 
 | Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
 |---|---|---|---|---|---|---|
@@ -229,15 +241,21 @@ results") gives the areas, times and notes of each run:
 | `pnr-sorter1024` | 246,757 | 46 | +141.7 / +48.1 | +530.3 / +13.6 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-tile_writer` | 475,507 | 13 | +93.4 / +31.1 | +493.0 / -2.3 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-binner_cover` | 257,464 | 20 | +154.6 / +21.3 | +529.1 / +4.3 | 0, 0 | proved |
+| `pnr-raster_lane64` | 47,320 | 0 | +31.3 / +30.6 | +744.0 / +3.3 | 0, 0 | proved |
+| `pnr-sorter` | 261,443 | 52 | +40.2 / +61.5 | +529.8 / +15.6 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-binner` | 1,022,464 | 341 | -497.1 / +24.9 | +351.6 / +2.6 | 0, 0 | proved, with an x of the RTL as any value |
 
-The tile writer misses hold at BC by 2.3 ps at a write data pin of a
-register-file macro. The binner's coverage block is laid out, and the rest of
-the binner (around a black-box cover) is not set up yet. The array around its
-lanes has no layout run, because it has no build near the size of one layout
-run. The synthesized netlist of the 64-lane, 1,024-entry build passes the
-smoke test (`make test-gl-smoke`) and leaves reset from unknown values with
-every control output known (`make test-gl-reset-x`), on the RTL of commit
-e607dc4.
+The binner as a whole took 7,027 s of layout on 4 threads with a peak of
+14.1 GB, and its 341 macros leave 234,976 of 2,587,136 bits unused. It misses
+setup at WC by 497.1 ps over 957 ends: 656 are memory-port outputs, whose
+launch clock arrives about 770 ps after the ideal edge from which the port
+budget counts, and 301 are registers. The 4,096-entry sorter took 1,018 s
+with a peak of 4.0 GB. The tile writer misses hold at BC by 2.3 ps at a
+write data pin of a register-file macro. The 64-lane array around hardened
+lanes has no layout run yet. The synthesized netlist of the 64-lane,
+1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
+reset from unknown values with every control output known (`make
+test-gl-reset-x`), on the RTL of commit c4e12a8.
 
 ## Known issues
 
