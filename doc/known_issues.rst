@@ -29,11 +29,24 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-- Layout of the tile writer (``make pnr-tile_writer``) routes with no DRC
-  violation and meets setup, but misses hold at BC by 2.3 ps at a write
-  data pin of one register-file macro of the beat buffer. Its hold repair
-  works to a 15 ps margin, and detailed routing took about 17 ps of it at
-  that pin. A hold repair after detailed routing has not been set up.
+- Layout of the tile writer (``make pnr-tile_writer``, RTL commit e8a677f)
+  routes with no DRC violation and meets setup, but misses hold at BC by
+  2.3 ps at a write data pin of one register-file macro of the beat buffer.
+  Its hold repair works to a 15 ps margin, and detailed routing took about
+  17 ps of it at that pin. The hold repair after detailed routing
+  (``tools/route_repair.tcl``) is now set for it, and the run with it is
+  described in ``doc/timing.rst``.
+- Layout of the binner as a whole (``make pnr-binner``, RTL commit 630184f)
+  routes with no DRC violation and is proved equal to its RTL, but misses
+  setup at WC by 497.1 ps (TNS -230,027.9 ps) over 957 ends. 656 are
+  memory-port outputs (``mem_wr_beat_o``, ``mem_wr_req_o``,
+  ``mem_rd_req_o``), because their launch clock arrives about 770 ps late
+  against a port budget counted from the ideal edge. 301 are registers, the
+  worst ``u_recwr.u_jobs.mem_q`` at -375.4 ps, not yet traced. 158 pins are
+  past their slew limit. This was the first attempt. The run peaked at
+  14.1 GB (its equivalence check at 10.3 GB) and its GDS merge was stopped
+  for memory, so it has no GDS. The binner's RTL changed after this run
+  (its idle flag waits for the key count).
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
@@ -52,15 +65,15 @@ Not built or not run
   (-21.9 ps) on those unbuffered broadcast nets and unrepaired hold, so only
   the estimate and the layout runs count. ``make synth`` was run as its
   three steps one by one, not in one call.
-- Layout and equivalence of ``dgs_binner`` (659,000 cells) and of the blend
-  array around its lanes (650,000 cells at 64 lanes, its smallest build).
-  Neither has a parameter that gives a build near the size of one layout
-  run (for the binner this is judged from the RTL, not synthesized). Of the
-  binner only the coverage block is laid out (``make pnr-binner_cover``),
-  and the rest around a black-box cover is not set up. The array has not
-  been split into units for layout. The sorter is laid
-  out at 1,024 entries only, not at 2,048 or 4,096.
-  The whole block is laid out only through its units.
+- Layout and equivalence of the blend array around its lanes (about
+  650,000 cells at 64 lanes, its smallest build). ``make pnr-raster64`` is
+  set up with the lane's layout (``make pnr-raster_lane64-abstract``, a
+  109.5 um square with 3,477 pins on M4 and M5) as 64 hardened blocks, but
+  has not been run, so no path across the lane boundary is timed in layout.
+  Whether the lane's pins can be reached through a 2 um halo, and whether
+  55% utilization fits, is not known. The sorter is laid out at 1,024 and
+  4,096 entries, not at 2,048. The whole block is laid out only through its
+  units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
   pass on a netlist of the 64-lane, 1,024-entry build (RTL c4e12a8) joined
   from two synthesis runs, not on the default build. Both start from unknown
@@ -169,6 +182,9 @@ Weaknesses
   ``mem_err_*`` and ``rd_beat_o`` include the capture enable, and their data
   bits were not separated. ``term_seq_i`` into splat fetch has -476 ps in
   the block's netlist, beyond its port figure, and was not traced.
+- If the repair after routing undoes its last round, the DRC report of the
+  run describes the undone round, not the design that was kept. In the
+  binner's run the last round was kept.
 - The control unit is proved equal to its routed netlist only with an x of
   the RTL taken as any value (``make pnr-ctrl``), because the reference holds
   x for reads past the end of the status FIFO (9 entries) and of the queue's
