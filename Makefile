@@ -4,6 +4,14 @@ LOG_DIR := $(BUILD_DIR)/logs
 BUILDS := default lanes128 lanes64 sort2048 sort1024 sh0
 LINT_JOBS ?= $(shell nproc)
 
+# PYTHON
+# The packages of dv/requirements.txt go into a virtual environment under the build folder,
+# because Debian's own Python refuses installs outside one. The mutant copies take the tree's
+# own environment through VENV.
+VENV ?= $(abspath $(BUILD_DIR))/venv
+PYTHON = $(VENV)/bin/python3
+PYTHON_READY = $(VENV)/requirements.txt
+
 include tools/tools.mk
 include syn/syn.mk
 
@@ -16,9 +24,19 @@ include $(wildcard dv/top/top.mk)
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants rtl-parse tool-check clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants rtl-parse tool-check clean venv
 
 all: lint elab test
+
+$(PYTHON_READY): dv/requirements.txt
+	@if cmp -s $< $@; then touch $@; else \
+	  echo "python environment $(VENV)"; \
+	  rm -rf $(VENV) && python3 -m venv $(VENV) && \
+	  $(PYTHON) -m pip install --quiet --disable-pip-version-check --no-cache-dir -r $< && \
+	  cp $< $@; \
+	fi
+
+venv: $(PYTHON_READY)
 
 # LINT
 lint: lint-verilator lint-slang
@@ -75,12 +93,12 @@ MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rs
 
 # The rows run from a snapshot of the tree, so that edits during the run reach
 # neither the copies nor the baselines.
-mutants:
+mutants: $(PYTHON_READY)
 	@rm -rf $(BUILD_DIR)/mutants
 	@mkdir -p $(BUILD_DIR)/mutants/source
 	@cp -r Makefile rtl dv include tools doc syn $(BUILD_DIR)/mutants/source/
 	@echo $(MUTANT_IDS) | tr ' ' '\n' | grep . | \
-	  MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants xargs -P $(MUTANT_JOBS) -n 1 \
+	  MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants VENV=$(VENV) xargs -P $(MUTANT_JOBS) -n 1 \
 	  $(BUILD_DIR)/mutants/source/dv/mutants/run.sh | sort > $(BUILD_DIR)/mutants/results.txt
 	@cat $(BUILD_DIR)/mutants/results.txt
 	@bad=$$(grep -v -E ' (killed|equivalent|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \

@@ -89,8 +89,8 @@ cov-run-$(1): $$(COV_BIN_$(2)) $(5)
 endef
 
 COV_FP_VECTORS = $(COV_DIR)/fp_vectors
-$(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py
-	python3 dv/unit/fp/gen_vectors.py --out $(COV_FP_VECTORS) --seed $(SEED)
+$(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py $(PYTHON_READY)
+	$(PYTHON) dv/unit/fp/gen_vectors.py --out $(COV_FP_VECTORS) --seed $(SEED)
 	@touch $@
 
 # Top-level tests first and the longest of them first, so that the runs that set the wall
