@@ -1,7 +1,11 @@
 # Commands of the simulator, synthesis and equivalence tools used by the Makefile.
 
-# $(call sim_run,FILELIST,TOP,SEED,EXTRA): compile and run a testbench
-sim_run = poppy sim -F $(1) --top $(2) --seed $(3) --error-exit 1 $(4)
+# $(call sim_run,FILELIST,TOP,SEED,EXTRA): compile and run a testbench. The tests run one
+# per core, so each compiles on SIM_BUILD_THREADS threads. With SIM_FIRST_ERROR set the run
+# ends at its first error, as the mutant rows need no more.
+SIM_BUILD_THREADS ?= 1
+sim_run = poppy sim -F $(1) --top $(2) --seed $(3) --error-exit 1 --build-threads $(SIM_BUILD_THREADS) \
+  $(if $(SIM_FIRST_ERROR),--stop-after-errors 1) $(4)
 
 # $(call sim_lint,FILELIST,TOP,EXTRA): compile only
 sim_lint = poppy sim -F $(1) --top $(2) --lint-only $(3)
