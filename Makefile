@@ -68,8 +68,12 @@ KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``\(test-[a-z0-9_-]*\)``.*/\1/p' doc/
 
 TEST_JOBS ?= $(shell nproc)
 
+# The longest tests, longest first. They start ahead of the rest so that they do not end last.
+TEST_FIRST ?= test-top-spill-term-passes test-top-throughput
+
 test: test-prep
-	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/run_tests.sh $(LOG_DIR) $(TEST_JOBS) $(UNIT_TESTS) $(TOP_TESTS)
+	@KNOWN_FAIL="$(KNOWN_FAIL)" TEST_FIRST="$(TEST_FIRST)" dv/run_tests.sh $(LOG_DIR) $(TEST_JOBS) \
+	  $(UNIT_TESTS) $(TOP_TESTS)
 
 test-unit: $(UNIT_TESTS)
 
@@ -78,11 +82,14 @@ test-top: $(TOP_TESTS)
 # MUTANTS
 # Deliberate test bugs of dv/mutants/table.tsv, each applied to a copy of the
 # tree. Only units whose own tests pass are run, and run.sh checks each test
-# on an unmutated copy first. A survivor passes if its own proof script
-# dv/mutants/equiv_M<nn>.sh passes. Otherwise it fails the target unless
-# doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
+# on an unmutated copy first, or takes its pass from a make test run on the
+# same tree content (MUTANT_TEST_LOGS). A mutated run ends at its first error.
+# A survivor passes if its own proof script dv/mutants/equiv_M<nn>.sh passes.
+# Otherwise it fails the target unless doc/known_issues.rst lists it as
+# ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_TEST_LOGS ?= $(abspath $(LOG_DIR))
 # Rows of the slowest tests start first, so that they do not form the tail of the run
 MUTANT_FIRST ?= test-sorter test-raster
 MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1; \
@@ -98,7 +105,8 @@ mutants: $(PYTHON_READY)
 	@mkdir -p $(BUILD_DIR)/mutants/source
 	@cp -r Makefile rtl dv include tools doc syn $(BUILD_DIR)/mutants/source/
 	@echo $(MUTANT_IDS) | tr ' ' '\n' | grep . | \
-	  MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants VENV=$(VENV) xargs -P $(MUTANT_JOBS) -n 1 \
+	  MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants MUTANT_TEST_LOGS=$(MUTANT_TEST_LOGS) VENV=$(VENV) \
+	  xargs -P $(MUTANT_JOBS) -n 1 \
 	  $(BUILD_DIR)/mutants/source/dv/mutants/run.sh | sort > $(BUILD_DIR)/mutants/results.txt
 	@cat $(BUILD_DIR)/mutants/results.txt
 	@bad=$$(grep -v -E ' (killed|equivalent|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \

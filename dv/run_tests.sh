@@ -7,7 +7,23 @@ log_dir=$1
 jobs=$2
 shift 2
 mkdir -p "$log_dir"
-rm -f "$log_dir"/*.result
+rm -f "$log_dir"/*.result "$log_dir/tree"
+
+# The content hash of the tree, as dv/mutants/run.sh takes it, lets the mutant rows use these
+# results as their baselines. It is written only when the tree did not change during the run.
+tree_hash() {
+  find Makefile rtl dv include tools doc syn -type f -print0 | sort -z | xargs -0 md5sum | md5sum | cut -c1-12
+}
+tree=$(tree_hash)
+
+# Targets of TEST_FIRST start first, in its order, because the longest set the wall time
+order=()
+for target in ${TEST_FIRST:-}; do
+  [[ " $* " == *" $target "* ]] && order+=("$target")
+done
+for target in "$@"; do
+  [[ " ${TEST_FIRST:-} " == *" $target "* ]] || order+=("$target")
+done
 
 run_one() {
   local target=$1 start rc
@@ -18,7 +34,8 @@ run_one() {
 }
 export -f run_one
 export log_dir
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+[ "$(tree_hash)" != "$tree" ] || echo "$tree" > "$log_dir/tree"
 
 pass=0
 fail=0

@@ -14,12 +14,18 @@ sources=(Makefile rtl dv include tools doc syn)
 # BASELINE
 # A failing test kills nothing, so each test first runs once on an unmutated
 # copy. The result is kept per tree content and test, and parallel runs of one
-# test wait for the first.
+# test wait for the first. A pass of make test on the same tree content, in
+# MUTANT_TEST_LOGS, stands for that run.
 tree=$(find "${sources[@]}" -type f -print0 | sort -z | xargs -0 md5sum | md5sum | cut -c1-12)
 baseline() {
-  local test=$1 dir="$out/baseline-$tree-$1"
+  local test=$1 dir="$out/baseline-$tree-$1" logs=${MUTANT_TEST_LOGS:-}
   exec {lock}> "$dir.lock"
   flock "$lock"
+  if [ ! -e "$dir.result" ] && [ -n "$logs" ] && [ "$(cat "$logs/tree" 2>/dev/null)" = "$tree" ] &&
+    [ "$(cut -d' ' -f1 "$logs/$test.result" 2>/dev/null)" = 0 ]; then
+    echo "make test passed $test on tree $tree" > "$dir.log"
+    echo pass > "$dir.result"
+  fi
   if [ ! -e "$dir.result" ]; then
     rm -rf "$dir"
     mkdir -p "$dir"
@@ -75,7 +81,7 @@ for id in "$@"; do
     continue
   fi
   start=$SECONDS
-  (cd "$copy" && timeout "$limit" make --no-print-directory "$test") > "$out/$id.log" 2>&1
+  (cd "$copy" && timeout "$limit" make --no-print-directory "$test" SIM_FIRST_ERROR=1) > "$out/$id.log" 2>&1
   rc=$?
   echo "$id $((SECONDS - start)) s" > "$out/$id.time"
   if grep -q "No rule to make target" "$out/$id.log"; then
