@@ -2,7 +2,16 @@ BUILD_DIR ?= build
 SEED ?= 1
 LOG_DIR := $(BUILD_DIR)/logs
 BUILDS := default lanes128 lanes64 sort2048 sort1024 sh0
-LINT_JOBS ?= $(shell nproc)
+
+# JOBS
+# Every job count follows the cores. The top-level simulations and model builds hold up to
+# 2.5 GB each, so the targets that start them one per core are also held to the memory.
+CORES := $(shell nproc)
+MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)
+HEAVY_JOBS := $(shell awk 'BEGIN { n = int($(MEMORY_GB) / 2.5); if (n > $(CORES)) n = $(CORES); \
+  if (n < 1) n = 1; print n }')
+HALF_CORES := $(shell awk 'BEGIN { n = int($(CORES) / 2); print (n < 1) ? 1 : n }')
+LINT_JOBS ?= $(CORES)
 
 # PYTHON
 # The packages of dv/requirements.txt go into a virtual environment under the build folder,
@@ -66,10 +75,13 @@ elab:
 # and their failure does not fail the target.
 KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``\(test-[a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
 
-TEST_JOBS ?= $(shell nproc)
+TEST_JOBS ?= $(HEAVY_JOBS)
 
 # The longest tests, longest first. They start ahead of the rest so that they do not end last.
-TEST_FIRST ?= test-top-spill-term-passes test-top-throughput
+TEST_FIRST ?= test-top-spill-term-passes test-top-throughput test-top-long-lists test-sorter \
+  test-top-lanes-identical test-top-bands-identical test-top-sort1024 test-top-term-merge-passes \
+  test-top-exact-lists test-top-exact-lists-pass test-top-long-lists-short \
+  test-top-exact-lists-default test-top-long-random-mem test-top-long-identical
 
 test: test-prep
 	@KNOWN_FAIL="$(KNOWN_FAIL)" TEST_FIRST="$(TEST_FIRST)" dv/run_tests.sh $(LOG_DIR) $(TEST_JOBS) \
@@ -88,7 +100,7 @@ test-top: $(TOP_TESTS)
 # Otherwise it fails the target unless doc/known_issues.rst lists it as
 # ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
-MUTANT_JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(HEAVY_JOBS)
 MUTANT_TEST_LOGS ?= $(abspath $(LOG_DIR))
 # Rows of the slowest tests start first, so that they do not form the tail of the run
 MUTANT_FIRST ?= test-sorter test-raster

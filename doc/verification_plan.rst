@@ -868,8 +868,12 @@ of each draw is given in the commit that added it.
 
 ``dv/mutants/run.sh`` applies a row to a copy of the tree and runs the row's
 test in that copy. It first runs the same test once on an unmutated copy,
-because a test that fails there cannot kill anything. A build error or a
-wall-clock time-out is never a kill. The cycle watchdog of a testbench is.
+because a test that fails there cannot kill anything. Where ``make test``
+passed that test on a tree of the same content (the hash of the sources that
+``dv/run_tests.sh`` writes to ``logs/tree``), that pass stands for the
+unmutated run. The mutated run ends at its first error, because one error
+decides the row. A build error or a wall-clock time-out is never a kill. The
+cycle watchdog of a testbench is.
 
 .. list-table::
    :header-rows: 1
@@ -977,8 +981,8 @@ reached it.
    * - Build
      - Tests
    * - top level, 64 lanes, 1,024 sort entries, SH degree 3
-     - 55 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
-       their seeds and plusargs
+     - 52 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
+       their seeds and plusargs, less the three runs left out below
    * - sorter testbench at 4,096, 2,048 and 1,024 entries
      - ``test-sorter``
    * - front-end testbench at SH degree 3 and 0
@@ -1001,6 +1005,23 @@ are the five group selections ``(Groups > 1) ? ... : '0`` of the lane, whose
 ``'0`` side exists only with 256 lanes. They are excluded with that reason,
 and ``test-raster`` runs all three lane counts in the simulator.
 
+Three runs are defined but left out of ``make coverage`` (``COV_LEFT_OUT``),
+because their scenes are the longest of the top level and all three run in
+``make test``:
+
+- ``top-throughput``, the measured scene (949 s in the last coverage run
+  that had it). It aims at the rate, not at a cover point.
+- ``top-spill-term``, the termination scene shaped for 1,024 entries.
+  ``top-spill-term-passes`` runs the same scene with one more list, which
+  needs a spill pass.
+- ``top-exact-lists``, the exact-list scene. ``top-exact-lists-pass`` runs
+  the same scene with one more list, which needs a spill pass, and
+  ``top-long-random-mem`` runs it under random memory timing.
+
+Each stays a target of its own (``make cov-run-top-throughput``). The choice
+was made from the scenes, and it holds only while the report of the shorter
+set lists the same uncovered points as the full set did.
+
 The builds are arranged for wall time, because the top-level model and its
 longest runs set it:
 
@@ -1013,8 +1034,8 @@ longest runs set it:
   up to ``COV_JOBS`` runs share the machine. The unit models are compiled at
   ``-O0``, because they run for seconds.
 - The top-level part and the unit part run as two makes, ``COV_JOBS`` (one
-  per core) and ``COV_UNIT_JOBS`` (4) jobs wide, and every Verilator build
-  compiles with its own jobs (8 for the top level, 2 per unit build). Under
+  per core) and ``COV_UNIT_JOBS`` (half the cores) jobs wide. The top-level
+  build compiles with one job per core and every unit build with two. Under
   one job server the unit builds held every slot, the top-level runs waited
   on them, and each build compiled its files one at a time.
 - The top-level runs start longest first. No run was shortened.
@@ -1167,6 +1188,45 @@ need:
   ``test-top-internal``, ``test-top-abort-start`` and
   ``test-top-abort-error`` aim at, and whose coverage runs have not been
   made.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its packages, creates the Python environment of
+``dv/requirements.txt`` under ``build/venv`` and runs every target on a clean
+clone. It starts ``make coverage`` at once with a lower priority (``nice -n
+10``), then runs ``make lint``, ``make test`` and ``make elab``, and last
+``make formal`` beside ``make mutants``. The proofs and the mutant rows have
+wall-clock limits, so they split the cores between them and coverage takes
+the cores that they leave.
+
+Every job count follows ``nproc``. The top-level simulations take up to
+2.5 GB each, so the targets that start one per core are also held to one per
+2.5 GB of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Jobs
+   * - ``make lint``
+     - one per core
+   * - ``make test``, ``make mutants``
+     - one per core, at most one per 2.5 GB (``TEST_JOBS``, ``MUTANT_JOBS``)
+   * - ``make formal``
+     - one per core (``FORMAL_JOBS``), half the cores in CI
+   * - ``make mutants`` in CI
+     - the other half
+   * - ``make coverage``
+     - top-level runs one per core, unit builds half the cores with two
+       compile jobs each, and the top-level build one compile job per core
+   * - Verilator builds of ``dv/top/top.mk``
+     - one compile job per core (``TOP_VL_JOBS``)
+
+The longest tests, proofs and mutant rows start first (``TEST_FIRST``,
+``FORMAL_FIRST``, ``MUTANT_FIRST``), so that they do not form the tail of a
+target. ``dv/run_tests.sh`` gives each test its wall time and its processor
+time, and the sum of the processor times.
 
 Limits
 ------

@@ -25,12 +25,15 @@ for target in "$@"; do
   [[ " ${TEST_FIRST:-} " == *" $target "* ]] || order+=("$target")
 done
 
+# A result holds the exit code, the wall time and the processor time of the target, in seconds
 run_one() {
-  local target=$1 start rc
+  local target=$1 start rc cpu
   start=$(date +%s)
-  make --no-print-directory "$target" > "$log_dir/$target.log" 2>&1
+  TIMEFORMAT='%0U %0S'
+  { time make --no-print-directory "$target" > "$log_dir/$target.log" 2>&1; } 2> "$log_dir/$target.cpu"
   rc=$?
-  echo "$rc $(( $(date +%s) - start ))" > "$log_dir/$target.result"
+  cpu=$(awk '{ print $1 + $2 }' "$log_dir/$target.cpu")
+  echo "$rc $(( $(date +%s) - start )) ${cpu:-0}" > "$log_dir/$target.result"
 }
 export -f run_one
 export log_dir
@@ -41,8 +44,10 @@ pass=0
 fail=0
 failed=""
 known=""
+total_cpu=0
 for target in "$@"; do
-  read -r rc seconds < "$log_dir/$target.result" || { rc=255; seconds=0; }
+  read -r rc seconds cpu < "$log_dir/$target.result" || { rc=255; seconds=0; cpu=0; }
+  total_cpu=$((total_cpu + cpu))
   if [ "$rc" -eq 0 ]; then
     result=pass
     pass=$((pass + 1))
@@ -54,7 +59,7 @@ for target in "$@"; do
     fail=$((fail + 1))
     failed="$failed $target"
   fi
-  echo "$target: $result ($seconds s)"
+  echo "$target: $result ($seconds s, $cpu s of processor time)"
   grep -h '^METRIC' "$log_dir/$target.log" || true
 done
 for target in $failed; do
@@ -62,5 +67,5 @@ for target in $failed; do
   tail -n 30 "$log_dir/$target.log"
 done
 [ -z "$known" ] || echo "listed known issues that failed:$known"
-echo "tests: $pass passed, $fail failed"
+echo "tests: $pass passed, $fail failed, $total_cpu s of processor time"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]

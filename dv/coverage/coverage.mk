@@ -3,7 +3,7 @@
 # model with its own plusargs, and dv/coverage/report.py merges and checks the results.
 COV_DIR := $(BUILD_DIR)/coverage
 COV_RUN_DIR := $(COV_DIR)/runs
-COV_JOBS ?= $(shell nproc)
+COV_JOBS ?= $(CORES)
 COV_VL_JOBS ?= 2
 COV_VL_OPTS = --coverage-line --coverage-user
 
@@ -12,7 +12,7 @@ COV_UNIT_OPT ?= -O0
 COV_UNIT_GROUPS ?= 4
 COV_MAKEFLAGS = -MAKEFLAGS "OPT_FAST=$(COV_UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_UNIT_OPT)" \
   --output-groups $(COV_UNIT_GROUPS)
-COV_TESTS :=
+COV_ALL_TESTS :=
 
 # UNIT BUILDS
 # Each build compiles with its own COV_VL_JOBS jobs (MAKEFLAGS cleared). Under the job server
@@ -62,7 +62,7 @@ $(eval $(call cov_unit_build,writer,tb_writer,dv/unit/writer/tb.f,))
 # The model is single-threaded, since many runs share the machine. The build takes its own
 # COV_TOP_VL_JOBS compile jobs (MAKEFLAGS cleared), not the job slots of make coverage.
 COV_TOP_DEFINES = +define+DGS_LANES=64 +define+DGS_SORT_ENTRIES=1024
-COV_TOP_VL_JOBS ?= 8
+COV_TOP_VL_JOBS ?= $(CORES)
 COV_TOP_OPT ?= -O1
 COV_TOP_DIR = $(COV_DIR)/vl_top
 COV_BIN_top := $(COV_TOP_DIR)/Vtb_top
@@ -82,7 +82,7 @@ $(COV_BIN_top): $(TOP_VL_DEPS) dv/top/tb_cov.vlt dv/top/tb_cover.sv
 # asks for a random start, as the top-level tests and a few unit tests do.
 COV_RANDOM = +verilator+rand+reset+2
 define cov_test
-COV_TESTS += $(1)
+COV_ALL_TESTS += $(1)
 .PHONY: cov-run-$(1)
 cov-run-$(1): $$(COV_BIN_$(2)) $(5)
 	@dv/coverage/run.sh $(1) $(COV_RUN_DIR) $$(COV_BIN_$(2)) +verilator+seed+$(3) $(4)
@@ -94,7 +94,11 @@ $(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py $(PYTHON_READY)
 	@touch $@
 
 # Top-level tests first and the longest of them first, so that the runs that set the wall
-# time get the cores as soon as the top-level build is done
+# time get the cores as soon as the top-level build is done. The runs of COV_LEFT_OUT stay
+# targets of their own but are not part of make coverage, because their scenes are the
+# longest and run in make test. Each scene still runs here with one more list or under
+# random memory timing.
+COV_LEFT_OUT ?= top-throughput top-spill-term top-exact-lists
 $(eval $(call cov_test,top-throughput,top,1,$(COV_RANDOM) +TEST=throughput))
 $(eval $(call cov_test,top-spill-term-passes,top,58,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=4))
 $(eval $(call cov_test,top-spill-term,top,57,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=0))
@@ -175,7 +179,8 @@ COV_KNOWN_FAIL = $(strip $(shell sed -n 's/^- ``cov-run-\([a-z0-9_-]*\)``.*/\1/p
 # TARGETS
 # The top-level part and the unit part run as two makes with their own job slots, because in
 # one make the unit builds held every slot while the top-level runs waited on them.
-COV_UNIT_JOBS ?= 4
+COV_UNIT_JOBS ?= $(HALF_CORES)
+COV_TESTS = $(filter-out $(COV_LEFT_OUT),$(COV_ALL_TESTS))
 COV_TOP_TESTS = $(filter top-%,$(COV_TESTS))
 COV_UNIT_TESTS = $(filter-out top-%,$(COV_TESTS))
 

@@ -3,12 +3,17 @@
 # is not PASS, times out or leaves no status fails the target, unless it fails
 # with a counterexample and doc/known_issues.rst lists it as ``formal-<proof>``.
 FORMAL_DIR ?= $(BUILD_DIR)/formal
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(CORES)
 FORMAL_SECONDS ?= 900
 FORMAL_PROOFS = $(sort $(wildcard dv/formal/*/*.sby))
+
+# The longest proofs, longest first. They start ahead of the rest so that they do not end last.
+FORMAL_FIRST ?= splat_queue sorter_merger sorter_scratch_merge_reach sorter_run_writer sorter_scratch_merge
+FORMAL_ORDER = $(foreach proof,$(FORMAL_FIRST),$(filter %/$(proof).sby,$(FORMAL_PROOFS))) \
+  $(filter-out $(foreach proof,$(FORMAL_FIRST),%/$(proof).sby),$(FORMAL_PROOFS))
 FORMAL_KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``formal-\([a-z0-9_]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
 
 .PHONY: formal
 
 formal:
-	@FORMAL_KNOWN_FAIL="$(FORMAL_KNOWN_FAIL)" dv/formal/run_proofs.sh $(FORMAL_DIR) $(FORMAL_JOBS) $(FORMAL_SECONDS) $(FORMAL_PROOFS)
+	@FORMAL_KNOWN_FAIL="$(FORMAL_KNOWN_FAIL)" dv/formal/run_proofs.sh $(FORMAL_DIR) $(FORMAL_JOBS) $(FORMAL_SECONDS) $(FORMAL_ORDER)

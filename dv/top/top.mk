@@ -253,7 +253,7 @@ test-prep: $(TOP_SO)
 # VERILATOR BUILD
 # The same testbench in Verilator, for line and branch coverage. The blend lane is a
 # hierarchical block of tb_hier.vlt.
-TOP_VL_JOBS ?= 8
+TOP_VL_JOBS ?= $(CORES)
 TOP_VL_THREADS ?= 2
 TOP_VL_OPT ?= -O1
 TOP_VL_CFLAGS = -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model -I$(CURDIR)/include
