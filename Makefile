@@ -4,14 +4,14 @@ LOG_DIR := $(BUILD_DIR)/logs
 BUILDS := default lanes128 lanes64 sort2048 sort1024 sh0
 
 # JOBS
-# Every job count follows the cores. The top-level simulations and model builds hold up to
+# Every job count follows the cores. The top-level simulations and lint runs hold up to
 # 2.5 GB each, so the targets that start them one per core are also held to the memory.
 CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)
 HEAVY_JOBS := $(shell awk 'BEGIN { n = int($(MEMORY_GB) / 2.5); if (n > $(CORES)) n = $(CORES); \
   if (n < 1) n = 1; print n }')
 HALF_CORES := $(shell awk 'BEGIN { n = int($(CORES) / 2); print (n < 1) ? 1 : n }')
-LINT_JOBS ?= $(CORES)
+LINT_JOBS ?= $(HEAVY_JOBS)
 
 # PYTHON
 # The packages of dv/requirements.txt go into a virtual environment under the build folder,

@@ -1200,19 +1200,18 @@ clone. It starts ``make coverage`` at once with a lower priority (``nice -n
 wall-clock limits, so they split the cores between them and coverage takes
 the cores that they leave.
 
-Every job count follows ``nproc``. The top-level simulations take up to
-2.5 GB each, so the targets that start one per core are also held to one per
-2.5 GB of memory.
+Every job count follows ``nproc``. The top-level simulations and the lint
+runs of the full builds take up to 2.5 GB each, so the targets that start one
+per core are also held to one per 2.5 GB of memory.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Jobs
-   * - ``make lint``
-     - one per core
-   * - ``make test``, ``make mutants``
-     - one per core, at most one per 2.5 GB (``TEST_JOBS``, ``MUTANT_JOBS``)
+   * - ``make lint``, ``make test``, ``make mutants``
+     - one per core, at most one per 2.5 GB (``LINT_JOBS``, ``TEST_JOBS``,
+       ``MUTANT_JOBS``)
    * - ``make formal``
      - one per core (``FORMAL_JOBS``), half the cores in CI
    * - ``make mutants`` in CI
