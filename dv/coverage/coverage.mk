@@ -7,10 +7,13 @@ COV_JOBS ?= $(CORES)
 COV_VL_JOBS ?= 2
 COV_VL_OPTS = --coverage-line --coverage-user
 
-# The unit testbenches run for seconds, so their models are compiled without optimization
+# Most unit testbenches run for seconds, so their models are compiled without optimization.
+# The runs of COV_UNIT_SLOW took minutes at -O0 and are compiled at -O1.
 COV_UNIT_OPT ?= -O0
+COV_UNIT_SLOW ?= binner fp_sweep sorter sorter1024 sorter2048
 COV_UNIT_GROUPS ?= 4
-COV_MAKEFLAGS = -MAKEFLAGS "OPT_FAST=$(COV_UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_UNIT_OPT)" \
+cov_unit_opt = $(if $(filter $(1),$(COV_UNIT_SLOW)),-O1,$(COV_UNIT_OPT))
+cov_makeflags = -MAKEFLAGS "OPT_FAST=$(call cov_unit_opt,$(1)) OPT_SLOW=-O0 OPT_GLOBAL=$(call cov_unit_opt,$(1))" \
   --output-groups $(COV_UNIT_GROUPS)
 COV_ALL_TESTS :=
 
@@ -20,7 +23,7 @@ COV_ALL_TESTS :=
 # $(call cov_unit_verilate,NAME,TOP,FILELIST,OPTIONS)
 cov_unit_verilate = MAKEFLAGS= verilator --binary --timing --assert --top-module $(2) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Mdir $(COV_DIR)/vl_$(1) -j $(COV_VL_JOBS) $(COV_VL_OPTS) \
-  $(COV_MAKEFLAGS) +incdir+$(CURDIR)/rtl/common rtl/lint/verilator.vlt dv/coverage/unit.vlt $(4) -F $(3) > $(COV_DIR)/vl_$(1).log 2>&1 \
+  $(call cov_makeflags,$(1)) +incdir+$(CURDIR)/rtl/common rtl/lint/verilator.vlt dv/coverage/unit.vlt $(4) -F $(3) > $(COV_DIR)/vl_$(1).log 2>&1 \
   || { tail -30 $(COV_DIR)/vl_$(1).log; exit 1; }
 
 COV_UNIT_DEPS = $(wildcard rtl/*/*.sv rtl/*/*.svh dv/unit/*/*.sv dv/unit/*/*.f) dv/coverage/unit.vlt
