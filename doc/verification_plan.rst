@@ -955,13 +955,13 @@ for lines that change.
      - 1
      - ``M29`` line gone
 
-``make mutants`` with its default of one job per core passed in 496 s on the
-8-core machine, while two proofs of ``make formal`` ran beside it. The rows
-took 2,544 s of test time in all, and the longest were ``M15`` (444 s),
-``M13`` (351 s), ``M34`` (286 s) and ``M04`` (258 s). The raster and sorter
-testbenches end the run at the first watchdog expiry, so a stall row costs
-one watchdog. The run cannot be shorter than its longest row plus the
-unmutated run of that row's test.
+In the two-core run of ``.ci/run`` on commit 4b11741 (``taskset -c 0,1``),
+``make mutants`` ran one row at a time beside the proofs and passed in 543 s,
+with 38 of the 47 rows killed. The rows took 478 s of test time in all, and
+the longest were ``M34`` (95 s, a survivor, so a full run), ``M13`` (84 s)
+and ``M04`` (60 s). Every baseline came from ``make test``. The raster and
+sorter testbenches end the run at the first watchdog expiry, so a stall row
+costs one watchdog.
 
 Coverage
 --------
@@ -981,8 +981,8 @@ reached it.
    * - Build
      - Tests
    * - top level, 64 lanes, 1,024 sort entries, SH degree 3
-     - 52 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
-       their seeds and plusargs, less the three runs left out below
+     - 43 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
+       their seeds and plusargs, less the twelve runs left out below
    * - sorter testbench at 4,096, 2,048 and 1,024 entries
      - ``test-sorter``
    * - front-end testbench at SH degree 3 and 0
@@ -1005,22 +1005,51 @@ are the five group selections ``(Groups > 1) ? ... : '0`` of the lane, whose
 ``'0`` side exists only with 256 lanes. They are excluded with that reason,
 and ``test-raster`` runs all three lane counts in the simulator.
 
-Three runs are defined but left out of ``make coverage`` (``COV_LEFT_OUT``),
-because their scenes are the longest of the top level and all three run in
-``make test``:
+Twelve top-level runs are defined but left out of ``make coverage``
+(``COV_LEFT_OUT``). Each of them took 30 s or more of processor time, each
+runs in ``make test`` with the same seed and plusargs, and the other runs
+reach every line, branch and cover point that it reaches. The choice was made
+from the coverage files of every run on commit 4b11741: the runs were taken
+longest first, and a run was left out when the runs still kept reached all
+of its points. The merged figures of the shorter set are those of the full
+set.
 
-- ``top-throughput``, the measured scene (949 s in the last coverage run
-  that had it). It aims at the rate, not at a cover point.
-- ``top-spill-term``, the termination scene shaped for 1,024 entries.
-  ``top-spill-term-passes`` runs the same scene with one more list, which
-  needs a spill pass.
-- ``top-exact-lists``, the exact-list scene. ``top-exact-lists-pass`` runs
-  the same scene with one more list, which needs a spill pass, and
-  ``top-long-random-mem`` runs it under random memory timing.
+.. list-table::
+   :header-rows: 1
 
-Each stays a target of its own (``make cov-run-top-throughput``). The choice
-was made from the scenes, and it holds only while the report of the shorter
-set lists the same uncovered points as the full set did.
+   * - Run
+     - Processor time (s)
+   * - ``top-throughput``
+     - 645
+   * - ``top-spill-term-passes``
+     - 643
+   * - ``top-long-random-mem``
+     - 224
+   * - ``top-spill-term``
+     - 217
+   * - ``top-exact-lists``
+     - 100
+   * - ``top-spill-mem-error``
+     - 93
+   * - ``top-read-ahead``
+     - 92
+   * - ``top-long-lists``
+     - 52
+   * - ``top-axi-backpressure``
+     - 50
+   * - ``top-term-merge-passes``
+     - 41
+   * - ``top-long-lists-short``
+     - 36
+   * - ``top-dilation``
+     - 33
+
+Of the long runs, ``top-exact-lists-pass`` (356 s) stays for a list that
+needs a spill pass and a raster branch, ``top-spill-small`` (184 s) for the
+SPILL status, and ``top-mem-error`` (42 s) for a sorter memory error. Each
+left-out run stays a target of its own (``make cov-run-top-throughput``), and
+the list must be checked again when the RTL or the scenes change, because a
+point that only a left-out run reaches would then be reported as missed.
 
 The builds are arranged for wall time, because the top-level model and its
 longest runs set it:
@@ -1031,8 +1060,13 @@ longest runs set it:
   it also verilated the top level three times over in nested makes, which
   explains most of the earlier 46-minute build.
 - The top-level model is compiled at ``-O1`` and single-threaded, because
-  up to ``COV_JOBS`` runs share the machine. The unit models are compiled at
-  ``-O0``, because they run for seconds.
+  up to ``COV_JOBS`` runs share the machine. Most unit models are compiled at
+  ``-O0``, because they run for seconds. The sorter and ``fp_sweep`` models
+  (``COV_UNIT_SLOW``) are compiled at ``-O1``, which took the run of
+  ``sorter1024`` from 195 s to 36 s of processor time and that of
+  ``fp-sweep`` from 203 s to 29 s. The binner model stays at ``-O0``,
+  because at ``-O1`` its build took 511 s against 210 s, more than its
+  266 s run can save.
 - The top-level part and the unit part run as two makes, ``COV_JOBS`` (one
   per core) and ``COV_UNIT_JOBS`` (half the cores) jobs wide. The top-level
   build compiles with one job per core and every unit build with two. Under

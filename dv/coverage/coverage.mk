@@ -10,7 +10,7 @@ COV_VL_OPTS = --coverage-line --coverage-user
 # Most unit testbenches run for seconds, so their models are compiled without optimization.
 # The runs of COV_UNIT_SLOW took minutes at -O0 and are compiled at -O1.
 COV_UNIT_OPT ?= -O0
-COV_UNIT_SLOW ?= binner fp_sweep sorter sorter1024 sorter2048
+COV_UNIT_SLOW ?= fp_sweep sorter sorter1024 sorter2048
 COV_UNIT_GROUPS ?= 4
 cov_unit_opt = $(if $(filter $(1),$(COV_UNIT_SLOW)),-O1,$(COV_UNIT_OPT))
 cov_makeflags = -MAKEFLAGS "OPT_FAST=$(call cov_unit_opt,$(1)) OPT_SLOW=-O0 OPT_GLOBAL=$(call cov_unit_opt,$(1))" \
@@ -98,10 +98,11 @@ $(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py $(PYTHON_READY)
 
 # Top-level tests first and the longest of them first, so that the runs that set the wall
 # time get the cores as soon as the top-level build is done. The runs of COV_LEFT_OUT stay
-# targets of their own but are not part of make coverage, because their scenes are the
-# longest and run in make test. Each scene still runs here with one more list or under
-# random memory timing.
-COV_LEFT_OUT ?= top-throughput top-spill-term top-exact-lists
+# targets of their own but are not part of make coverage. They are the longest, they run in
+# make test, and in the runs of commit 4b11741 the other runs reached every point they reached.
+COV_LEFT_OUT ?= top-throughput top-spill-term-passes top-long-random-mem top-spill-term \
+  top-exact-lists top-spill-mem-error top-read-ahead top-long-lists top-axi-backpressure \
+  top-term-merge-passes top-long-lists-short top-dilation
 $(eval $(call cov_test,top-throughput,top,1,$(COV_RANDOM) +TEST=throughput))
 $(eval $(call cov_test,top-spill-term-passes,top,58,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=4))
 $(eval $(call cov_test,top-spill-term,top,57,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=0))
