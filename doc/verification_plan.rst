@@ -1085,13 +1085,12 @@ exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` run inside ``.ci/run`` on a
-clean clone of commit 4eff040, with an empty HOME, on this 8-core machine.
-Every unit and top-level run passed, and so did the report. The builds and
-runs took 2,401 s beside the other targets of CI. The top-level build, which
-shares the machine with ``make test``, ended after about 1,800 s, and the two
-longest runs (``top-throughput`` and ``top-spill-term-passes``) then set the
-end.
+The figures below come from the ``make coverage`` run inside the two-core
+``.ci/run`` on a clean clone of commit 4b11741 (see Continuous integration),
+with the first three runs of ``COV_LEFT_OUT`` left out. Every unit and
+top-level run passed, and so did the report. The figures, the 15 uncovered
+points and the 65 cover points hit are the same as those of the full set of
+runs on commit 4eff040.
 
 .. list-table::
    :header-rows: 1
@@ -1260,6 +1259,45 @@ The longest tests, proofs and mutant rows start first (``TEST_FIRST``,
 ``FORMAL_FIRST``, ``MUTANT_FIRST``), so that they do not form the tail of a
 target. ``dv/run_tests.sh`` gives each test its wall time and its processor
 time, and the sum of the processor times.
+
+Run times
+~~~~~~~~~
+
+``.ci/run`` must end within 90 minutes on a two-core machine, and the aim on
+eight cores is 30 minutes. We measured it on two cores of the shared
+machine (``taskset -c 0,1``, so that ``nproc`` gave 2), on a clean clone of
+commit 4b11741 with an empty HOME and the system PATH. It passed in 6,393 s
+(107 minutes), over the limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+   * - packages and Python environment
+     - 13 s
+   * - ``make lint``
+     - 9.5 minutes
+   * - ``make test`` (82 tests, 3,740 s of processor time)
+     - 37 minutes
+   * - ``make elab``
+     - 28 s
+   * - ``make mutants`` (one job)
+     - 543 s
+   * - ``make formal`` (one job, beside the mutants)
+     - 874 s
+   * - ``make coverage`` after the proofs
+     - 45 minutes
+
+Coverage ran at its lower priority in the gaps until the proofs ended, so
+the run was bound by the processor time of all targets together. Its runs
+took 3,446 s of processor time (2,195 s on the top level, 1,251 s in the
+unit testbenches), and the rest of its time went to the Verilator builds.
+Commits 35b3d67 and 20ab9e6 take out about 1,260 s of top-level runs (nine
+of the twelve left-out runs above, three were already out) and about 800 s
+of unit runs (the sorter and ``fp_sweep`` models at ``-O1``). That is about
+17 minutes of two-core time, which would bring the run to about 90 minutes,
+at the limit. A whole two-core run of those commits has not been made.
 
 Limits
 ------
