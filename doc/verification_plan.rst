@@ -1298,6 +1298,10 @@ of the twelve left-out runs above, three were already out) and about 800 s
 of unit runs (the sorter and ``fp_sweep`` models at ``-O1``). That is about
 17 minutes of two-core time, which would bring the run to about 90 minutes,
 at the limit. A whole two-core run of those commits has not been made.
+``make coverage`` alone on a clean clone of commit 20ab9e6, on the same two
+cores, passed in 2,175 s (36 minutes) with the same figures, the same 15
+uncovered points and 65 of 68 cover points hit. Its runs took 1,208 s of
+processor time.
 
 Limits
 ------
