@@ -2,7 +2,24 @@ BUILD_DIR ?= build
 SEED ?= 1
 LOG_DIR := $(BUILD_DIR)/logs
 BUILDS := default lanes128 lanes64 sort2048 sort1024 sh0
-LINT_JOBS ?= $(shell nproc)
+
+# JOBS
+# Every job count follows the cores. The top-level simulations and lint runs hold up to
+# 2.5 GB each, so the targets that start them one per core are also held to the memory.
+CORES := $(shell nproc)
+MEMORY_GB := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)
+HEAVY_JOBS := $(shell awk 'BEGIN { n = int($(MEMORY_GB) / 2.5); if (n > $(CORES)) n = $(CORES); \
+  if (n < 1) n = 1; print n }')
+HALF_CORES := $(shell awk 'BEGIN { n = int($(CORES) / 2); print (n < 1) ? 1 : n }')
+LINT_JOBS ?= $(HEAVY_JOBS)
+
+# PYTHON
+# The packages of dv/requirements.txt go into a virtual environment under the build folder,
+# because Debian's own Python refuses installs outside one. The mutant copies take the tree's
+# own environment through VENV.
+VENV ?= $(abspath $(BUILD_DIR))/venv
+PYTHON = $(VENV)/bin/python3
+PYTHON_READY = $(VENV)/requirements.txt
 
 include tools/tools.mk
 include syn/syn.mk
@@ -16,9 +33,19 @@ include $(wildcard dv/top/top.mk)
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants rtl-parse tool-check clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top mutants rtl-parse tool-check clean venv
 
 all: lint elab test
+
+$(PYTHON_READY): dv/requirements.txt
+	@if cmp -s $< $@; then touch $@; else \
+	  echo "python environment $(VENV)"; \
+	  rm -rf $(VENV) && python3 -m venv $(VENV) && \
+	  $(PYTHON) -m pip install --quiet --disable-pip-version-check --no-cache-dir -r $< && \
+	  cp $< $@; \
+	fi
+
+venv: $(PYTHON_READY)
 
 # LINT
 lint: lint-verilator lint-slang
@@ -48,10 +75,17 @@ elab:
 # and their failure does not fail the target.
 KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``\(test-[a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
 
-TEST_JOBS ?= $(shell nproc)
+TEST_JOBS ?= $(HEAVY_JOBS)
+
+# The longest tests, longest first. They start ahead of the rest so that they do not end last.
+TEST_FIRST ?= test-top-spill-term-passes test-top-throughput test-top-long-lists test-sorter \
+  test-top-lanes-identical test-top-bands-identical test-top-sort1024 test-top-term-merge-passes \
+  test-top-exact-lists test-top-exact-lists-pass test-top-long-lists-short \
+  test-top-exact-lists-default test-top-long-random-mem test-top-long-identical
 
 test: test-prep
-	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/run_tests.sh $(LOG_DIR) $(TEST_JOBS) $(UNIT_TESTS) $(TOP_TESTS)
+	@KNOWN_FAIL="$(KNOWN_FAIL)" TEST_FIRST="$(TEST_FIRST)" dv/run_tests.sh $(LOG_DIR) $(TEST_JOBS) \
+	  $(UNIT_TESTS) $(TOP_TESTS)
 
 test-unit: $(UNIT_TESTS)
 
@@ -60,11 +94,14 @@ test-top: $(TOP_TESTS)
 # MUTANTS
 # Deliberate test bugs of dv/mutants/table.tsv, each applied to a copy of the
 # tree. Only units whose own tests pass are run, and run.sh checks each test
-# on an unmutated copy first. A survivor passes if its own proof script
-# dv/mutants/equiv_M<nn>.sh passes. Otherwise it fails the target unless
-# doc/known_issues.rst lists it as ``M<nn>``, as waived or as awaiting a test.
+# on an unmutated copy first, or takes its pass from a make test run on the
+# same tree content (MUTANT_TEST_LOGS). A mutated run ends at its first error.
+# A survivor passes if its own proof script dv/mutants/equiv_M<nn>.sh passes.
+# Otherwise it fails the target unless doc/known_issues.rst lists it as
+# ``M<nn>``, as waived or as awaiting a test.
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
-MUTANT_JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(HEAVY_JOBS)
+MUTANT_TEST_LOGS ?= $(abspath $(LOG_DIR))
 # Rows of the slowest tests start first, so that they do not form the tail of the run
 MUTANT_FIRST ?= test-sorter test-raster
 MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (i in u) keep[u[i]] = 1; \
@@ -75,12 +112,13 @@ MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rs
 
 # The rows run from a snapshot of the tree, so that edits during the run reach
 # neither the copies nor the baselines.
-mutants:
+mutants: $(PYTHON_READY)
 	@rm -rf $(BUILD_DIR)/mutants
 	@mkdir -p $(BUILD_DIR)/mutants/source
 	@cp -r Makefile rtl dv include tools doc syn $(BUILD_DIR)/mutants/source/
 	@echo $(MUTANT_IDS) | tr ' ' '\n' | grep . | \
-	  MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants xargs -P $(MUTANT_JOBS) -n 1 \
+	  MUTANT_DIR=$(abspath $(BUILD_DIR))/mutants MUTANT_TEST_LOGS=$(MUTANT_TEST_LOGS) VENV=$(VENV) \
+	  xargs -P $(MUTANT_JOBS) -n 1 \
 	  $(BUILD_DIR)/mutants/source/dv/mutants/run.sh | sort > $(BUILD_DIR)/mutants/results.txt
 	@cat $(BUILD_DIR)/mutants/results.txt
 	@bad=$$(grep -v -E ' (killed|equivalent|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \

@@ -1074,8 +1074,12 @@ of each draw is given in the commit that added it.
 
 ``dv/mutants/run.sh`` applies a row to a copy of the tree and runs the row's
 test in that copy. It first runs the same test once on an unmutated copy,
-because a test that fails there cannot kill anything. A build error or a
-wall-clock time-out is never a kill. The cycle watchdog of a testbench is.
+because a test that fails there cannot kill anything. Where ``make test``
+passed that test on a tree of the same content (the hash of the sources that
+``dv/run_tests.sh`` writes to ``logs/tree``), that pass stands for the
+unmutated run. The mutated run ends at its first error, because one error
+decides the row. A build error or a wall-clock time-out is never a kill. The
+cycle watchdog of a testbench is.
 
 .. list-table::
    :header-rows: 1
@@ -1157,13 +1161,13 @@ for lines that change.
      - 1
      - ``M29`` line gone
 
-``make mutants`` with its default of one job per core passed in 496 s on the
-8-core machine, while two proofs of ``make formal`` ran beside it. The rows
-took 2,544 s of test time in all, and the longest were ``M15`` (444 s),
-``M13`` (351 s), ``M34`` (286 s) and ``M04`` (258 s). The raster and sorter
-testbenches end the run at the first watchdog expiry, so a stall row costs
-one watchdog. The run cannot be shorter than its longest row plus the
-unmutated run of that row's test.
+In the two-core run of ``.ci/run`` on commit 4b11741 (``taskset -c 0,1``),
+``make mutants`` ran one row at a time beside the proofs and passed in 543 s,
+with 38 of the 47 rows killed. The rows took 478 s of test time in all, and
+the longest were ``M34`` (95 s, a survivor, so a full run), ``M13`` (84 s)
+and ``M04`` (60 s). Every baseline came from ``make test``. The raster and
+sorter testbenches end the run at the first watchdog expiry, so a stall row
+costs one watchdog.
 
 Coverage
 --------
@@ -1183,8 +1187,8 @@ reached it.
    * - Build
      - Tests
    * - top level, 64 lanes, 1,024 sort entries, SH degree 3
-     - 55 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
-       their seeds and plusargs
+     - 43 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
+       their seeds and plusargs, less the twelve runs left out below
    * - sorter testbench at 4,096, 2,048 and 1,024 entries
      - ``test-sorter``
    * - sorter testbench at 128 entries
@@ -1209,6 +1213,52 @@ are the five group selections ``(Groups > 1) ? ... : '0`` of the lane, whose
 ``'0`` side exists only with 256 lanes. They are excluded with that reason,
 and ``test-raster`` runs all three lane counts in the simulator.
 
+Twelve top-level runs are defined but left out of ``make coverage``
+(``COV_LEFT_OUT``). Each of them took 30 s or more of processor time, each
+runs in ``make test`` with the same seed and plusargs, and the other runs
+reach every line, branch and cover point that it reaches. The choice was made
+from the coverage files of every run on commit 4b11741: the runs were taken
+longest first, and a run was left out when the runs still kept reached all
+of its points. The merged figures of the shorter set are those of the full
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Processor time (s)
+   * - ``top-throughput``
+     - 645
+   * - ``top-spill-term-passes``
+     - 643
+   * - ``top-long-random-mem``
+     - 224
+   * - ``top-spill-term``
+     - 217
+   * - ``top-exact-lists``
+     - 100
+   * - ``top-spill-mem-error``
+     - 93
+   * - ``top-read-ahead``
+     - 92
+   * - ``top-long-lists``
+     - 52
+   * - ``top-axi-backpressure``
+     - 50
+   * - ``top-term-merge-passes``
+     - 41
+   * - ``top-long-lists-short``
+     - 36
+   * - ``top-dilation``
+     - 33
+
+Of the long runs, ``top-exact-lists-pass`` (356 s) stays for a list that
+needs a spill pass and a raster branch, ``top-spill-small`` (184 s) for the
+SPILL status, and ``top-mem-error`` (42 s) for a sorter memory error. Each
+left-out run stays a target of its own (``make cov-run-top-throughput``), and
+the list must be checked again when the RTL or the scenes change, because a
+point that only a left-out run reaches would then be reported as missed.
+
 The builds are arranged for wall time, because the top-level model and its
 longest runs set it:
 
@@ -1218,11 +1268,16 @@ longest runs set it:
   it also verilated the top level three times over in nested makes, which
   explains most of the earlier 46-minute build.
 - The top-level model is compiled at ``-O1`` and single-threaded, because
-  up to ``COV_JOBS`` runs share the machine. The unit models are compiled at
-  ``-O0``, because they run for seconds.
+  up to ``COV_JOBS`` runs share the machine. Most unit models are compiled at
+  ``-O0``, because they run for seconds. The sorter and ``fp_sweep`` models
+  (``COV_UNIT_SLOW``) are compiled at ``-O1``, which took the run of
+  ``sorter1024`` from 195 s to 36 s of processor time and that of
+  ``fp-sweep`` from 203 s to 29 s. The binner model stays at ``-O0``,
+  because at ``-O1`` its build took 511 s against 210 s, more than its
+  266 s run can save.
 - The top-level part and the unit part run as two makes, ``COV_JOBS`` (one
-  per core) and ``COV_UNIT_JOBS`` (4) jobs wide, and every Verilator build
-  compiles with its own jobs (8 for the top level, 2 per unit build). Under
+  per core) and ``COV_UNIT_JOBS`` (half the cores) jobs wide. The top-level
+  build compiles with one job per core and every unit build with two. Under
   one job server the unit builds held every slot, the top-level runs waited
   on them, and each build compiled its files one at a time.
 - The top-level runs start longest first. No run was shortened.
@@ -1238,13 +1293,12 @@ exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` run inside ``.ci/run`` on a
-clean clone of commit 4eff040, with an empty HOME, on this 8-core machine.
-Every unit and top-level run passed, and so did the report. The builds and
-runs took 2,401 s beside the other targets of CI. The top-level build, which
-shares the machine with ``make test``, ended after about 1,800 s, and the two
-longest runs (``top-throughput`` and ``top-spill-term-passes``) then set the
-end.
+The figures below come from the ``make coverage`` run inside the two-core
+``.ci/run`` on a clean clone of commit 4b11741 (see Continuous integration),
+with the first three runs of ``COV_LEFT_OUT`` left out. Every unit and
+top-level run passed, and so did the report. The figures, the 15 uncovered
+points and the 65 cover points hit are the same as those of the full set of
+runs on commit 4eff040.
 
 .. list-table::
    :header-rows: 1
@@ -1402,6 +1456,87 @@ reads the points of ``dv/top/tb_cover.sv`` only, so the top-level point
 stays listed in the exclusion file. The sorter does not run at 64 entries,
 where the list beat count is 4 bits wide, so a 16-beat burst is compared
 with 0 and the list read of a chunk never ends.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its packages, creates the Python environment of
+``dv/requirements.txt`` under ``build/venv`` and runs every target on a clean
+clone. It starts ``make coverage`` at once with a lower priority (``nice -n
+10``), then runs ``make lint``, ``make test`` and ``make elab``, and last
+``make formal`` beside ``make mutants``. The proofs and the mutant rows have
+wall-clock limits, so they split the cores between them and coverage takes
+the cores that they leave.
+
+Every job count follows ``nproc``. The top-level simulations and the lint
+runs of the full builds take up to 2.5 GB each, so the targets that start one
+per core are also held to one per 2.5 GB of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Jobs
+   * - ``make lint``, ``make test``, ``make mutants``
+     - one per core, at most one per 2.5 GB (``LINT_JOBS``, ``TEST_JOBS``,
+       ``MUTANT_JOBS``)
+   * - ``make formal``
+     - one per core (``FORMAL_JOBS``), half the cores in CI
+   * - ``make mutants`` in CI
+     - the other half
+   * - ``make coverage``
+     - top-level runs one per core, unit builds half the cores with two
+       compile jobs each, and the top-level build one compile job per core
+   * - Verilator builds of ``dv/top/top.mk``
+     - one compile job per core (``TOP_VL_JOBS``)
+
+The longest tests, proofs and mutant rows start first (``TEST_FIRST``,
+``FORMAL_FIRST``, ``MUTANT_FIRST``), so that they do not form the tail of a
+target. ``dv/run_tests.sh`` gives each test its wall time and its processor
+time, and the sum of the processor times.
+
+Run times
+~~~~~~~~~
+
+``.ci/run`` must end within 90 minutes on a two-core machine, and the aim on
+eight cores is 30 minutes. We measured it on two cores of the shared
+machine (``taskset -c 0,1``, so that ``nproc`` gave 2), on a clean clone of
+commit 4b11741 with an empty HOME and the system PATH. It passed in 6,393 s
+(107 minutes), over the limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+   * - packages and Python environment
+     - 13 s
+   * - ``make lint``
+     - 9.5 minutes
+   * - ``make test`` (82 tests, 3,740 s of processor time)
+     - 37 minutes
+   * - ``make elab``
+     - 28 s
+   * - ``make mutants`` (one job)
+     - 543 s
+   * - ``make formal`` (one job, beside the mutants)
+     - 874 s
+   * - ``make coverage`` after the proofs
+     - 45 minutes
+
+Coverage ran at its lower priority in the gaps until the proofs ended, so
+the run was bound by the processor time of all targets together. Its runs
+took 3,446 s of processor time (2,195 s on the top level, 1,251 s in the
+unit testbenches), and the rest of its time went to the Verilator builds.
+Commits 35b3d67 and 20ab9e6 take out about 1,260 s of top-level runs (nine
+of the twelve left-out runs above, three were already out) and about 800 s
+of unit runs (the sorter and ``fp_sweep`` models at ``-O1``). That is about
+17 minutes of two-core time, which would bring the run to about 90 minutes,
+at the limit. A whole two-core run of those commits has not been made.
+``make coverage`` alone on a clean clone of commit 20ab9e6, on the same two
+cores, passed in 2,175 s (36 minutes) with the same figures, the same 15
+uncovered points and 65 of 68 cover points hit. Its runs took 1,208 s of
+processor time.
 
 Limits
 ------

@@ -3,16 +3,19 @@
 # model with its own plusargs, and dv/coverage/report.py merges and checks the results.
 COV_DIR := $(BUILD_DIR)/coverage
 COV_RUN_DIR := $(COV_DIR)/runs
-COV_JOBS ?= $(shell nproc)
+COV_JOBS ?= $(CORES)
 COV_VL_JOBS ?= 2
 COV_VL_OPTS = --coverage-line --coverage-user
 
-# The unit testbenches run for seconds, so their models are compiled without optimization
+# Most unit testbenches run for seconds, so their models are compiled without optimization.
+# The runs of COV_UNIT_SLOW took minutes at -O0 and are compiled at -O1.
 COV_UNIT_OPT ?= -O0
+COV_UNIT_SLOW ?= fp_sweep sorter sorter1024 sorter2048
 COV_UNIT_GROUPS ?= 4
-COV_MAKEFLAGS = -MAKEFLAGS "OPT_FAST=$(COV_UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_UNIT_OPT)" \
+cov_unit_opt = $(if $(filter $(1),$(COV_UNIT_SLOW)),-O1,$(COV_UNIT_OPT))
+cov_makeflags = -MAKEFLAGS "OPT_FAST=$(call cov_unit_opt,$(1)) OPT_SLOW=-O0 OPT_GLOBAL=$(call cov_unit_opt,$(1))" \
   --output-groups $(COV_UNIT_GROUPS)
-COV_TESTS :=
+COV_ALL_TESTS :=
 
 # UNIT BUILDS
 # Each build compiles with its own COV_VL_JOBS jobs (MAKEFLAGS cleared). Under the job server
@@ -20,7 +23,7 @@ COV_TESTS :=
 # $(call cov_unit_verilate,NAME,TOP,FILELIST,OPTIONS)
 cov_unit_verilate = MAKEFLAGS= verilator --binary --timing --assert --top-module $(2) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -Mdir $(COV_DIR)/vl_$(1) -j $(COV_VL_JOBS) $(COV_VL_OPTS) \
-  $(COV_MAKEFLAGS) +incdir+$(CURDIR)/rtl/common rtl/lint/verilator.vlt dv/coverage/unit.vlt $(4) -F $(3) > $(COV_DIR)/vl_$(1).log 2>&1 \
+  $(call cov_makeflags,$(1)) +incdir+$(CURDIR)/rtl/common rtl/lint/verilator.vlt dv/coverage/unit.vlt $(4) -F $(3) > $(COV_DIR)/vl_$(1).log 2>&1 \
   || { tail -30 $(COV_DIR)/vl_$(1).log; exit 1; }
 
 COV_UNIT_DEPS = $(wildcard rtl/*/*.sv rtl/*/*.svh dv/unit/*/*.sv dv/unit/*/*.f) dv/coverage/unit.vlt
@@ -63,7 +66,7 @@ $(eval $(call cov_unit_build,writer,tb_writer,dv/unit/writer/tb.f,))
 # The model is single-threaded, since many runs share the machine. The build takes its own
 # COV_TOP_VL_JOBS compile jobs (MAKEFLAGS cleared), not the job slots of make coverage.
 COV_TOP_DEFINES = +define+DGS_LANES=64 +define+DGS_SORT_ENTRIES=1024
-COV_TOP_VL_JOBS ?= 8
+COV_TOP_VL_JOBS ?= $(CORES)
 COV_TOP_OPT ?= -O1
 COV_TOP_DIR = $(COV_DIR)/vl_top
 COV_BIN_top := $(COV_TOP_DIR)/Vtb_top
@@ -83,19 +86,24 @@ $(COV_BIN_top): $(TOP_VL_DEPS) dv/top/tb_cov.vlt dv/top/tb_cover.sv
 # asks for a random start, as the top-level tests and a few unit tests do.
 COV_RANDOM = +verilator+rand+reset+2
 define cov_test
-COV_TESTS += $(1)
+COV_ALL_TESTS += $(1)
 .PHONY: cov-run-$(1)
 cov-run-$(1): $$(COV_BIN_$(2)) $(5)
 	@dv/coverage/run.sh $(1) $(COV_RUN_DIR) $$(COV_BIN_$(2)) +verilator+seed+$(3) $(4)
 endef
 
 COV_FP_VECTORS = $(COV_DIR)/fp_vectors
-$(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py
-	python3 dv/unit/fp/gen_vectors.py --out $(COV_FP_VECTORS) --seed $(SEED)
+$(COV_FP_VECTORS)/.done: dv/unit/fp/gen_vectors.py $(PYTHON_READY)
+	$(PYTHON) dv/unit/fp/gen_vectors.py --out $(COV_FP_VECTORS) --seed $(SEED)
 	@touch $@
 
 # Top-level tests first and the longest of them first, so that the runs that set the wall
-# time get the cores as soon as the top-level build is done
+# time get the cores as soon as the top-level build is done. The runs of COV_LEFT_OUT stay
+# targets of their own but are not part of make coverage. They are the longest, they run in
+# make test, and in the runs of commit 4b11741 the other runs reached every point they reached.
+COV_LEFT_OUT ?= top-throughput top-spill-term-passes top-long-random-mem top-spill-term \
+  top-exact-lists top-spill-mem-error top-read-ahead top-long-lists top-axi-backpressure \
+  top-term-merge-passes top-long-lists-short top-dilation
 $(eval $(call cov_test,top-throughput,top,1,$(COV_RANDOM) +TEST=throughput))
 $(eval $(call cov_test,top-spill-term-passes,top,58,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=4))
 $(eval $(call cov_test,top-spill-term,top,57,$(COV_RANDOM) +TEST=random_mem +SCENE=spill_termination +VARIANT=0))
@@ -178,7 +186,8 @@ COV_KNOWN_FAIL = $(strip $(shell sed -n 's/^- ``cov-run-\([a-z0-9_-]*\)``.*/\1/p
 # TARGETS
 # The top-level part and the unit part run as two makes with their own job slots, because in
 # one make the unit builds held every slot while the top-level runs waited on them.
-COV_UNIT_JOBS ?= 4
+COV_UNIT_JOBS ?= $(HALF_CORES)
+COV_TESTS = $(filter-out $(COV_LEFT_OUT),$(COV_ALL_TESTS))
 COV_TOP_TESTS = $(filter top-%,$(COV_TESTS))
 COV_UNIT_TESTS = $(filter-out top-%,$(COV_TESTS))
 
