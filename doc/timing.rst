@@ -1146,8 +1146,10 @@ micrometres, with the macros included and fill, tap and end cells left out.
 Setup is given as worst slack and total negative slack, hold as worst slack.
 Time is the wall time of layout and of the equivalence check, on 3 threads,
 and on 2 threads for SH and the projection. The rows of the 64-lane build's
-lane, the sorter at 4,096 entries and the whole binner come from RTL commit
-630184f, on 2, 4 and 4 threads (see "Runs from RTL commit 630184f").
+lane, the sorter at 4,096 entries, the whole binner and the tile writer come
+from RTL commit 630184f, on 2, 4, 4 and 3 threads (see "Runs from RTL commit
+630184f"). The tile writer's earlier row (RTL commit e8a677f, -2.3 ps of
+hold at BC) is replaced by its run with the repair after routing.
 
 .. list-table::
    :header-rows: 1
@@ -1252,16 +1254,16 @@ lane, the sorter at 4,096 entries and the whole binner come from RTL commit
      - proved, x as any value
      - 1,443 + 301
    * - ``pnr-tile_writer``
-     - 475,507
-     - 62,257.9
+     - 479,910
+     - 62,840.1
      - 13
-     - +93.4, 0
-     - +31.1
-     - +493.0, 0
-     - -2.3
+     - +59.0, 0
+     - +15.7
+     - +539.9, 0
+     - +6.0
      - 0, 0
      - proved, x as any value
-     - 2,272 + 334
+     - 1,372 + 238
    * - ``pnr-binner_cover``
      - 257,464
      - 40,363.1
@@ -1551,8 +1553,8 @@ better, for at most two rounds. The tile writer, the sorter at 4,096 entries
 and the binner set the margin. The step ran on a small run
 (``pnr-fp32_add``, with a margin set for that run by hand, where it found
 nothing to repair) and in ``pnr-sorter`` and ``pnr-binner`` below, where it took BC hold on the routed design from
-+0.2 ps to +15.6 ps and from -9.3 ps to +2.6 ps. The tile writer has not been
-laid out again with it, so its hold miss at BC stands.
++0.2 ps to +15.6 ps and from -9.3 ps to +2.6 ps. The tile writer, laid out
+again with it, now meets hold at BC with +6.0 ps.
 
 Runs from RTL commit 630184f
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1625,6 +1627,18 @@ the step. It does not include synthesis or the equivalence check.
   time runs to the end of the final report. The GDS merge was stopped then,
   to leave the machine's memory to the equivalence check, which took
   10.3 GB, so this run has no GDS.
+
+- ``pnr-tile_writer`` was laid out again from RTL commit 630184f (the tile
+  writer's RTL and wrappers are those of commit 4eff040), on 3 threads, with
+  the hold margin of 15 ps and the route hold margin of 2 ps. Synthesis gives
+  372,917 cells, and its estimate misses the clock by 55 ps, but the layout
+  routes with no unrouted net and no DRC violation and meets setup and hold
+  at both corners (+59.0 ps setup and +15.7 ps hold at WC, +539.9 ps setup
+  and +6.0 ps hold at BC). This was the third attempt at its BC hold, after
+  -6.6 ps and -2.3 ps. The layout took 1,372 s with a peak of 5.5 GB, in
+  routing, and the equivalence tool proved it equal to the RTL in 238 s,
+  with an x of the RTL taken as any value, as before. The machine was then
+  running a CI timing run on two other cores.
 
 The 64-lane array around hardened lanes (``pnr-raster64``) is set up but was
 not laid out, because the binner's and the sorter's runs took the time that
