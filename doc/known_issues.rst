@@ -29,13 +29,6 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-- Layout of the tile writer (``make pnr-tile_writer``, RTL commit e8a677f)
-  routes with no DRC violation and meets setup, but misses hold at BC by
-  2.3 ps at a write data pin of one register-file macro of the beat buffer.
-  Its hold repair works to a 15 ps margin, and detailed routing took about
-  17 ps of it at that pin. The hold repair after detailed routing
-  (``tools/route_repair.tcl``) is now set for it, and the run with it is
-  described in ``doc/timing.rst``.
 - Layout of the binner as a whole (``make pnr-binner``, RTL commit 630184f)
   routes with no DRC violation and is proved equal to its RTL, but misses
   setup at WC by 497.1 ps (TNS -230,027.9 ps) over 957 ends. 656 are

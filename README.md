@@ -50,8 +50,7 @@ issues:
 
 - Layout (`make pnr`) has thirteen runs. Every net routes with no DRC
   violation and every routed netlist is proved equal to its RTL, but the
-  binner as a whole misses setup at WC by 497.1 ps and the tile writer
-  misses hold at BC by 2.3 ps. The 64-lane array around hardened lanes is
+  binner as a whole misses setup at WC by 497.1 ps. The 64-lane array around hardened lanes is
   set up (`make pnr-raster64`) but has not been run, so no path across the
   lane boundary is timed in layout.
 - The whole default build is timed in one figure (`make synth`, +5 ps by the
@@ -223,9 +222,10 @@ runs come from RTL commit 1256976, the memory port and splat fetch runs from
 commits eb05554 and f3eda4e with the registered-port rule of the SDC, the SH
 and projection runs from commit 7829d32, the 1,024-entry sorter, tile
 writer and binner coverage block runs from commit e8a677f, and the binner,
-the 4,096-entry sorter and the 64-lane build's lane from commit 630184f,
-with a hold repair after detailed routing. Every run but the binner's and
-the tile writer's meets setup and hold at both corners. `doc/timing.rst`
+the 4,096-entry sorter, the 64-lane build's lane and the tile writer again
+from commit 630184f,
+with a hold repair after detailed routing. Every run but the binner's meets
+setup and hold at both corners. `doc/timing.rst`
 ("Layout results") gives the areas, times and notes of each run, and `python3
 syn/pnr_report.py build/pnr` prints them:
 
@@ -239,7 +239,7 @@ syn/pnr_report.py build/pnr` prints them:
 | `pnr-sh` | 255,869 | 36 | +52.5 / +38.0 | +533.0 / +5.0 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-project` | 356,036 | 4 | +77.8 / +19.6 | +514.2 / +1.4 | 0, 0 | proved |
 | `pnr-sorter1024` | 246,757 | 46 | +141.7 / +48.1 | +530.3 / +13.6 | 0, 0 | proved, with an x of the RTL as any value |
-| `pnr-tile_writer` | 475,507 | 13 | +93.4 / +31.1 | +493.0 / -2.3 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-tile_writer` | 479,910 | 13 | +59.0 / +15.7 | +539.9 / +6.0 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-binner_cover` | 257,464 | 20 | +154.6 / +21.3 | +529.1 / +4.3 | 0, 0 | proved |
 | `pnr-raster_lane64` | 47,320 | 0 | +31.3 / +30.6 | +744.0 / +3.3 | 0, 0 | proved |
 | `pnr-sorter` | 261,443 | 52 | +40.2 / +61.5 | +529.8 / +15.6 | 0, 0 | proved, with an x of the RTL as any value |
@@ -250,8 +250,9 @@ The binner as a whole took 7,027 s of layout on 4 threads with a peak of
 setup at WC by 497.1 ps over 957 ends: 656 are memory-port outputs, whose
 launch clock arrives about 770 ps after the ideal edge from which the port
 budget counts, and 301 are registers. The 4,096-entry sorter took 1,018 s
-with a peak of 4.0 GB. The tile writer misses hold at BC by 2.3 ps at a
-write data pin of a register-file macro. The 64-lane array around hardened
+with a peak of 4.0 GB. The tile writer, whose earlier run missed hold at BC
+by 2.3 ps at a register-file macro's write data pin, meets it with 6.0 ps
+after the hold repair on the routed design. The 64-lane array around hardened
 lanes has no layout run yet. The synthesized netlist of the 64-lane,
 1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
 reset from unknown values with every control output known (`make
