@@ -220,14 +220,13 @@ synth-tile_writer`). Per-unit figures are in `doc/timing.rst`.
 Layout (`make pnr-<run>`, at both corners). The fetch, lane and control unit
 runs come from RTL commit 1256976, the memory port and splat fetch runs from
 commits eb05554 and f3eda4e with the registered-port rule of the SDC, the SH
-and projection runs from commit 7829d32, the 1,024-entry sorter, tile
-writer and binner coverage block runs from commit e8a677f, and the binner,
-the 4,096-entry sorter, the 64-lane build's lane and the tile writer again
-from commit 630184f,
+and projection runs from commit 7829d32, the 1,024-entry sorter and binner
+coverage block runs from commit e8a677f, and the binner, the 4,096-entry
+sorter, the 64-lane build's lane and the tile writer from commit 630184f,
 with a hold repair after detailed routing. Every run but the binner's meets
-setup and hold at both corners. `doc/timing.rst`
-("Layout results") gives the areas, times and notes of each run, and `python3
-syn/pnr_report.py build/pnr` prints them:
+setup and hold at both corners. `doc/timing.rst` ("Layout results") gives
+the areas, times and notes of each run, and `python3 syn/pnr_report.py
+build/pnr` prints them:
 
 | Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
 |---|---|---|---|---|---|---|
