@@ -225,8 +225,8 @@ coverage block runs from commit e8a677f, and the binner, the 4,096-entry
 sorter, the 64-lane build's lane and the tile writer from commit 630184f,
 with a hold repair after detailed routing. Every run but the binner's meets
 setup and hold at both corners. `doc/timing.rst` ("Layout results") gives
-the areas, times and notes of each run, and `python3 syn/pnr_report.py
-build/pnr` prints them:
+the areas, times and notes of each run, and `syn/pnr_report.py`
+prints them at the end of `make pnr`:
 
 | Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
 |---|---|---|---|---|---|---|
