@@ -1425,9 +1425,17 @@ need:
   would take over an hour;
 - SPILL status, posted only by ``test-top-spill-small``, whose Verilator run
   fails (see ``doc/known_issues.rst``);
-- ABORT while a job loads and ABORT during a flush, which
-  ``test-top-abort-start`` and ``test-top-abort-error`` aim at, and whose
-  coverage runs have not been made.
+- ABORT during a flush, which ``test-top-abort-error`` aims at, and whose
+  coverage run has not been made.
+
+ABORT while a job loads is reached by ``test-top-abort-load``, which writes
+ABORT 0 to 12 clocks after the write response of a SUBMIT to an idle block,
+one job per delay. An ABORT written at the edge of the response is taken one
+clock later, so delays 0 and 1 meet the same clock, the second of the two
+clocks in which the popped job loads. The first clock cannot be reached from
+a SUBMIT, because the earliest ABORT after it lands three clocks after the
+SUBMIT's register write, two clocks after the pop. ``make
+cov-run-top-abort-load`` alone counted ``cp_abort_load`` twice.
 
 The INTERNAL tests turn off the binner's ``count_check`` from the record
 rewrite until the job has posted. Verilator ignores the scope of
