@@ -1107,6 +1107,52 @@ module tb_sorter;
       clean_job("after flush in pass");
     end
 
+    // Flush while a run write request waits for its grant, with more bursts
+    // queued behind it. The request stays valid and unchanged until it is
+    // taken, and no other request follows it.
+    begin
+      wr_req_t held;
+      longint t0;
+      int bursts_at_flush;
+      set_spill_traffic(0);
+      lens = '{2 * SortEntries + 9};
+      len_seq = lens;
+      start_job(16, 16, 1, 1);
+      wr_ready_pct = 0;
+      t0 = cycle;
+      while (!(wr_req_valid === 1'b1 && wr_req_ready === 1'b0) && cycle - t0 < watchdog) begin
+        @(posedge clk);
+      end
+      if (!(wr_req_valid === 1'b1 && wr_req_ready === 1'b0)) begin
+        $error("flush at a waiting request: no run write request came");
+        errors++;
+      end
+      // Let the ring and the burst queue fill behind the waiting request
+      repeat (64) @(posedge clk);
+      held = wr_req;
+      bursts_at_flush = wr_bursts;
+      fork
+        flush_job("flush at a waiting request");
+        begin
+          repeat (6) begin
+            @(posedge clk);
+            if (wr_req_valid !== 1'b1 || wr_req !== held) begin
+              $error("flush at a waiting request: the request changed or fell before its grant");
+              errors++;
+            end
+          end
+          wr_ready_pct = 100;
+        end
+      join
+      if (wr_bursts - bursts_at_flush != 1) begin
+        $error("flush at a waiting request: %0d requests taken under the flush, expected 1",
+               wr_bursts - bursts_at_flush);
+        errors++;
+      end
+      len_seq.delete();
+      clean_job("after flush at a waiting request");
+    end
+
     // SLVERR on a run read and on a run write, the control unit then flushes
     for (int i = 0; i < 2; i++) begin
       lens = '{2 * SortEntries + 7};
