@@ -77,8 +77,13 @@ endif
 
 # LANE MACROS
 # The array run places the lane's abstract as a macro, timed by the lane
-# run's own model of each corner.
+# run's own model of each corner. The lane of that build routes up to M6, so
+# that the array's power grid can reach the lane's M6 supply straps from M7.
+ifeq ($(PNR_RUN),raster_lane64)
+export MAX_ROUTING_LAYER = M6
+endif
 ifeq ($(PNR_RUN),raster64)
+export PDN_TCL = $(SYN_HOME)/../tools/pdn_array.tcl
 export ADDITIONAL_LEFS += $(PNR_LANE_RESULTS)/dgs_raster_lane.lef
 export ADDITIONAL_GDS = $(PNR_LANE_RESULTS)/6_final.gds
 export WC_LIB_FILES += $(PNR_LANE_RESULTS)/dgs_raster_lane_WC.lib
