@@ -84,6 +84,11 @@ export MAX_ROUTING_LAYER = M6
 endif
 ifeq ($(PNR_RUN),raster64)
 export PDN_TCL = $(SYN_HOME)/../tools/pdn_array.tcl
+# Timing-driven global placement of the array did not settle: from its
+# first timing round on, each round sent the overflow back up from about 0.16
+# to 0.26, with the unbuffered broadcast nets at -3 to -14 ns, and after 800
+# iterations it had not reached its target. Timing is repaired after it.
+export GPL_TIMING_DRIVEN = 0
 export ADDITIONAL_LEFS += $(PNR_LANE_RESULTS)/dgs_raster_lane.lef
 export ADDITIONAL_GDS = $(PNR_LANE_RESULTS)/6_final.gds
 export WC_LIB_FILES += $(PNR_LANE_RESULTS)/dgs_raster_lane_WC.lib
