@@ -58,13 +58,17 @@ Not built or not run
   (-21.9 ps) on those unbuffered broadcast nets and unrepaired hold, so only
   the estimate and the layout runs count. ``make synth`` was run as its
   three steps one by one, not in one call.
-- Layout and equivalence of the blend array around its lanes (about
-  650,000 cells at 64 lanes, its smallest build). ``make pnr-raster64`` is
-  set up with the lane's layout (``make pnr-raster_lane64-abstract``, a
-  109.5 um square with 3,477 pins on M4 and M5) as 64 hardened blocks, but
-  has not been run, so no path across the lane boundary is timed in layout.
-  Whether the lane's pins can be reached through a 2 um halo, and whether
-  55% utilization fits, is not known. The sorter is laid out at 1,024 and
+- Layout and equivalence of the blend array around its lanes (154,279
+  cells at 64 lanes, its smallest build, with the lane's layout as 64
+  hardened blocks, ``make pnr-raster64``). Three runs stopped: the first in
+  the power grid step, which could not reach the lane's M6 supply through
+  its M7 blockage (mended: the lane now routes up to M6 and the array has a
+  grid of its own), the second in timing-driven global placement, whose
+  overflow went back up at every timing round for 800 iterations, and the
+  third in global placement without timing rounds, where the routing
+  estimate put the most crowded 1% at over four times the capacity (see
+  ``doc/timing.rst``, "Layout results"). No path across the lane boundary
+  is timed in layout. The 2 um halos leave 4 um channels between lanes. The sorter is laid out at 1,024 and
   4,096 entries, not at 2,048. The whole block is laid out only through its
   units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
@@ -97,11 +101,27 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 2,417 s (40 minutes) on a clean clone of commit 4eff040,
-  above the half hour aimed at. ``make coverage`` sets the time: its
-  top-level Verilator build runs beside ``make test`` and ends after about 30
-  minutes, and its two longest runs (``top-throughput`` and
-  ``top-spill-term-passes``) follow. No run has been shortened yet.
+- ``.ci/run`` took 1,963 s (33 minutes) on a clean clone of commit 2f36c99
+  on this 8-core machine, above the half hour aimed at. ``make coverage``
+  sets that time: it ends after the proofs and the mutant rows.
+- ``.ci/run`` took 6,254 s (104 minutes) on two cores of this machine
+  (``taskset -c 0,1``, system PATH, empty HOME, commit 2f36c99), against the
+  limit of 90 minutes, with a layout run on the other six cores. The first
+  two-core run, of commit 4b11741, took 6,393 s. The run is bound by its
+  processor time, 12,340 s (11,917 s user and 423 s system), so two cores
+  cannot end it below about 103 minutes in any order. Of that time ``make
+  test`` took 4,368 s and ``make formal`` 1,346 s, and lint, elaboration,
+  the mutant rows and the coverage builds and runs the rest, about 6,600 s,
+  which were not timed one by one. Within the limit of 90 minutes the run
+  needs about 1,600 s less. The CI limit of 120 minutes is met on two cores
+  with 16 minutes to spare. The next steps we see are the coverage runs of
+  the unit tests, which repeat the simulations of ``make test`` in a second
+  simulator, and the top-level Verilator build.
+- ``make coverage`` leaves out twelve long top-level runs
+  (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
+  That choice is not checked by the target, so a change of the RTL or of the
+  scenes can leave a point that only a left-out run reaches, which the
+  report would then list as missed.
 - The top-level cover point of a list that needs two spill passes is not
   hit by ``make coverage``, because only ``test-top-one-tile-all`` (41
   minutes) has such a list at the top level. The sorter testbench reaches two

@@ -1276,16 +1276,16 @@ hold at BC) is replaced by its run with the repair after routing.
      - proved
      - 1,375 + 405
    * - ``pnr-raster_lane64``
-     - 47,320
-     - 5,738.2
+     - 47,908
+     - 5,816.4
      - 0
-     - +31.3, 0
-     - +30.6
-     - +744.0, 0
-     - +3.3
+     - +26.5, 0
+     - +37.1
+     - +740.5, 0
+     - +0.4
      - 0, 0
      - proved
-     - 1,019 + 184
+     - 142 + 22
    * - ``pnr-sorter``
      - 261,443
      - 67,719.8
@@ -1570,12 +1570,16 @@ the step. It does not include synthesis or the equivalence check.
 
 - ``pnr-raster_lane64`` lays out the lane of the 64-lane build
   (``synth-raster_lane64``, 33,410 cells) with the settings of
-  ``pnr-raster_lane``, on 2 threads. It routes with no unrouted net and no
-  DRC violation and meets setup and hold at both corners (+31.3 ps setup at
-  WC, +3.3 ps hold at BC). Its netlist misses setup by 22.9 ps from
-  ``alpha_cap_i`` with the 600 ps port budget, which the layout meets. The
-  equivalence tool proved the routed netlist equal to the RTL with no x
-  rule. The peak was 0.7 GB, in detailed routing.
+  ``pnr-raster_lane``, but routes signals up to M6 only, so that the lane's
+  abstract leaves M7 free for the array's power grid. The row above is the
+  run of commit 865efe3 on 6 threads. It routes with no unrouted net and no
+  DRC violation and meets setup and hold at both corners (+26.5 ps setup at
+  WC, +0.4 ps hold at BC). The equivalence tool proved the routed netlist
+  equal to the RTL with no x rule. The peak was 0.8 GB, in detailed
+  routing. The earlier run, routed up to M7 on RTL commit 630184f, gave
+  +31.3 ps setup at WC and +3.3 ps hold at BC. The netlist misses setup by
+  22.9 ps from ``alpha_cap_i`` with the 600 ps port budget, which the layout
+  meets.
 - ``pnr-sorter`` lays out the sorter at its default 4,096 entries, on
   4 threads, with the settings of ``pnr-sorter1024`` (5 um halo, hold margin
   of 20 ps) and the route hold margin. Synthesis gives 211,013 cells (52,931
@@ -1640,9 +1644,8 @@ the step. It does not include synthesis or the equivalence check.
   with an x of the RTL taken as any value, as before. The machine was then
   running a CI timing run on two other cores.
 
-The 64-lane array around hardened lanes (``pnr-raster64``) is set up but was
-not laid out, because the binner's and the sorter's runs took the time that
-was left, and only one large layout runs at a time on the shared machine.
+The 64-lane array around hardened lanes (``pnr-raster64``) has no finished
+run.
 
 - ``pnr-raster64`` first writes the abstract of the lane run
   (``make pnr-raster_lane64-abstract``): a LEF view, and a timing model per
@@ -1651,15 +1654,37 @@ was left, and only one large layout runs at a time on the shared machine.
   black-box lanes renamed to the abstract's macro, which the flow places
   64 times, timed at WC and BC by the lane's own models. Its equivalence
   check proves the array around black-box lanes, and ``pnr-raster_lane64``
-  proves the lane. The abstract was written from the lane run above. The
-  lane macro is 109.5 um square, with 3,477 pins on M4 and M5, and blocks
-  M1 to M7 over its whole area. Writing the WC model took 451 s. The 64
-  lanes alone cover 767,500 um2, so the die at the run's utilization of 55%
-  is about 1.25 mm on a side. ``syn/macro_snap.tcl`` now leaves such blocks
-  where the placer puts them, because it is meant for the RAM macros' pin
-  edge. The array run itself has not been started, so the paths across the
-  lane boundary are still untimed in layout, and whether the lanes' pins can
-  be reached through 2 um halos is not known.
+  proves the lane. The lane macro is 109.5 um square, with 3,477 pins on M4
+  and M5 and its supply on horizontal M6 straps. Synthesis gives the array
+  154,279 cells (23,432 registers) around the lanes, fewer than the 650,000
+  we had estimated. At the run's utilization of 55% the core is 1,452,244
+  um2, about 1.2 mm on a side, and the standard cells fill 3.5% of the room
+  that the macros leave. ``syn/macro_snap.tcl`` leaves the lanes where the
+  placer puts them, because it is meant for the RAM macros' pin edge.
+- The first run stopped in the power grid step: the lane routed up to M7,
+  its abstract blocked M1 to M7, and the stock grid could not reach its M6
+  supply. The lane is now routed up to M6 (``pnr-raster_lane64`` above), and
+  the array run has a grid of its own (``tools/pdn_array.tcl``) with M7
+  straps that drop onto the lanes' M6 straps. With it the power grid step
+  passed.
+- The second run stopped in timing-driven global placement. From its first
+  timing round on, each round sent the overflow back up from about 0.16 to
+  0.27, the worst slack of the unbuffered nets went from -2.1 ns to
+  -14.4 ns, and after 800 iterations (about 55 minutes on 6 threads) the
+  target of 0.1 was not reached. It was stopped.
+- The third run places without timing rounds (set in ``syn/config.mk``).
+  Its routability rounds estimate the most crowded 1% of the routing at 5.9,
+  4.8 and 4.2 times the capacity, and each sent the overflow back up from
+  about 0.15 to 0.29. The fourth round gave 3.8 times, and after 35 minutes
+  the placement had reached iteration 320 with an overflow of 0.16.
+
+The log does not say where the crowding lies, and we did not look at the
+placement. We expect it at the lanes: between two lanes the 2 um halos leave
+a 4 um channel, M1 to M6 are blocked over every lane, and every lane takes
+the same broadcast inputs. Wider channels, a lower utilization, routing on
+M8 and M9 over the lanes, or lane pins grouped by the side that their nets
+come from are the next steps. No path across the lane boundary has been
+timed in layout.
 
 Gate-level simulation
 ---------------------
@@ -1774,9 +1799,8 @@ Not run
 - The unit runs with macros, but for ``synth-mem_port``, ``synth-top_shell``
   and ``synth-raster_lane``. The other rows of the unit tables still come
   from runs with black-box RAMs.
-- Layout of the 64-lane array around its hardened lanes
-  (``pnr-raster64``). It is set up, and the lane of that build is laid out
-  with its abstract written, but the array run was not started (see "Layout
-  results").
+- A finished layout of the 64-lane array around its hardened lanes
+  (``pnr-raster64``). Its three runs stopped in the power grid and in global
+  placement (see "Layout results").
 - Layout of the sorter at 2,048 entries. The sorter is laid out at 1,024
   and 4,096 entries (``pnr-sorter1024``, ``pnr-sorter``).

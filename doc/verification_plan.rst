@@ -1187,7 +1187,7 @@ reached it.
    * - Build
      - Tests
    * - top level, 64 lanes, 1,024 sort entries, SH degree 3
-     - 43 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
+     - 44 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
        their seeds and plusargs, less the twelve runs left out below
    * - sorter testbench at 4,096, 2,048 and 1,024 entries
      - ``test-sorter``
@@ -1293,12 +1293,10 @@ exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` run inside the two-core
-``.ci/run`` on a clean clone of commit 4b11741 (see Continuous integration),
-with the first three runs of ``COV_LEFT_OUT`` left out. Every unit and
-top-level run passed, and so did the report. The figures, the 15 uncovered
-points and the 65 cover points hit are the same as those of the full set of
-runs on commit 4eff040.
+The figures below come from the ``make coverage`` run inside the 8-core
+``.ci/run`` on a clean clone of commit 2f36c99 (see Continuous integration),
+with the twelve runs of ``COV_LEFT_OUT`` left out. Every unit and top-level
+run passed, and so did the report.
 
 .. list-table::
    :header-rows: 1
@@ -1331,8 +1329,8 @@ runs on commit 4eff040.
      - 148 of 149 (99.3%)
      - 129 of 130 (99.2%)
    * - sorter
-     - 172 of 172 (100.0%)
-     - 338 of 338 (100.0%)
+     - 173 of 174 (99.4%)
+     - 340 of 340 (100.0%)
    * - splat
      - 70 of 70 (100.0%)
      - 109 of 110 (99.1%)
@@ -1340,17 +1338,17 @@ runs on commit 4eff040.
      - 45 of 45 (100.0%)
      - 54 of 56 (96.4%)
    * - total
-     - 1,297 of 1,300 (99.8%)
-     - 1,498 of 1,510 (99.2%)
+     - 1,298 of 1,302 (99.7%)
+     - 1,500 of 1,512 (99.2%)
 
-In total 1,297 of 1,300 lines (99.8%) and 1,498 of 1,510 branches
-(99.2%) were covered, against the target of 90% of each, and 65 of the
+In total 1,298 of 1,302 lines (99.7%) and 1,500 of 1,512 branches
+(99.2%) were covered, against the target of 90% of each, and 67 of the
 68 cover points were hit. The rows ``common`` and ``macros`` are the
 shared modules, not units. The report (``coverage/report.txt`` in the build
 folder) lists every uncovered point, and ``verilator_coverage --annotate``
 writes the annotated sources to ``coverage/annotated``.
 
-The 15 uncovered points are these:
+The 16 uncovered points are these:
 
 - In the binner, eight: the band plan that ends with no band left (one
   branch), the carry of the level sum in the coverage datapath (two), the
@@ -1362,6 +1360,17 @@ The 15 uncovered points are these:
   radius at the limit (two).
 - In the raster setup, the clamp of a mean beyond the tile on the high side
   (one line and one branch).
+- In the sorter's run writer, a clear that meets a burst request already
+  shown to the memory port (one line). The request is then kept until it is
+  taken, and the queued bursts are dropped one clock later. No run of that
+  commit stopped a job while a spill burst waited for its grant. Commit
+  6ee9931 adds that case to ``test-sorter``: the job is flushed while a run
+  write request waits 64 clocks for its grant with more bursts queued behind
+  it, and the test checks that the request stays valid and unchanged until
+  it is taken and that no other request follows it. ``make
+  cov-run-sorter1024`` alone counted the line 7 times. Applied to a copy of
+  the run writer, a request that falls at the clear and a clear that drops
+  no queued burst each failed the new case.
 - In splat fetch, a run-ahead above the region size less two.
 - In the tile writer's fixed-point conversion, negative, zero and NaN inputs
   and inputs of 1.0 and above (two).
@@ -1417,16 +1426,14 @@ termination stage is compared with the splats the tile took and with the way
 it ended. The run ``cov-run-top-term-points`` (seed 77), made alone, hit each
 of the three once, at tiles (0, 0), (4, 0) and (8, 0) of its scene.
 
-Of the cover points, 63 of 68 were hit. The points left over are listed in
-``dv/coverage/exclusions.txt`` with their reasons and the stimulus they
-need:
-
-- a list that needs two spill passes (256 S + 1 keys), whose top-level scene
-  would take over an hour;
-- SPILL status, posted only by ``test-top-spill-small``, whose Verilator run
-  fails (see ``doc/known_issues.rst``);
-- ABORT during a flush, which ``test-top-abort-error`` aims at, and whose
-  coverage run has not been made.
+In the coverage run of commit 2f36c99, 67 of the 68 cover points were hit.
+The one left over is listed in ``dv/coverage/exclusions.txt`` with its
+reason and the stimulus it needs: a list that needs two spill passes (256 S
++ 1 keys), whose top-level scene would take over an hour. The SPILL status
+(``cov-run-top-spill-small``), ABORT during a flush
+(``cov-run-top-abort-error``), ABORT while a job loads
+(``cov-run-top-abort-load``) and status INTERNAL (``cov-run-top-internal``),
+which earlier runs missed, were hit in that run.
 
 ABORT while a job loads is reached by ``test-top-abort-load``, which writes
 ABORT 0 to 12 clocks after the write response of a SUBMIT to an idle block,
@@ -1507,44 +1514,41 @@ Run times
 ~~~~~~~~~
 
 ``.ci/run`` must end within 90 minutes on a two-core machine, and the aim on
-eight cores is 30 minutes. We measured it on two cores of the shared
-machine (``taskset -c 0,1``, so that ``nproc`` gave 2), on a clean clone of
-commit 4b11741 with an empty HOME and the system PATH. It passed in 6,393 s
-(107 minutes), over the limit.
+eight cores is 30 minutes. Both runs below are of a clean clone of commit
+2f36c99 with an empty HOME, and both passed with the figures of the coverage
+results above.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
+   * - Run
      - Wall time
-   * - packages and Python environment
-     - 13 s
-   * - ``make lint``
-     - 9.5 minutes
-   * - ``make test`` (82 tests, 3,740 s of processor time)
-     - 37 minutes
-   * - ``make elab``
-     - 28 s
-   * - ``make mutants`` (one job)
-     - 543 s
-   * - ``make formal`` (one job, beside the mutants)
-     - 874 s
-   * - ``make coverage`` after the proofs
-     - 45 minutes
+     - Processor time (user + system)
+   * - 8 cores, the machine's PATH
+     - 1,963 s (33 minutes)
+     - 11,790 s
+   * - 2 cores (``taskset -c 0,1``, so that ``nproc`` gives 2), the
+       distribution's standard bin and sbin folders as PATH
+     - 6,254 s (104 minutes)
+     - 12,340 s
 
-Coverage ran at its lower priority in the gaps until the proofs ended, so
-the run was bound by the processor time of all targets together. Its runs
-took 3,446 s of processor time (2,195 s on the top level, 1,251 s in the
-unit testbenches), and the rest of its time went to the Verilator builds.
-Commits 35b3d67 and 20ab9e6 take out about 1,260 s of top-level runs (nine
-of the twelve left-out runs above, three were already out) and about 800 s
-of unit runs (the sorter and ``fp_sweep`` models at ``-O1``). That is about
-17 minutes of two-core time, which would bring the run to about 90 minutes,
-at the limit. A whole two-core run of those commits has not been made.
-``make coverage`` alone on a clean clone of commit 20ab9e6, on the same two
-cores, passed in 2,175 s (36 minutes) with the same figures, the same 15
-uncovered points and 65 of 68 cover points hit. Its runs took 1,208 s of
-processor time.
+In the 8-core run ``make test`` ran 86 tests in 4,464 s of processor time,
+``make mutants`` killed 38 of its 47 rows, the 29 proofs passed in 359 s
+on four jobs and ``make coverage`` ended last, 1,944 s after its start. In the
+2-core run ``make test`` took 4,368 s of processor time, ``make formal``
+1,346 s on one job beside the mutant rows, and ``make coverage`` ended
+6,237 s after its start. That run shared the machine with a layout run on
+the other six cores.
+
+The 2-core run is bound by its processor time: 12,340 s on two cores is at
+least 103 minutes whatever the order of the jobs, so the order of the
+targets cannot bring it within 90 minutes, and about 1,600 s of processor
+time must go. The first 2-core run, of commit 4b11741, took 6,393 s (107
+minutes). Between the two, commits 35b3d67 and 20ab9e6 took nine long
+top-level runs out of coverage and compiled the slow unit models at
+``-O1`` (about 2,000 s of processor time by the run times of 4b11741), and
+tests, proofs and cover runs were added. Their shares of the processor time
+were not measured one by one.
 
 Limits
 ------

@@ -43,16 +43,18 @@ target in ASAP7.
 ## Status
 
 `.ci/run` runs lint, test, elab, coverage, formal and mutants on a clean
-clone and passes (40 minutes on this 8-core machine, commit 4eff040). No
-data corruption or hang is known. Release 1.0 is not stated yet, because these conditions of the
+clone and passes (33 minutes on this 8-core machine and 104 minutes on two
+of its cores, commit 2f36c99, see Running). No data corruption or hang is
+known. Release 1.0 is not stated yet, because these conditions of the
 requirements' sign-off are still open, each with its figure in the known
 issues:
 
 - Layout (`make pnr`) has thirteen runs. Every net routes with no DRC
   violation and every routed netlist is proved equal to its RTL, but the
-  binner as a whole misses setup at WC by 497.1 ps. The 64-lane array around hardened lanes is
-  set up (`make pnr-raster64`) but has not been run, so no path across the
-  lane boundary is timed in layout.
+  binner as a whole misses setup at WC by 497.1 ps. The 64-lane array
+  around hardened lanes (`make pnr-raster64`) has no finished run: its
+  global placement did not settle, so no path across the lane boundary is
+  timed in layout.
 - The whole default build is timed in one figure (`make synth`, +5 ps by the
   synthesis estimate) as the block around 256 timing models of the lane and
   the lane alone, not as one netlist, which needs about 28 GB.
@@ -60,9 +62,11 @@ issues:
 Missed targets that a release may carry, listed with their figures: the
 scatter at 1440 x 1440 meets the 72 Hz stereo budget only in the spatially
 coherent storage order that the specification requires, the tile writer's
-synthesis estimate misses the clock by 85 ps (its layout meets setup), three
-of the 68 functional cover points are not hit, and `.ci/run` takes longer
-than the 30 minutes aimed at.
+synthesis estimate misses the clock by 85 ps (its layout meets setup), one
+of the 68 functional cover points (a list of two spill passes) is hit only
+in the sorter's unit testbench, not at the top level, and `.ci/run` takes 33
+minutes on eight cores against the 30 aimed at and 104 minutes on two cores
+against the limit of 90.
 
 ## Layout
 
@@ -88,14 +92,25 @@ than the 30 minutes aimed at.
 
 ## Running
 
-The test command is `make test`. `.ci/run` installs what it needs, starts
-`make coverage` in the background and runs `make lint`, `make test`, `make
-elab`, then `make formal` beside `make mutants`. On a clean clone of commit
-4eff040 with an empty HOME it passed in 40 minutes (2,417 s) on this 8-core
-machine. Coverage sets that time: its top-level Verilator build shares the
-machine with `make test` (82 tests, about 19 minutes) and ends after about
-30 minutes, and its two longest runs follow. The proofs took 554 s and ended
-with the mutants.
+The test command is `make test`. `.ci/run` installs what it needs (the
+Python packages of `dv/requirements.txt` go into a virtual environment under
+`build/venv`, `make venv`), starts `make coverage` in the background at a
+lower priority and runs `make lint`, `make test` and `make elab`, then `make
+formal` beside `make mutants`. Every job count follows `nproc` and, for the
+memory-heavy builds and simulations, one per 2.5 GB of memory. On clean
+clones with an empty HOME it passed:
+
+| Cores | Commit | PATH | Time | Limit or aim |
+|---|---|---|---|---|
+| 8 | 2f36c99 | the machine's | 1,963 s (33 minutes) | aim 30 minutes |
+| 2 (`taskset -c 0,1`) | 2f36c99 | the distribution's standard bin and sbin folders only | 6,254 s (104 minutes) | limit 90 minutes |
+
+In the 8-core run `make test` ran 86 tests (4,464 s of processor time), the
+29 proofs of `make formal` passed in 359 s, and `make coverage` took 1,944 s
+beside the other targets. The 2-core run shared the machine with a layout
+run on the other six cores. It used 12,340 s of processor time, so two cores
+cannot run it in less than about 103 minutes in any order, and the limit of
+90 minutes needs about 1,600 s less of it (see the known issues).
 
 - `make lint` runs Verilator with `-Wall` and slang on every build.
 - `make test` runs every unit and top-level test and prints one line per test.
@@ -106,10 +121,13 @@ with the mutants.
 - `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`.
 - `make coverage` builds the unit testbenches and the 64-lane, 1,024-entry
   top-level testbench in Verilator with line and branch coverage and the
-  functional cover points of `dv/top/tb_cover.sv`, runs 17 unit and 55
+  functional cover points of `dv/top/tb_cover.sv`, runs 18 unit and 44
   top-level tests, and checks the merged figures against 90% of lines and of
-  branches. It gives 99.8% of lines, 99.2% of branches and 65 of 68 cover
-  points (see the verification plan).
+  branches. It gives 99.7% of lines, 99.2% of branches and 67 of 68 cover
+  points (commit 2f36c99, see the verification plan). Twelve long top-level
+  runs (`COV_LEFT_OUT`) stay targets of their own but are left out, because
+  they run in `make test` and the other runs reach every point that they
+  reach.
 - `make pnr`, outside CI, lays out the units `dgs_fetch`, `dgs_ctrl`,
   `dgs_mem_port`, `dgs_splat_fetch`, `dgs_sh`, `dgs_project`,
   `dgs_tile_writer` and `dgs_binner`, the sorter at 4,096 and 1,024 entries
@@ -121,8 +139,8 @@ with the mutants.
   laid out unit by unit because it is far past the size of one layout run
   (about 2.2 million cells around the lanes). The blend array is to be laid
   out at 64 lanes with the lane's layout as 64 hardened blocks (`make
-  pnr-raster64`, set up, not yet run), and the default 256-lane array is
-  represented by that run and the lane run.
+  pnr-raster64`, which has not yet finished a run), and the default 256-lane
+  array is to be represented by that run and the lane run.
 - `make synth` times the default build in one figure: the lane, its timing
   model, and the block around 256 instances of that model.
 - `make test-gl-smoke` and `make test-gl-reset-x`, outside CI, run the
@@ -221,9 +239,11 @@ Layout (`make pnr-<run>`, at both corners). The fetch, lane and control unit
 runs come from RTL commit 1256976, the memory port and splat fetch runs from
 commits eb05554 and f3eda4e with the registered-port rule of the SDC, the SH
 and projection runs from commit 7829d32, the 1,024-entry sorter and binner
-coverage block runs from commit e8a677f, and the binner, the 4,096-entry
-sorter, the 64-lane build's lane and the tile writer from commit 630184f,
-with a hold repair after detailed routing. Every run but the binner's meets
+coverage block runs from commit e8a677f, the binner, the 4,096-entry
+sorter and the tile writer from commit 630184f, with a hold repair after
+detailed routing, and the 64-lane build's lane, routed up to M6 so that the
+array can reach its supply from M7, from commit 865efe3 (its RTL as in
+630184f). Every run but the binner's meets
 setup and hold at both corners. `doc/timing.rst` ("Layout results") gives
 the areas, times and notes of each run, and `syn/pnr_report.py`
 prints them at the end of `make pnr`:
@@ -240,7 +260,7 @@ prints them at the end of `make pnr`:
 | `pnr-sorter1024` | 246,757 | 46 | +141.7 / +48.1 | +530.3 / +13.6 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-tile_writer` | 479,910 | 13 | +59.0 / +15.7 | +539.9 / +6.0 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-binner_cover` | 257,464 | 20 | +154.6 / +21.3 | +529.1 / +4.3 | 0, 0 | proved |
-| `pnr-raster_lane64` | 47,320 | 0 | +31.3 / +30.6 | +744.0 / +3.3 | 0, 0 | proved |
+| `pnr-raster_lane64` | 47,908 | 0 | +26.5 / +37.1 | +740.5 / +0.4 | 0, 0 | proved |
 | `pnr-sorter` | 261,443 | 52 | +40.2 / +61.5 | +529.8 / +15.6 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-binner` | 1,022,464 | 341 | -497.1 / +24.9 | +351.6 / +2.6 | 0, 0 | proved, with an x of the RTL as any value |
 
@@ -252,7 +272,10 @@ budget counts, and 301 are registers. The 4,096-entry sorter took 1,018 s
 with a peak of 4.0 GB. The tile writer, whose earlier run missed hold at BC
 by 2.3 ps at a register-file macro's write data pin, meets it with 6.0 ps
 after the hold repair on the routed design. The 64-lane array around hardened
-lanes has no layout run yet. The synthesized netlist of the 64-lane,
+lanes (154,279 cells by synthesis, 64 lane macros, a 1.2 mm square core) has
+no finished run: the power grid first could not reach the lanes, and then
+global placement did not settle in two runs, with the routing estimate of its
+most crowded 1% at over four times the capacity. The synthesized netlist of the 64-lane,
 1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
 reset from unknown values with every control output known (`make
 test-gl-reset-x`), on the RTL of commit c4e12a8.
