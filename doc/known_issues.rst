@@ -66,7 +66,7 @@ Not built or not run
   grid of its own), the second in timing-driven global placement, whose
   overflow went back up at every timing round for 800 iterations, and the
   third in global placement without timing rounds, where the routing
-  estimate put the most crowded 1% at over four times the capacity (see
+  estimate put the most crowded 1% at 3.4 to 5.9 times the capacity (see
   ``doc/timing.rst``, "Layout results"). No path across the lane boundary
   is timed in layout. The 2 um halos leave 4 um channels between lanes. The sorter is laid out at 1,024 and
   4,096 entries, not at 2,048. The whole block is laid out only through its

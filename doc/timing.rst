@@ -1673,10 +1673,11 @@ run.
   -14.4 ns, and after 800 iterations (about 55 minutes on 6 threads) the
   target of 0.1 was not reached. It was stopped.
 - The third run places without timing rounds (set in ``syn/config.mk``).
-  Its routability rounds estimate the most crowded 1% of the routing at 5.9,
-  4.8 and 4.2 times the capacity, and each sent the overflow back up from
-  about 0.15 to 0.29. The fourth round gave 3.8 times, and after 35 minutes
-  the placement had reached iteration 320 with an overflow of 0.16.
+  Its nine routability rounds estimated the most crowded 1% of the routing
+  at 5.9, 4.8, 4.2, 3.8, 3.8, 4.0, 3.4, 3.4 and 3.4 times the capacity, and
+  each sent the overflow back up from about 0.15 to between 0.21 and 0.29.
+  After 70 minutes and 580 iterations the overflow was still at 0.17 to
+  0.23, and the run was stopped.
 
 The log does not say where the crowding lies, and we did not look at the
 placement. We expect it at the lanes: between two lanes the 2 um halos leave

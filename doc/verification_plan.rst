@@ -1532,9 +1532,16 @@ results above.
      - 6,254 s (104 minutes)
      - 12,340 s
 
-In the 8-core run ``make test`` ran 86 tests in 4,464 s of processor time,
-``make mutants`` killed 38 of its 47 rows, the 29 proofs passed in 359 s
-on four jobs and ``make coverage`` ended last, 1,944 s after its start. In the
+After the new sorter case (commit 6ee9931), ``.ci/run`` on a clean clone of
+commit 8be626c passed in 2,339 s on eight cores, with a layout's global
+placement running beside it, so that time is not a figure of the run alone.
+Its coverage gave 1,299 of 1,302 lines (99.8%), 1,500 of 1,512 branches and
+67 of 68 cover points, with the run writer's line covered.
+
+In the 8-core run of 2f36c99 ``make test`` ran 86 tests in 4,464 s of
+processor time, ``make mutants`` killed 38 of its 47 rows, the 29 proofs
+passed in 359 s on four jobs and ``make coverage`` ended last, 1,944 s after
+its start. In the
 2-core run ``make test`` took 4,368 s of processor time, ``make formal``
 1,346 s on one job beside the mutant rows, and ``make coverage`` ended
 6,237 s after its start. That run shared the machine with a layout run on

@@ -274,9 +274,9 @@ by 2.3 ps at a register-file macro's write data pin, meets it with 6.0 ps
 after the hold repair on the routed design. The 64-lane array around hardened
 lanes (154,279 cells by synthesis, 64 lane macros, a 1.2 mm square core) has
 no finished run: the power grid first could not reach the lanes, and then
-global placement did not settle in two runs, with the routing estimate of its
-most crowded 1% at over four times the capacity. The synthesized netlist of the 64-lane,
-1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
+global placement did not settle in two runs (in the second, the routing
+estimate of its most crowded 1% stayed at 3.4 to 5.9 times the capacity).
+The synthesized netlist of the 64-lane, 1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
 reset from unknown values with every control output known (`make
 test-gl-reset-x`), on the RTL of commit c4e12a8.
 
