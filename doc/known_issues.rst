@@ -68,7 +68,8 @@ Not built or not run
   third in global placement without timing rounds, where the routing
   estimate put the most crowded 1% at 3.4 to 5.9 times the capacity (see
   ``doc/timing.rst``, "Layout results"). No path across the lane boundary
-  is timed in layout. The 2 um halos leave 4 um channels between lanes. The sorter is laid out at 1,024 and
+  is timed in layout. The 2 um halos leave 4 um channels between lanes.
+  The sorter is laid out at 1,024 and
   4,096 entries, not at 2,048. The whole block is laid out only through its
   units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
@@ -113,7 +114,7 @@ Not built or not run
   test`` took 4,368 s and ``make formal`` 1,346 s, and lint, elaboration,
   the mutant rows and the coverage builds and runs the rest, about 6,600 s,
   which were not timed one by one. Within the limit of 90 minutes the run
-  needs about 1,600 s less. The CI limit of 120 minutes is met on two cores
+  needs at least 1,540 s less. The CI limit of 120 minutes is met on two cores
   with 16 minutes to spare. The next steps we see are the coverage runs of
   the unit tests, which repeat the simulations of ``make test`` in a second
   simulator, and the top-level Verilator build.

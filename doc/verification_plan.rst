@@ -1549,8 +1549,8 @@ the other six cores.
 
 The 2-core run is bound by its processor time: 12,340 s on two cores is at
 least 103 minutes whatever the order of the jobs, so the order of the
-targets cannot bring it within 90 minutes, and about 1,600 s of processor
-time must go. The first 2-core run, of commit 4b11741, took 6,393 s (107
+targets cannot bring it within 90 minutes, and at least 1,540 s of
+processor time must go. The first 2-core run, of commit 4b11741, took 6,393 s (107
 minutes). Between the two, commits 35b3d67 and 20ab9e6 took nine long
 top-level runs out of coverage and compiled the slow unit models at
 ``-O1`` (about 2,000 s of processor time by the run times of 4b11741), and

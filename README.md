@@ -110,7 +110,7 @@ In the 8-core run `make test` ran 86 tests (4,464 s of processor time), the
 beside the other targets. The 2-core run shared the machine with a layout
 run on the other six cores. It used 12,340 s of processor time, so two cores
 cannot run it in less than about 103 minutes in any order, and the limit of
-90 minutes needs about 1,600 s less of it (see the known issues).
+90 minutes needs at least 1,540 s less of it (see the known issues).
 
 - `make lint` runs Verilator with `-Wall` and slang on every build.
 - `make test` runs every unit and top-level test and prints one line per test.
@@ -276,7 +276,8 @@ lanes (154,279 cells by synthesis, 64 lane macros, a 1.2 mm square core) has
 no finished run: the power grid first could not reach the lanes, and then
 global placement did not settle in two runs (in the second, the routing
 estimate of its most crowded 1% stayed at 3.4 to 5.9 times the capacity).
-The synthesized netlist of the 64-lane, 1,024-entry build passes the smoke test (`make test-gl-smoke`) and leaves
+The synthesized netlist of the 64-lane, 1,024-entry build passes the smoke
+test (`make test-gl-smoke`) and leaves
 reset from unknown values with every control output known (`make
 test-gl-reset-x`), on the RTL of commit c4e12a8.
 
