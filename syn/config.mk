@@ -75,6 +75,13 @@ export ROUTE_HOLD_MARGIN = $(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN))
 export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/../tools/route_repair.tcl
 endif
 
+# Port delays counted from the clock at one of the run's own registers once
+# the clock tree is built (syn/dgs_top.sdc), for the runs that set it. The
+# first binner run, with delays from the ideal edge, missed setup at its
+# memory-port outputs by the tree's latency and took 154,316 hold buffers.
+PNR_IO_TREE_binner := 1
+export IO_TREE_REFERENCE = $(or $(PNR_IO_TREE_$(PNR_RUN)),0)
+
 # LANE MACROS
 # The array run places the lane's abstract as a macro, timed by the lane
 # run's own model of each corner. The lane of that build routes up to M6, so

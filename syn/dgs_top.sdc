@@ -68,6 +68,52 @@ foreach pattern $registered_outputs {
   }
 }
 
+# PORT DELAYS AT THE UNIT'S OWN CLOCK TREE
+# The delays above count from the ideal clock edge, while in the block the
+# register on the far side of a unit port sits behind the same clock tree as
+# the unit's own registers. A layout run that sets IO_TREE_REFERENCE (see
+# syn/config.mk) counts them from the clock pin of one of its own registers,
+# the first by name, so that once the tree is built every port sees the
+# tree's latency at that pin, at each corner. Before the tree, clocks are
+# ideal and the delays are those above. Synthesis and netlist timing never
+# set it.
+if {[info exists ::env(IO_TREE_REFERENCE)] && $::env(IO_TREE_REFERENCE) == 1} {
+  set tree_register ""
+  foreach cell [all_registers -edge_triggered -cells] {
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      set name [get_full_name $cell]
+      if {$tree_register eq "" || [string compare $name $tree_register] < 0} {
+        set tree_register $name
+      }
+    }
+  }
+  if {$tree_register eq ""} {
+    error "IO_TREE_REFERENCE: no register to refer the port delays to"
+  }
+  set tree_pin [get_pins -of_objects [get_cells $tree_register] \
+    -filter "direction==input && is_clock==1"]
+  if {[llength $tree_pin] != 1} {
+    error "IO_TREE_REFERENCE: $tree_register has no single clock pin"
+  }
+  puts "port delays refer to the clock at [get_full_name $tree_pin]"
+  set_input_delay -clock clk -max $io_max -reference_pin $tree_pin $data_inputs
+  set_input_delay -clock clk -min $io_min -reference_pin $tree_pin $data_inputs
+  set_output_delay -clock clk -max $io_max -reference_pin $tree_pin [all_outputs]
+  set_output_delay -clock clk -min $io_min -reference_pin $tree_pin [all_outputs]
+  foreach pattern $registered_inputs {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] > 0} {
+      set_input_delay -clock clk -max $reg_max -reference_pin $tree_pin $ports
+    }
+  }
+  foreach pattern $registered_outputs {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] > 0} {
+      set_output_delay -clock clk -max $reg_max -reference_pin $tree_pin $ports
+    }
+  }
+}
+
 # The reset input goes straight to the synchronizer's asynchronous pins
 set_input_delay -clock clk -max $io_max [get_ports rst_ni]
 set_input_delay -clock clk -min $io_min [get_ports rst_ni]
