@@ -40,7 +40,7 @@ PNR_SETTINGS_splat_fetch    := 30 0.60 5 2
 PNR_SETTINGS_tile_writer    := 35 0.60 2 2
 PNR_SETTINGS_raster_lane    := 40 0.60 2 2
 PNR_SETTINGS_raster_lane64  := 40 0.60 2 2
-PNR_SETTINGS_raster64       := 55 0.60 2 2
+PNR_SETTINGS_raster64       := 45 0.60 10 10
 PNR_SETTINGS_sh             := 35 0.60 2 2
 PNR_SETTINGS_project        := 35 0.60 5 2
 PNR_SETTINGS_sorter1024     := 35 0.60 5 2
@@ -96,6 +96,10 @@ export PDN_TCL = $(SYN_HOME)/../tools/pdn_array.tcl
 # to 0.26, with the unbuffered broadcast nets at -3 to -14 ns, and after 800
 # iterations it had not reached its target. Timing is repaired after it.
 export GPL_TIMING_DRIVEN = 0
+# With halos of 2 um the lanes stood 4 um apart, and the routability rounds
+# of global placement put the most crowded 1% of the routing at 3.4 times
+# its capacity or more. The settings line gives the lanes 10 um on every
+# side and the core 45% utilization.
 export ADDITIONAL_LEFS += $(PNR_LANE_RESULTS)/dgs_raster_lane.lef
 export ADDITIONAL_GDS = $(PNR_LANE_RESULTS)/6_final.gds
 export WC_LIB_FILES += $(PNR_LANE_RESULTS)/dgs_raster_lane_WC.lib
