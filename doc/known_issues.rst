@@ -73,17 +73,15 @@ Not built or not run
   4,096 entries, not at 2,048. The whole block is laid out only through its
   units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
-  pass on a netlist of the 64-lane, 1,024-entry build (RTL c4e12a8) joined
-  from two synthesis runs, not on the default build. Both start from unknown
+  pass on a netlist of the 64-lane, 1,024-entry build (commit 114ce44, whose
+  RTL last changed in 743eefe) joined from two synthesis runs, not on the
+  default build. Both start from unknown
   values, because a start from random two-state values took over 12 GB of
   memory and was stopped. The joined netlist was not timed, and the netlist
   timing of its shell was skipped (``SYN_STA=0``) for memory. The lane of the
   64-lane build (``make sta-raster_lane64``) misses setup on its netlist by
   22.9 ps from ``alpha_cap_i`` with the 600 ps port budget. The synthesis
-  estimates, with buffers, pass (+18 ps and +11 ps). The sorter's
-  ``RunGroups`` parameter came after that RTL. At its default the loader and
-  the merger were proved equal to their earlier RTL by Yosys's equivalence
-  passes, not by a new netlist.
+  estimates, with buffers, pass (+18 ps and +11 ps).
 - Formal proofs of terminations, the spill unit and the merge passes, and
   of the read side's grant bound while eligibility changes. The scratch path
   has one joined proof (``sorter_path``) from the loader's input to the

@@ -1736,24 +1736,28 @@ delays and timing checks off) and the macro models of ``rtl/macros``.
      -
      - not timed
 
-The netlist was built from the RTL of commit c4e12a8, the last change of
-the RTL, with the latest changes to the control unit, the binner and the
-sorter. The joined row is the sum of the two runs. The setup figures are the
-synthesis estimate of the layout (wires, clock tree and buffers at the
-ports), whose latest paths in the shell lie inside SH, the projection unit,
-the binner's cover and the tile writer.
+The netlist was built again on commit 114ce44, whose RTL last changed in
+commit 743eefe (the sorter's run length in groups as a parameter, the same
+logic at its default), after the changes to the control unit, the binner
+and the sorter. Both runs gave the same cells, registers and area as on RTL
+commit c4e12a8. The joined row is the sum of the two runs. The setup figures
+are the synthesis estimate of the layout (wires, clock tree and buffers at
+the ports), whose latest paths in the shell lie inside SH, the projection
+unit, the binner's cover and the tile writer.
 
-``make synth-top_gl SYN_STA=0`` took 1,105 s for the shell on 3 threads
-(1,106 s of CPU, a peak of 7.1 GB) and 17 s for the lane, on the shared
-machine at a load of about 30. The netlist timing of the shell was left out,
-because it took 7.6 GB in the run before, over the memory that one run may
-take on the shared machine. In that run (RTL commit e607dc4) it failed setup
-by 7,813 ps, from the synchronized reset, which reaches about 12,000 loads through one inverter, and hold by
-21.9 ps at the write data registers of macros, the unbuffered fan-out and
-unrepaired hold that layout deals with. The lane netlist misses setup by
-22.9 ps from ``alpha_cap_i``, with the 600 ps port budget, to ``pass_q``.
-Netlist timing uses ideal clocks and no wires, with setup at the slow corner
-and hold at the fast one.
+``make synth-top_gl SYN_STA=0 SYN_THREADS=3`` took 696 s for both runs and
+the join, beside the binner's layout on five threads. Earlier, on RTL
+commit c4e12a8, the shell alone took 1,105 s on 3 threads (a peak of
+7.1 GB) on the shared machine at a load of about 30. The netlist timing of
+the shell was left out, because it took 7.6 GB in the run before, over the
+memory that one run may take beside a layout run. In that run (RTL commit
+e607dc4) it failed setup by 7,813 ps, from the synchronized reset, which
+reaches about 12,000 loads through one inverter, and hold by 21.9 ps at the
+write data registers of macros, the unbuffered fan-out and unrepaired hold
+that layout deals with. The lane netlist misses setup by 22.9 ps from
+``alpha_cap_i``, with the 600 ps port budget, to ``pass_q``. Netlist timing
+uses ideal clocks and no wires, with setup at the slow corner and hold at
+the fast one.
 
 .. list-table::
    :header-rows: 1
@@ -1767,14 +1771,23 @@ and hold at the fast one.
      - every bit of valid, ready and last of every channel of both ports, of
        both response codes and of the interrupt, at each of the 200 clocks
        after reset; one unknown bit fails the test
-     - pass, 14 outputs known from the first clock, 1 min 35 s, 5.1 GB
+     - pass, no control output unknown at the end of reset and 14 known
+       for the 200 clocks after it, 51 s, 5.5 GB
    * - ``test-gl-smoke``
      - unknown values
      - ``test-top-smoke``'s scene and checks against the model
-     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 5,903
-       clocks, 6,555 clocks of memory traffic, 4 min 34 s, 5.6 GB
+     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 6,254
+       clocks, 6,890 clocks of memory traffic, 4 min 16 s, 6.7 GB
 
-Both ran on the netlist of RTL commit c4e12a8. The write last flag is gated
+Both ran on the netlist of commit 114ce44 (RTL of commit 743eefe), beside
+the binner's layout. The same scene on the RTL of the same build, with the
+same seed and testbench (a run outside the make targets), also took 6,254
+clocks for the job and 6,890 for the memory traffic, and made the same
+bursts. On the netlist of RTL commit c4e12a8 the reset test had passed in
+1 min 35 s with 5.1 GB, and the smoke test in 4 min 34 s with a job of 5,903
+clocks, in the testbench of that time. The top-level testbench has changed
+since, and what gives the difference of 351 clocks was not traced. The write
+last flag is gated
 with write valid in the RTL, so it leaves reset known like the other
 controls. Before that change it was unknown for all 200 clocks while write
 valid was low, because it came from the storage of the write-beat FIFO,

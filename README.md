@@ -279,7 +279,7 @@ estimate of its most crowded 1% stayed at 3.4 to 5.9 times the capacity).
 The synthesized netlist of the 64-lane, 1,024-entry build passes the smoke
 test (`make test-gl-smoke`) and leaves
 reset from unknown values with every control output known (`make
-test-gl-reset-x`), on the RTL of commit c4e12a8.
+test-gl-reset-x`), on commit 114ce44, whose RTL last changed in 743eefe.
 
 ## Known issues
 
