@@ -79,7 +79,10 @@ endif
 # the clock tree is built (syn/dgs_top.sdc), for the runs that set it. The
 # first binner run, with delays from the ideal edge, missed setup at its
 # memory-port outputs by the tree's latency and took 154,316 hold buffers.
+# In the array around its lanes the tree reaches its registers 1.3 to 1.7 ns
+# after the edge.
 PNR_IO_TREE_binner := 1
+PNR_IO_TREE_raster64 := 1
 export IO_TREE_REFERENCE = $(or $(PNR_IO_TREE_$(PNR_RUN)),0)
 
 # LANE MACROS
