@@ -6,7 +6,7 @@ in it and who saw only the requirements and the plan. Each finding came with a
 failing case. A second review of the plan added five more cases (S1 to S5).
 The table keeps each finding, the fix, and the test or run that covers it. A
 test marked "open" does not exist yet or does not pass, and is also in the
-known-issues list of the README.
+known-issues list (``doc/known_issues.rst``).
 
 .. list-table::
    :header-rows: 1

@@ -29,17 +29,6 @@ Missed targets
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
   run.
-- Layout of the binner as a whole (``make pnr-binner``, RTL commit 630184f)
-  routes with no DRC violation and is proved equal to its RTL, but misses
-  setup at WC by 497.1 ps (TNS -230,027.9 ps) over 957 ends. 656 are
-  memory-port outputs (``mem_wr_beat_o``, ``mem_wr_req_o``,
-  ``mem_rd_req_o``), because their launch clock arrives about 770 ps late
-  against a port budget counted from the ideal edge. 301 are registers, the
-  worst ``u_recwr.u_jobs.mem_q`` at -375.4 ps, not yet traced. 158 pins are
-  past their slew limit. This was the first attempt. The run peaked at
-  14.1 GB (its equivalence check at 10.3 GB) and its GDS merge was stopped
-  for memory, so it has no GDS. The binner's RTL changed after this run
-  (its idle flag waits for the key count).
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
@@ -171,17 +160,24 @@ Weaknesses
   a port that is constant in the block, to that client's share allocation
   pointer. The binner's request length, which is not constant, has a path of
   the same form to its own share.
-- The minimum port delay of 50 ps is counted from the ideal clock edge, while
-  the registers behind a unit input sit behind the built clock tree (about
-  670 ps at WC in ``make pnr-splat_fetch``). Layout closes hold at the inputs
-  with hold buffers. In splat fetch the repair after clock tree synthesis
-  stopped at 34,640 buffers with hold missed by up to 455.7 ps at
-  ``mem_rd_beat_i``, and the repair after global routing closed it with 7,013
-  more. In the memory port the two repairs inserted 20,282 and 8,950. In the
-  block the register that drives the input sits behind the same tree, so we
-  expect most of these buffers to be unneeded there (not measured). The registered-port rule of the SDC sets only maximum delays.
-  Port delays referred to a clock whose latency follows the tree would remove
-  the buffers, which has not been tried.
+- In every unit run but the binner's, the port delays count from the ideal
+  clock edge, while the registers behind a unit input sit behind the built
+  clock tree (about 670 ps at WC in ``make pnr-splat_fetch``). Layout closes
+  hold at the inputs with hold buffers. In splat fetch the repair after clock
+  tree synthesis stopped at 34,640 buffers with hold missed by up to
+  455.7 ps at ``mem_rd_beat_i``, and the repair after global routing closed
+  it with 7,013 more. In the memory port the two repairs inserted 20,282 and
+  8,950. In the block the register that drives the input sits behind the
+  same tree, so we expect most of these buffers to be unneeded there (not
+  measured), and the outputs of those runs are timed against a budget that
+  the tree's latency shortens. The registered-port rule of the SDC sets only
+  maximum delays. The binner's second run counts its port delays from its
+  own tree (``PNR_IO_TREE_binner``) and took 1,577 and 13,866 hold buffers
+  against 154,316 and 20,309 in its first run. The other runs were not laid
+  out again that way. That rule assumes that the far register's clock
+  arrives with the same latency as the reference pin, within the 50 ps of
+  setup and 20 ps of hold uncertainty, which no layout of the whole block
+  has checked.
 - The SDC marks as registered only the unit ports listed in
   ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
   Ports that we did not trace to a register keep the pessimistic budget.

@@ -120,6 +120,19 @@ the registered ports inside the block, and "Registered unit ports" below gives
 what it showed. Unit rows measured before the rule are marked (port) where
 they start at ``job_i``.
 
+In the block the register on the far side of a port sits behind the same
+clock tree as the unit's own registers, while the port delays count from
+the ideal clock edge. Once the tree is built, an output therefore loses the
+tree's latency and an input gains it, and hold repair pads every input path
+by about that latency. A layout run can instead count its port delays from
+the clock pin of one of its own registers, the first by name
+(``-reference_pin``, set by ``PNR_IO_TREE_<run>`` in ``syn/config.mk``).
+Before the tree, clocks are ideal and the delays are as above, and after it
+each port sees the tree's latency at that pin, at each corner. The
+assumption is that the far register's clock arrives with the same latency,
+within the uncertainty. Only ``pnr-binner`` sets it, and synthesis and
+netlist timing never do.
+
 The RAM macros are timed by their own Liberty files, which give 218 ps from
 the clock to the read data, and 50 ps of setup and of hold on every input.
 The files hold one corner, so the same figures serve both corners. Runs made
@@ -1149,7 +1162,10 @@ and on 2 threads for SH and the projection. The rows of the 64-lane build's
 lane, the sorter at 4,096 entries, the whole binner and the tile writer come
 from RTL commit 630184f, on 2, 4, 4 and 3 threads (see "Runs from RTL commit
 630184f"). The tile writer's earlier row (RTL commit e8a677f, -2.3 ps of
-hold at BC) is replaced by its run with the repair after routing.
+hold at BC) is replaced by its run with the repair after routing. The
+binner's row is its second run, from commit 114ce44 on 5 threads (see
+"Second binner run"), which replaces the first (-497.1 ps of setup at
+WC).
 
 .. list-table::
    :header-rows: 1
@@ -1298,16 +1314,16 @@ hold at BC) is replaced by its run with the repair after routing.
      - proved, x as any value
      - 1,018 + 119
    * - ``pnr-binner``
-     - 1,022,464
-     - 228,085.1
+     - 851,849
+     - 212,760.2
      - 341
-     - -497.1, -230,027.9
-     - +24.9
-     - +351.6, 0
-     - +2.6
+     - +96.8, 0
+     - +25.6
+     - +545.7, 0
+     - +6.6
      - 0, 0
      - proved, x as any value
-     - 7,027 + 895
+     - 2,197 + 555
 
 ``pnr-fetch``, ``pnr-raster_lane`` and ``pnr-ctrl`` route with no DRC
 violation and meet setup and hold at both corners. Hold is closed with hold
@@ -1552,8 +1568,8 @@ routing. It extracts parasitics from the routes, repairs hold to the margin
 better, for at most two rounds. The tile writer, the sorter at 4,096 entries
 and the binner set the margin. The step ran on a small run
 (``pnr-fp32_add``, with a margin set for that run by hand, where it found
-nothing to repair) and in ``pnr-sorter`` and ``pnr-binner`` below, where it took BC hold on the routed design from
-+0.2 ps to +15.6 ps and from -9.3 ps to +2.6 ps. The tile writer, laid out
+nothing to repair) and in ``pnr-sorter`` and the first ``pnr-binner`` run below, where it took BC hold on the
+routed design from +0.2 ps to +15.6 ps and from -9.3 ps to +2.6 ps. The tile writer, laid out
 again with it, now meets hold at BC with +6.0 ps.
 
 Runs from RTL commit 630184f
@@ -1626,11 +1642,11 @@ the step. It does not include synthesis or the equivalence check.
   ``u_recwr.u_jobs.mem_q`` (-375.4 ps) and ``u_recwr.fill_buf_q``
   (-349.5 ps) of the record writer. The paths to these registers were not
   traced. The final report also lists 158 pins past their slew limit.
-  There was no second attempt. The peak was 14.1 GB, in detailed routing
-  and the repair after it (11.9 GB in detailed routing alone). The layout
-  time runs to the end of the final report. The GDS merge was stopped then,
-  to leave the machine's memory to the equivalence check, which took
-  10.3 GB, so this run has no GDS.
+  The peak was 14.1 GB, in detailed routing and the repair after it
+  (11.9 GB in detailed routing alone). The layout time runs to the end of
+  the final report. The GDS merge was stopped then, to leave the machine's
+  memory to the equivalence check, which took 10.3 GB, so this run has no
+  GDS. Its row is replaced by the second run, below.
 
 - ``pnr-tile_writer`` was laid out again from RTL commit 630184f (the tile
   writer's RTL and wrappers are those of commit 4eff040), on 3 threads, with
@@ -1643,6 +1659,55 @@ the step. It does not include synthesis or the equivalence check.
   routing, and the equivalence tool proved it equal to the RTL in 238 s,
   with an x of the RTL taken as any value, as before. The machine was then
   running a CI timing run on two other cores.
+
+Second binner run
+^^^^^^^^^^^^^^^^^
+
+The binner was laid out a second time from commit 114ce44 (the binner's RTL
+of commit c0d7f5d, whose idle flag waits for the key count), with its port
+delays counted from its own clock tree (``PNR_IO_TREE_binner``, see
+"Constraints") and otherwise the settings of the first run, on 5 threads.
+The reference pin is the clock pin of ``band_cur[0]``. The machine also ran
+the array's layout on 3 threads, and the gate-level synthesis and runs, at
+a load of about 6 to 9.
+
+- Synthesis gives 736,500 cells (172,989 registers) and the same 341
+  macros, with +8 ps by the synthesis estimate, in 195 s. The die is 763 um
+  square, as before.
+- Hold repair added 1,577 buffers after clock tree synthesis and 13,866
+  after global routing, against 154,316 and 20,309 in the first run, and
+  the layout holds 851,849 cells against 1,022,464. The repair after clock
+  tree synthesis took the worst setup from -344.9 ps to +20.2 ps, its worst
+  ends being bits of ``mem_wr_beat_o`` and ``mem_wr_req_o``.
+- Global routing began 263,567 tracks over capacity and ended with 2,814,
+  and detailed routing ended with no violation. The repair after routing
+  found no hold to repair.
+- The routed layout meets setup and hold at both corners (+96.8 ps setup
+  and +25.6 ps hold at WC, +545.7 ps setup and +6.6 ps hold at BC), with
+  no unrouted net and no DRC violation, and no pin is past its slew limit.
+  The worst WC setup path runs inside a row lane of the coverage block
+  (``u_cover.g_lane[0].u_row.ed_l_q`` to ``rd_l_part_q``), and the worst BC
+  hold end is a write data pin of a combining buffer's key macro
+  (``u_scatter.g_bank[9].u_wcb.g_keys[1]``). The register ends of the
+  record writer that failed in the first run (``u_recwr.u_jobs.mem_q``,
+  ``u_recwr.fill_buf_q``) now meet. What made them fail was not traced;
+  the first run's hold buffers on the paths from the ports into those
+  registers are one likely cause, not checked.
+- Layout took 2,197 s with a peak of 11.9 GB, in detailed routing, and the
+  GDS merge finished. The equivalence tool proved the routed netlist equal
+  to the RTL in 555 s, with an x of the RTL taken as any value.
+- ``syn/pnr_report.py`` printed for it::
+
+    pnr-binner
+      cells 851849, area 212760.2 um2, macros 341
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 96.8 ps, worst hold 25.6 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 545.7 ps, worst hold 6.6 ps
+      unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
+      time: layout 2197 s, equivalence 555 s, peak memory 11.9 GB (5_2_route)
+      pass
+
+The port budget of this run is not that of the other unit runs, whose
+ports count from the ideal edge. Their rows stand as measured.
 
 The 64-lane array around hardened lanes (``pnr-raster64``) has no finished
 run.

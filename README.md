@@ -241,10 +241,11 @@ commits eb05554 and f3eda4e with the registered-port rule of the SDC, the SH
 and projection runs from commit 7829d32, the 1,024-entry sorter and binner
 coverage block runs from commit e8a677f, the binner, the 4,096-entry
 sorter and the tile writer from commit 630184f, with a hold repair after
-detailed routing, and the 64-lane build's lane, routed up to M6 so that the
+detailed routing, the 64-lane build's lane, routed up to M6 so that the
 array can reach its supply from M7, from commit 865efe3 (its RTL as in
-630184f). Every run but the binner's meets
-setup and hold at both corners. `doc/timing.rst` ("Layout results") gives
+630184f), and the binner from commit 114ce44, with its port delays counted
+from its own clock tree (see `doc/timing.rst`, "Constraints"). Every run
+meets setup and hold at both corners. `doc/timing.rst` ("Layout results") gives
 the areas, times and notes of each run, and `syn/pnr_report.py`
 prints them at the end of `make pnr`:
 
@@ -262,13 +263,14 @@ prints them at the end of `make pnr`:
 | `pnr-binner_cover` | 257,464 | 20 | +154.6 / +21.3 | +529.1 / +4.3 | 0, 0 | proved |
 | `pnr-raster_lane64` | 47,908 | 0 | +26.5 / +37.1 | +740.5 / +0.4 | 0, 0 | proved |
 | `pnr-sorter` | 261,443 | 52 | +40.2 / +61.5 | +529.8 / +15.6 | 0, 0 | proved, with an x of the RTL as any value |
-| `pnr-binner` | 1,022,464 | 341 | -497.1 / +24.9 | +351.6 / +2.6 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-binner` | 851,849 | 341 | +96.8 / +25.6 | +545.7 / +6.6 | 0, 0 | proved, with an x of the RTL as any value |
 
-The binner as a whole took 7,027 s of layout on 4 threads with a peak of
-14.1 GB, and its 341 macros leave 234,976 of 2,587,136 bits unused. It misses
-setup at WC by 497.1 ps over 957 ends: 656 are memory-port outputs, whose
-launch clock arrives about 770 ps after the ideal edge from which the port
-budget counts, and 301 are registers. The 4,096-entry sorter took 1,018 s
+The binner as a whole took 2,197 s of layout on 5 threads with a peak of
+11.9 GB, and 555 s of equivalence check, and its 341 macros leave 234,976
+of 2,587,136 bits unused. Its first run, with port delays from the ideal
+edge, missed setup at WC by 497.1 ps (656 memory-port outputs, whose launch
+clock arrives about 770 ps after that edge, and 301 registers) and took
+154,316 hold buffers after the clock tree against 1,577 now. The 4,096-entry sorter took 1,018 s
 with a peak of 4.0 GB. The tile writer, whose earlier run missed hold at BC
 by 2.3 ps at a register-file macro's write data pin, meets it with 6.0 ps
 after the hold repair on the routed design. The 64-lane array around hardened
