@@ -34,6 +34,25 @@ Missed targets
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
   run so far.
 
+- Layout of the blend array around its lanes (154,279 cells at 64 lanes,
+  its smallest build, with the lane's layout as 64 hardened blocks, ``make
+  pnr-raster64``) has no routed design, no final report and no equivalence
+  check, after five runs. The best figure is that of the fifth run after
+  the clock tree, on estimated wires: setup at WC -2,771.5 ps (TNS
+  -18,908,822 ps, 31,460 ends), hold closed with 8,778 buffers. Its global
+  routing began 10,965,246 tracks over capacity and was stopped at
+  5,434,030 after eleven rounds. 25,634 of 30,465 failing ends (a timer run
+  outside the make targets) are lane inputs fed by nets that the array
+  broadcasts from one register to every lane, and the lane's timing model
+  asks up to 1,414 ps of setup at its inputs for its own paths from the
+  pins. The fix lies in the RTL (registers at the lane inputs and per group
+  of lanes), which lengthens the array's pipeline and the termination window
+  of the interface note, and was not made. The earlier runs stopped in the
+  power grid (mended), twice in global placement with lanes 4 um apart, and
+  after the clock tree with port delays from the ideal edge (see
+  ``doc/timing.rst``, "Layout results"). So no path across the lane boundary
+  has a timing figure from a routed layout.
+
 Not built or not run
 --------------------
 
@@ -45,20 +64,12 @@ Not built or not run
   estimate only, because their broadcast inputs have no buffer tree in the
   netlist. The block's netlist timing fails setup (-65,787 ps) and hold
   (-21.9 ps) on those unbuffered broadcast nets and unrepaired hold, so only
-  the estimate and the layout runs count. ``make synth`` was run as its
-  three steps one by one, not in one call.
-- Layout and equivalence of the blend array around its lanes (154,279
-  cells at 64 lanes, its smallest build, with the lane's layout as 64
-  hardened blocks, ``make pnr-raster64``). Three runs stopped: the first in
-  the power grid step, which could not reach the lane's M6 supply through
-  its M7 blockage (mended: the lane now routes up to M6 and the array has a
-  grid of its own), the second in timing-driven global placement, whose
-  overflow went back up at every timing round for 800 iterations, and the
-  third in global placement without timing rounds, where the routing
-  estimate put the most crowded 1% at 3.4 to 5.9 times the capacity (see
-  ``doc/timing.rst``, "Layout results"). No path across the lane boundary
-  is timed in layout. The 2 um halos leave 4 um channels between lanes.
-  The sorter is laid out at 1,024 and
+  the estimate and the layout runs count. The array's layout at 64 lanes
+  (above) misses setup at those lane inputs by up to 2,771.5 ps after the
+  clock tree, so the estimate's +5 ps does not carry over to layout across
+  the lane boundary. ``make synth`` was run as its three steps one by one,
+  not in one call.
+- The sorter is laid out at 1,024 and
   4,096 entries, not at 2,048. The whole block is laid out only through its
   units.
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
@@ -186,7 +197,9 @@ Weaknesses
   from the source register), but not for three fields of the job register
   that each drive one unbuffered net: to fetch (219 loads, 343 ps), to the
   projection (259 loads, 2,362 ps) and to every lane's ``alpha_cap_i`` (257
-  loads, 2,240 ps). No layout has timed that tree. The output figures of
+  loads, 2,240 ps). In the array's layout (``pnr-raster64``, fifth run,
+  after the clock tree) that net to the 64 lanes took 2,489 ps through a
+  chain of 30 buffers. The output figures of
   ``mem_err_*`` and ``rd_beat_o`` include the capture enable, and their data
   bits were not separated. ``term_seq_i`` into splat fetch has -476 ps in
   the block's netlist, beyond its port figure, and was not traced.

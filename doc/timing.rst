@@ -1744,13 +1744,55 @@ run.
   After 70 minutes and 580 iterations the overflow was still at 0.17 to
   0.23, and the run was stopped.
 
-The log does not say where the crowding lies, and we did not look at the
-placement. We expect it at the lanes: between two lanes the 2 um halos leave
-a 4 um channel, M1 to M6 are blocked over every lane, and every lane takes
-the same broadcast inputs. Wider channels, a lower utilization, routing on
-M8 and M9 over the lanes, or lane pins grouped by the side that their nets
-come from are the next steps. No path across the lane boundary has been
-timed in layout.
+The log does not say where the crowding lay, and we did not look at the
+placement. We expected it at the lanes: between two lanes the 2 um halos
+left a 4 um channel, M1 to M6 are blocked over every lane, and every lane
+takes the same broadcast inputs. The next two runs widened the channels.
+
+- The fourth run gives the lanes a halo of 10 um on every side (20 um
+  channels) and the core 45% utilization, a die 1,334 um square, on
+  3 threads. Global placement settled in 9 minutes (overflow 0.099), with
+  the most crowded 1% of its routing estimate at 1.27 times the target. The
+  clock tree reaches its 23,576 sinks 1,308 to 1,745 ps after the edge
+  (436.8 ps of skew). With the port delays counted from the ideal edge, the
+  repair after the clock tree left setup at WC at -2,807.4 ps (TNS
+  -18,388,939 ps, 26,902 ends, the worst at ``pix_o``) and hold at
+  -1,946.9 ps after 80,880 hold buffers, at registers of the setup stage
+  that take the array's inputs. It was stopped there.
+- The fifth run counts its port delays from its own tree
+  (``PNR_IO_TREE_raster64``, reference pin ``coef_q[0]``), with the
+  settings of the fourth, on 6 threads. Placement and the tree came out as
+  before. The repair after the clock tree closed hold with 8,778 buffers
+  (+6.0 ps) and left setup at WC at -2,771.5 ps (TNS -18,908,822 ps,
+  31,460 ends), on estimated wires. Global routing began 10,965,246 tracks
+  over capacity and was at 5,434,030 after eleven of its thirty extra
+  rounds, falling by about 2% a round, when it was stopped. The binner
+  began at 263,567. This run has no routed design, no final report and no
+  equivalence check.
+
+A timer run on the fifth run's design after the clock tree, outside the
+make targets, sorted its 30,465 failing WC setup ends. 25,634 are lane
+inputs, each fed by a net that the array broadcasts to all 64 lanes:
+``coef_i`` 9,923 (worst -1,675.9 ps), ``color_i`` 6,598 (-2,492.0 ps),
+``alpha_cap_i`` 1,934 (-2,578.2 ps), ``t_term_i`` 1,750, ``k2_i`` 1,703,
+``ctl_i`` 1,427, ``alpha_min_i`` 1,156, ``opacity_i`` 863, ``shift_i``
+168, and 110 of the bank chain and its shifts. 2,309 are write pins of
+the output banks' RAM macros (``u_out.u_sum``, ``u_out.u_trans``), 1,589
+are bits of ``pix_o`` and 933 are registers of the setup stage and the
+output joins. The worst path runs from ``job_i`` (the alpha cap field)
+through a chain of 30 buffers, 2,489 ps, to ``alpha_cap_i`` of lane 47,
+whose timing model asks 1,414 ps of setup at that pin: the lane's own
+paths from its inputs to its registers. The array's layout therefore fails
+in two ways that the RTL decides. Every lane input is one net from one
+register to every lane across the die, and the lane spends most of the
+clock between its input pins and its first registers. The fix we see is
+in the RTL: registers at the lane's inputs and a register per group of
+lanes on each broadcast net. It adds clocks to the array's pipeline, and
+so to the termination window that the interface note gives (1 + 40 x
+Lanes/256 splats), which is why it was not made here. In layout, the lanes
+block M1 to M6 and the power grid takes part of M7, so nearly every
+signal between lanes runs in the channels. Routing on M8 and M9, which
+the platform's wire models do not describe, was not tried.
 
 Gate-level simulation
 ---------------------
@@ -1879,7 +1921,8 @@ Not run
   and ``synth-raster_lane``. The other rows of the unit tables still come
   from runs with black-box RAMs.
 - A finished layout of the 64-lane array around its hardened lanes
-  (``pnr-raster64``). Its three runs stopped in the power grid and in global
-  placement (see "Layout results").
+  (``pnr-raster64``). Of its five runs, the first stopped in the power grid,
+  the next two in global placement, the fourth after the clock tree and the
+  fifth in global routing (see "Layout results").
 - Layout of the sorter at 2,048 entries. The sorter is laid out at 1,024
   and 4,096 entries (``pnr-sorter1024``, ``pnr-sorter``).
