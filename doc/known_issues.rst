@@ -100,9 +100,10 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,963 s (33 minutes) on a clean clone of commit 2f36c99
-  on this 8-core machine, above the half hour aimed at. ``make coverage``
-  sets that time: it ends after the proofs and the mutant rows.
+- ``.ci/run`` took 1,926 s (32 minutes) on a clean clone of commit c8c2124
+  on this 8-core machine, alone on it, and 1,963 s on commit 2f36c99, above
+  the half hour aimed at. ``make coverage`` sets that time: it ends after
+  the proofs and the mutant rows.
 - ``.ci/run`` took 6,254 s (104 minutes) on two cores of this machine
   (``taskset -c 0,1``, system PATH, empty HOME, commit 2f36c99), against the
   limit of 90 minutes, with a layout run on the other six cores. The first

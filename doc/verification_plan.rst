@@ -1538,6 +1538,14 @@ placement running beside it, so that time is not a figure of the run alone.
 Its coverage gave 1,299 of 1,302 lines (99.8%), 1,500 of 1,512 branches and
 67 of 68 cover points, with the run writer's line covered.
 
+``.ci/run`` on a clean clone of commit c8c2124 (the binner's second layout
+settings, no change to RTL or tests since 8be626c), with an empty HOME and
+the machine's PATH, passed on eight cores in 1,926 s (32 minutes) with
+nothing else running: ``make test`` ran 86 tests in 4,428 s of processor
+time, ``make mutants`` killed 38 of 47 rows, the 29 proofs passed in 333 s,
+and coverage gave the figures of 8be626c. Its total processor time was not
+recorded.
+
 In the 8-core run of 2f36c99 ``make test`` ran 86 tests in 4,464 s of
 processor time, ``make mutants`` killed 38 of its 47 rows, the 29 proofs
 passed in 359 s on four jobs and ``make coverage`` ended last, 1,944 s after

@@ -49,8 +49,8 @@ stand as follows, each figure with its make target below or in
 `doc/timing.rst`:
 
 - `.ci/run` (lint, test, elab, coverage, formal and mutants) passes on a
-  clean clone: 33 minutes on this 8-core machine and 104 minutes on two of
-  its cores (commit 2f36c99, see Running).
+  clean clone: 32 minutes on this 8-core machine (commit c8c2124) and 104
+  minutes on two of its cores (commit 2f36c99), see Running.
 - Each of the twelve runs of `make pnr` routes every net with no DRC
   violation, meets setup and hold at both corners and is proved equal to
   its RTL, as last run (the commits are under "Measured results"). `make
@@ -71,7 +71,7 @@ best figure:
   from one register to every lane, and its global routing did not converge.
   The fix lies in the RTL and lengthens the array's pipeline, so no path
   across the lane boundary has a figure from a routed layout.
-- `.ci/run` takes 104 minutes on two cores against the limit of 90, and 33
+- `.ci/run` takes 104 minutes on two cores against the limit of 90, and 32
   minutes on eight against the 30 aimed at.
 - The scatter at 1440 x 1440 meets the 72 Hz stereo budget only in the
   spatially coherent storage order that the specification requires, the
@@ -114,12 +114,17 @@ clones with an empty HOME it passed:
 
 | Cores | Commit | PATH | Time | Limit or aim |
 |---|---|---|---|---|
+| 8 | c8c2124 | the machine's | 1,926 s (32 minutes) | aim 30 minutes |
 | 8 | 2f36c99 | the machine's | 1,963 s (33 minutes) | aim 30 minutes |
 | 2 (`taskset -c 0,1`) | 2f36c99 | the distribution's standard bin and sbin folders only | 6,254 s (104 minutes) | limit 90 minutes |
 
-In the 8-core run `make test` ran 86 tests (4,464 s of processor time), the
-29 proofs of `make formal` passed in 359 s, and `make coverage` took 1,944 s
-beside the other targets. The 2-core run shared the machine with a layout
+In the 8-core run of c8c2124, alone on the machine, `make test` ran 86
+tests (4,428 s of processor time), 38 of the 47 mutant rows were killed,
+the 29 proofs of `make formal` passed in 333 s, and coverage gave 1,299 of
+1,302 lines, 1,500 of 1,512 branches and 67 of 68 cover points. The later
+commits change documents only. In the 8-core run of 2f36c99 `make test`
+took 4,464 s of processor time, the proofs 359 s, and `make coverage`
+1,944 s beside the other targets. The 2-core run shared the machine with a layout
 run on the other six cores. It used 12,340 s of processor time, so two cores
 cannot run it in less than about 103 minutes in any order, and the limit of
 90 minutes needs at least 1,540 s less of it (see the known issues).
