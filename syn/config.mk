@@ -59,7 +59,10 @@ export MACRO_PLACE_HALO = $(word 3,$(PNR_SETTINGS)) $(word 4,$(PNR_SETTINGS))
 # It took up to 5.3 ps in splat fetch, 6.6 ps in the tile writer and 10.8 ps
 # in the sorter, so these runs repair to about twice that. With its margin of
 # 15 ps the tile writer still lost 17 ps at one pin and misses by 2.3 ps.
+# The memory port, laid out without a margin, missed by 11.9 ps at a
+# reorder buffer macro's write data pin.
 PNR_HOLD_MARGIN_splat_fetch := 10
+PNR_HOLD_MARGIN_mem_port    := 20
 PNR_HOLD_MARGIN_sorter1024  := 20
 PNR_HOLD_MARGIN_sorter      := 20
 PNR_HOLD_MARGIN_tile_writer := 15
@@ -70,6 +73,7 @@ export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_RUN)),0)
 PNR_ROUTE_HOLD_MARGIN_tile_writer := 2
 PNR_ROUTE_HOLD_MARGIN_sorter      := 2
 PNR_ROUTE_HOLD_MARGIN_binner      := 2
+PNR_ROUTE_HOLD_MARGIN_mem_port    := 2
 ifneq ($(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN)),)
 export ROUTE_HOLD_MARGIN = $(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN))
 export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/../tools/route_repair.tcl
