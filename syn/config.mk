@@ -84,9 +84,11 @@ endif
 # first binner run, with delays from the ideal edge, missed setup at its
 # memory-port outputs by the tree's latency and took 154,316 hold buffers.
 # In the array around its lanes the tree reaches its registers 1.3 to 1.7 ns
-# after the edge.
+# after the edge. The 1,024-entry sorter missed setup by 21.6 ps from
+# band_i, through the hold buffers that the port's minimum delay had asked.
 PNR_IO_TREE_binner := 1
 PNR_IO_TREE_raster64 := 1
+PNR_IO_TREE_sorter1024 := 1
 export IO_TREE_REFERENCE = $(or $(PNR_IO_TREE_$(PNR_RUN)),0)
 
 # LANE MACROS
