@@ -1148,24 +1148,28 @@ reaches the strap. The V4 blockage over that track removed them, and
 Layout results
 ~~~~~~~~~~~~~~
 
-The rows of fetch, the lane and the control unit come from RTL commit
-1256976, on a machine with a load of 40 to 70. The rows of the memory port
-and splat fetch come from RTL commits eb05554 and f3eda4e with the
-registered-port rule of "Constraints", on a machine with a load of 8 to 20.
-The rows of SH and the projection come from RTL commit 7829d32, and those of
-the sorter, the tile writer and the binner's coverage block from RTL commit
-e8a677f (see below the table). Slacks are in picoseconds and area in square
-micrometres, with the macros included and fill, tap and end cells left out.
-Setup is given as worst slack and total negative slack, hold as worst slack.
-Time is the wall time of layout and of the equivalence check, on 3 threads,
-and on 2 threads for SH and the projection. The rows of the 64-lane build's
-lane, the sorter at 4,096 entries, the whole binner and the tile writer come
-from RTL commit 630184f, on 2, 4, 4 and 3 threads (see "Runs from RTL commit
-630184f"). The tile writer's earlier row (RTL commit e8a677f, -2.3 ps of
-hold at BC) is replaced by its run with the repair after routing. The
-binner's row is its second run, from commit 114ce44 on 5 threads (see
-"Second binner run"), which replaces the first (-497.1 ps of setup at
-WC).
+Slacks are in picoseconds and area in square micrometres, with the macros
+included and fill, tap and end cells left out. Setup is given as worst
+slack and total negative slack, hold as worst slack. Time is the wall time
+of layout and of the equivalence check. The rows come from these runs:
+
+- fetch: RTL commit 1256976, 3 threads, at a machine load of 40 to 70;
+- splat fetch: RTL commit f3eda4e with the registered-port rule of
+  "Constraints", 3 threads, at a load of 8 to 20;
+- SH and the projection: RTL commit 7829d32, 2 threads;
+- the binner's coverage block: RTL commit e8a677f, 3 threads;
+- the tile writer: RTL commit 630184f, 3 threads, with the repair after
+  routing (see "Runs from RTL commit 630184f"), in place of its row of
+  e8a677f (-2.3 ps of hold at BC);
+- the 64-lane build's lane: commit 865efe3 (RTL of 630184f), 6 threads;
+- the binner: its second run, commit 114ce44, 5 threads (see "Second
+  binner run"), in place of its first (-497.1 ps of setup at WC);
+- the control unit, the memory port, the sorter at both sizes and the lane
+  of the 256-lane build: the final RTL, 2 to 6 threads (see "Runs on the
+  final RTL"), in place of earlier rows that that section gives.
+
+The RTL of every unit in these rows is that of the final RTL (commit
+743eefe), apart from comments.
 
 .. list-table::
    :header-rows: 1
@@ -1193,38 +1197,38 @@ WC).
      - proved
      - 1,348 + 83
    * - ``pnr-raster_lane``
-     - 30,945
-     - 3,943
+     - 31,780
+     - 3,983.2
      - 0
-     - +23.6, 0
-     - +40.8
-     - +746.5, 0
-     - +6.6
+     - +67.8, 0
+     - +39.5
+     - +764.9, 0
+     - +6.9
      - 0, 0
      - proved
-     - 1,420 + 273
+     - 98 + 17
    * - ``pnr-ctrl``
-     - 52,038
-     - 9,046
+     - 58,730
+     - 10,015.4
      - 20
-     - +449.8, 0
-     - +44.4
-     - +958.9, 0
-     - +13.4
+     - +672.9, 0
+     - +47.4
+     - +1,058.0, 0
+     - +8.1
      - 0, 0
      - proved, x as any value
-     - 664 + 625
+     - 247 + 115
    * - ``pnr-mem_port``
-     - 115,891
-     - 27,980.7
+     - 119,759
+     - 28,255.2
      - 49
-     - +1.8, 0
-     - +32.4
-     - +451.2, 0
-     - +3.7
+     - +74.6, 0
+     - +66.8
+     - +469.3, 0
+     - +12.1
      - 0, 0
      - proved
-     - 1,344 + 61
+     - 504 + 48
    * - ``pnr-splat_fetch``
      - 176,725
      - 62,239.1
@@ -1259,16 +1263,16 @@ WC).
      - proved
      - 2,332 + 716
    * - ``pnr-sorter1024``
-     - 246,757
-     - 49,605.0
+     - 234,502
+     - 48,622.9
      - 46
-     - +141.7, 0
-     - +48.1
-     - +530.3, 0
-     - +13.6
+     - +187.8, 0
+     - +25.0
+     - +555.4, 0
+     - +6.1
      - 0, 0
      - proved, x as any value
-     - 1,443 + 301
+     - 492 + 104
    * - ``pnr-tile_writer``
      - 479,910
      - 62,840.1
@@ -1303,16 +1307,16 @@ WC).
      - proved
      - 142 + 22
    * - ``pnr-sorter``
-     - 261,443
-     - 67,719.8
+     - 251,232
+     - 66,929.9
      - 52
-     - +40.2, 0
-     - +61.5
-     - +529.8, 0
-     - +15.6
+     - +9.6, 0
+     - +33.5
+     - +487.5, 0
+     - +2.4
      - 0, 0
      - proved, x as any value
-     - 1,018 + 119
+     - 1,035 + 157
    * - ``pnr-binner``
      - 851,849
      - 212,760.2
@@ -1696,8 +1700,95 @@ a load of about 6 to 9.
 - Layout took 2,197 s with a peak of 11.9 GB, in detailed routing, and the
   GDS merge finished. The equivalence tool proved the routed netlist equal
   to the RTL in 555 s, with an x of the RTL taken as any value.
-- ``syn/pnr_report.py`` printed for it::
+- Its lines of ``syn/pnr_report.py`` are under "Runs on the final RTL".
 
+The port budget of this run is not that of the other unit runs, whose
+ports count from the ideal edge. Their rows stand as measured.
+
+Runs on the final RTL
+^^^^^^^^^^^^^^^^^^^^^
+
+The RTL last changed in commit 743eefe. Of the units that ``make pnr``
+lays out, the control unit (RAM wrappers and assertions), the memory port
+(write last flag gated with write valid), the sorter (the run writer's
+drop at a clear, the run length as a parameter) and the lane of the
+256-lane build (the adder and the array's package) had changed since their
+layout runs, so these were laid out again from the tree of commits 5e711ca
+to 6903a8e, with the RTL of 743eefe, on 2 threads each and four at a time
+(the 1,024-entry sorter's second run on 4 threads, the lane on 6), at a
+machine load of about 8. The other units' RTL is unchanged since their
+rows (fetch, splat fetch, SH, the projection, the tile writer, the binner's
+coverage block and the 64-lane build's lane), apart from comments.
+
+- ``pnr-ctrl``: 48,732 cells by synthesis, 58,730 after layout, meets setup
+  and hold at both corners (+672.9 ps setup at WC, +8.1 ps hold at BC) and
+  is proved equal to the RTL with an x taken as any value. Hold repair
+  added 1,161 and 750 buffers. Its earlier row (RTL commit 1256976):
+  52,038 cells, +449.8 ps and +13.4 ps.
+- ``pnr-mem_port``: the first run from this RTL, with no hold margin, missed
+  hold at BC by 11.9 ps (TNS -376.5 ps) at a write data pin of a reorder
+  buffer macro (``u_rd.g_share[1]``, bank 0, column 6), driven from the
+  wrapper's write register through one inverter, like the sorter and tile
+  writer before it. The run now repairs hold to a margin of 20 ps and once
+  more after routing (``syn/config.mk``). The second run meets setup and
+  hold at both corners (+74.6 ps setup at WC, +12.1 ps hold at BC), with
+  20,177 and 13,060 hold buffers, and the repair after routing found
+  nothing to repair. The worst WC setup path still starts at splat
+  fetch's request length (``rd_req_i[148]``), a constant in the block. Its
+  earlier row (RTL commit eb05554): +1.8 ps and +3.7 ps.
+- ``pnr-sorter``: 210,705 cells by synthesis (its estimate misses the clock
+  by 111 ps), 251,232 after layout, meets setup and hold at both corners
+  (+9.6 ps setup at WC, from ``mem_rd_beat_i`` to a table entry register,
+  and +2.4 ps hold at BC at a spill ring macro's write data pin). Hold
+  repair added 18,327 and 2,356 buffers. Its earlier row (RTL commit
+  630184f): +40.2 ps and +15.6 ps.
+- ``pnr-sorter1024``: the first run from this RTL missed setup at WC by
+  21.6 ps (TNS -46.1 ps, 3 ends) from ``band_i`` (port) to
+  ``u_seq.strip_end_q``, through about 900 ps of hold buffers that the
+  port's minimum delay from the ideal edge had asked for (36,156 and 560
+  hold buffers). The second run counts its port delays from its own tree
+  (``PNR_IO_TREE_sorter1024``) and meets setup and hold at both corners
+  (+187.8 ps setup at WC, from ``job_flush_i`` to ``u_spill.drop_q``, and
+  +6.1 ps hold at BC), with 3,298 and 1,664 hold buffers. Its earlier row
+  (RTL commit e8a677f): +141.7 ps and +13.6 ps.
+- ``pnr-raster_lane``: 26,305 cells by synthesis, 31,780 after layout,
+  meets setup and hold at both corners (+67.8 ps setup at WC, +6.9 ps hold
+  at BC) and is proved equal to the RTL. Hold repair added 2,585 and 277
+  buffers. It took 98 s of layout and 17 s of proof on 6 threads. Its
+  earlier row (RTL commit 1256976): 30,945 cells, +23.6 ps and +6.6 ps.
+
+``syn/pnr_report.py`` printed, over the work folders that were still on the
+machine (the runs above, the binner's second run and the 64-lane build's
+lane; the other runs' folders had been removed), after the last of them::
+
+    pnr-raster_lane
+      cells 31780, area 3983.2 um2, macros 0
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 67.8 ps, worst hold 39.5 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 764.9 ps, worst hold 6.9 ps
+      unrouted nets 0, DRC 0, equivalence proved
+      time: layout 98 s, equivalence 17 s, peak memory 0.6 GB (5_2_route)
+      pass
+    pnr-ctrl
+      cells 58730, area 10015.4 um2, macros 20
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 672.9 ps, worst hold 47.4 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 1058.0 ps, worst hold 8.1 ps
+      unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
+      time: layout 247 s, equivalence 115 s, peak memory 1.1 GB (5_2_route)
+      pass
+    pnr-mem_port
+      cells 119759, area 28255.2 um2, macros 49
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 74.6 ps, worst hold 66.8 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 469.3 ps, worst hold 12.1 ps
+      unrouted nets 0, DRC 0, equivalence proved
+      time: layout 504 s, equivalence 48 s, peak memory 1.9 GB (5_2_route)
+      pass
+    pnr-sorter1024
+      cells 234502, area 48622.9 um2, macros 46
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 187.8 ps, worst hold 25.0 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 555.4 ps, worst hold 6.1 ps
+      unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
+      time: layout 492 s, equivalence 104 s, peak memory 3.7 GB (5_2_route)
+      pass
     pnr-binner
       cells 851849, area 212760.2 um2, macros 341
       WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 96.8 ps, worst hold 25.6 ps
@@ -1705,9 +1796,21 @@ a load of about 6 to 9.
       unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
       time: layout 2197 s, equivalence 555 s, peak memory 11.9 GB (5_2_route)
       pass
-
-The port budget of this run is not that of the other unit runs, whose
-ports count from the ideal edge. Their rows stand as measured.
+    pnr-sorter
+      cells 251232, area 66929.9 um2, macros 52
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 9.6 ps, worst hold 33.5 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 487.5 ps, worst hold 2.4 ps
+      unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
+      time: layout 1035 s, equivalence 157 s, peak memory 3.6 GB (5_2_route)
+      pass
+    pnr-raster_lane64
+      cells 47908, area 5816.4 um2, macros 0
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 26.5 ps, worst hold 37.1 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 740.5 ps, worst hold 0.4 ps
+      unrouted nets 0, DRC 0, equivalence proved
+      time: layout 142 s, equivalence 22 s, peak memory 0.8 GB (5_2_route)
+      pass
+    pnr: all 7 runs pass
 
 The 64-lane array around hardened lanes (``pnr-raster64``) has no finished
 run.

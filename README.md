@@ -53,8 +53,8 @@ stand as follows, each figure with its make target below or in
   minutes on two of its cores (commit 2f36c99), see Running.
 - Each of the twelve runs of `make pnr` routes every net with no DRC
   violation, meets setup and hold at both corners and is proved equal to
-  its RTL, as last run (the commits are under "Measured results"). `make
-  pnr` has not been run as one call on this commit.
+  its RTL, on the final RTL (the commits of the runs are under "Measured
+  results"). `make pnr` has not been run as one call on one commit.
 - `make synth` times the default build in one figure (+5 ps by the
   synthesis estimate) as the block around 256 timing models of the lane and
   the lane alone, not as one netlist, which needs about 28 GB.
@@ -69,8 +69,9 @@ best figure:
   (`make pnr-raster64`, 64 lanes as hardened blocks) misses setup at WC by
   2,771.5 ps after the clock tree, at lane inputs that the array broadcasts
   from one register to every lane, and its global routing did not converge.
-  The fix lies in the RTL and lengthens the array's pipeline, so no path
-  across the lane boundary has a figure from a routed layout.
+  The fix lies in the RTL, where it lengthens the array's pipeline, and was
+  not made. No path across the lane boundary has a figure from a routed
+  layout, and the estimate of `make synth` does not hold there in layout.
 - `.ci/run` takes 104 minutes on two cores against the limit of 90, and 32
   minutes on eight against the 30 aimed at.
 - The scatter at 1440 x 1440 meets the 72 Hz stereo budget only in the
@@ -252,34 +253,34 @@ fetch with 5 ps at 2,080 ps and 33 ps at 1,980 ps (`make
 synth-splat_fetch`), and the tile writer misses it by 85 ps (`make
 synth-tile_writer`). Per-unit figures are in `doc/timing.rst`.
 
-Layout (`make pnr-<run>`, at both corners). The fetch, lane and control unit
-runs come from RTL commit 1256976, the memory port and splat fetch runs from
-commits eb05554 and f3eda4e with the registered-port rule of the SDC, the SH
-and projection runs from commit 7829d32, the 1,024-entry sorter and binner
-coverage block runs from commit e8a677f, the binner, the 4,096-entry
-sorter and the tile writer from commit 630184f, with a hold repair after
-detailed routing, the 64-lane build's lane, routed up to M6 so that the
-array can reach its supply from M7, from commit 865efe3 (its RTL as in
-630184f), and the binner from commit 114ce44, with its port delays counted
-from its own clock tree (see `doc/timing.rst`, "Constraints"). Every run
-meets setup and hold at both corners. `doc/timing.rst` ("Layout results") gives
-the areas, times and notes of each run, and `syn/pnr_report.py`
-prints them at the end of `make pnr`:
+Layout (`make pnr-<run>`, at both corners). The RTL of every run below is
+the final RTL (commit 743eefe), apart from comments. The fetch run comes
+from RTL commit 1256976, splat fetch from f3eda4e, SH and the projection
+from 7829d32, the binner's coverage block from e8a677f, the tile writer
+from 630184f with a hold repair after detailed routing, the 64-lane build's
+lane, routed up to M6 so that the array can reach its supply from M7, from
+commit 865efe3, and the binner, the control unit, the memory port, the
+sorter at both sizes and the 256-lane build's lane from commits 114ce44 to
+6903a8e. The binner and the 1,024-entry sorter count their port delays from
+their own clock tree (see `doc/timing.rst`, "Constraints"). Every run meets
+setup and hold at both corners. `doc/timing.rst` ("Layout results") gives
+the areas, times and notes of each run, and `syn/pnr_report.py` prints them
+at the end of `make pnr`:
 
 | Run | Cells | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted, DRC | Equivalence |
 |---|---|---|---|---|---|---|
 | `pnr-fetch` | 32,647 | 0 | +23.4 / +50.8 | +664.4 / +12.0 | 0, 0 | proved |
-| `pnr-raster_lane` | 30,945 | 0 | +23.6 / +40.8 | +746.5 / +6.6 | 0, 0 | proved |
-| `pnr-ctrl` | 52,038 | 20 | +449.8 / +44.4 | +958.9 / +13.4 | 0, 0 | proved, with an x of the RTL as any value |
-| `pnr-mem_port` | 115,891 | 49 | +1.8 / +32.4 | +451.2 / +3.7 | 0, 0 | proved |
+| `pnr-raster_lane` | 31,780 | 0 | +67.8 / +39.5 | +764.9 / +6.9 | 0, 0 | proved |
+| `pnr-ctrl` | 58,730 | 20 | +672.9 / +47.4 | +1,058.0 / +8.1 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-mem_port` | 119,759 | 49 | +74.6 / +66.8 | +469.3 / +12.1 | 0, 0 | proved |
 | `pnr-splat_fetch` | 176,725 | 268 | +70.5 / +19.2 | +466.2 / +11.5 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-sh` | 255,869 | 36 | +52.5 / +38.0 | +533.0 / +5.0 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-project` | 356,036 | 4 | +77.8 / +19.6 | +514.2 / +1.4 | 0, 0 | proved |
-| `pnr-sorter1024` | 246,757 | 46 | +141.7 / +48.1 | +530.3 / +13.6 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-sorter1024` | 234,502 | 46 | +187.8 / +25.0 | +555.4 / +6.1 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-tile_writer` | 479,910 | 13 | +59.0 / +15.7 | +539.9 / +6.0 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-binner_cover` | 257,464 | 20 | +154.6 / +21.3 | +529.1 / +4.3 | 0, 0 | proved |
 | `pnr-raster_lane64` | 47,908 | 0 | +26.5 / +37.1 | +740.5 / +0.4 | 0, 0 | proved |
-| `pnr-sorter` | 261,443 | 52 | +40.2 / +61.5 | +529.8 / +15.6 | 0, 0 | proved, with an x of the RTL as any value |
+| `pnr-sorter` | 251,232 | 52 | +9.6 / +33.5 | +487.5 / +2.4 | 0, 0 | proved, with an x of the RTL as any value |
 | `pnr-binner` | 851,849 | 341 | +96.8 / +25.6 | +545.7 / +6.6 | 0, 0 | proved, with an x of the RTL as any value |
 
 The binner as a whole took 2,197 s of layout on 5 threads with a peak of
@@ -287,8 +288,11 @@ The binner as a whole took 2,197 s of layout on 5 threads with a peak of
 of 2,587,136 bits unused. Its first run, with port delays from the ideal
 edge, missed setup at WC by 497.1 ps (656 memory-port outputs, whose launch
 clock arrives about 770 ps after that edge, and 301 registers) and took
-154,316 hold buffers after the clock tree against 1,577 now. The 4,096-entry sorter took 1,018 s
-with a peak of 4.0 GB. The tile writer, whose earlier run missed hold at BC
+154,316 hold buffers after the clock tree against 1,577 now. On the final
+RTL the memory port first missed hold at BC by 11.9 ps and now repairs hold
+to a margin, and the 1,024-entry sorter first missed setup at WC by 21.6 ps
+through the hold buffers at a port. The 4,096-entry sorter took 1,035 s
+with a peak of 3.6 GB. The tile writer, whose earlier run missed hold at BC
 by 2.3 ps at a register-file macro's write data pin, meets it with 6.0 ps
 after the hold repair on the routed design. The 64-lane array around hardened
 lanes (154,279 cells by synthesis, 64 lane macros) has no routed run in
