@@ -164,15 +164,21 @@ Weaknesses
   synth-project`` and 20.7 ps in ``make synth-tile_writer``, where the RAM
   wrappers' write registers drive them). The synthesis estimate, which
   includes repair, meets the clock in those runs but the tile writer's.
-  Layout repairs both in the control unit (``make pnr-ctrl``), the memory
-  port (``make pnr-mem_port``) and splat fetch (``make pnr-splat_fetch``).
-  The other units with macros have not been laid out.
-- The memory port meets setup at WC with only 1.8 ps to spare (``make
-  pnr-mem_port``), on a path from the length of splat fetch's read request,
-  a port that is constant in the block, to that client's share allocation
-  pointer. The binner's request length, which is not constant, has a path of
-  the same form to its own share.
-- In every unit run but the binner's, the port delays count from the ideal
+  Layout repairs both in every unit run with macros, but at the macros'
+  write data pins only with a margin or a repair after routing in the
+  memory port, splat fetch, the sorter and the tile writer, where the
+  router took back up to 17 ps.
+- The memory port meets setup at WC with 74.6 ps to spare on the final RTL
+  (``make pnr-mem_port``), and with 1.8 ps in its earlier run, on a path
+  from the length of splat fetch's read request, a port that is constant in
+  the block, to that client's share allocation pointer. The binner's request
+  length, which is not constant, has a path of the same form to its own
+  share.
+- The 4,096-entry sorter meets setup at WC with 9.6 ps to spare (``make
+  pnr-sorter``, final RTL), from ``mem_rd_beat_i`` to a register of its
+  table, against 40.2 ps in its earlier run.
+- In every unit run but those of the binner and the 1,024-entry sorter (and
+  the array's last run), the port delays count from the ideal
   clock edge, while the registers behind a unit input sit behind the built
   clock tree (about 670 ps at WC in ``make pnr-splat_fetch``). Layout closes
   hold at the inputs with hold buffers. In splat fetch the repair after clock
@@ -185,8 +191,9 @@ Weaknesses
   the tree's latency shortens. The registered-port rule of the SDC sets only
   maximum delays. The binner's second run counts its port delays from its
   own tree (``PNR_IO_TREE_binner``) and took 1,577 and 13,866 hold buffers
-  against 154,316 and 20,309 in its first run. The other runs were not laid
-  out again that way. That rule assumes that the far register's clock
+  against 154,316 and 20,309 in its first run, and the 1,024-entry sorter
+  3,298 and 1,664 against 36,156 and 560. The other runs were not laid out
+  again that way. That rule assumes that the far register's clock
   arrives with the same latency as the reference pin, within the 50 ps of
   setup and 20 ps of hold uncertainty, which no layout of the whole block
   has checked.

@@ -130,8 +130,8 @@ the clock pin of one of its own registers, the first by name
 Before the tree, clocks are ideal and the delays are as above, and after it
 each port sees the tree's latency at that pin, at each corner. The
 assumption is that the far register's clock arrives with the same latency,
-within the uncertainty. Only ``pnr-binner`` sets it, and synthesis and
-netlist timing never do.
+within the uncertainty. ``pnr-binner``, ``pnr-sorter1024`` and
+``pnr-raster64`` set it, and synthesis and netlist timing never do.
 
 The RAM macros are timed by their own Liberty files, which give 218 ps from
 the clock to the read data, and 50 ps of setup and of hold on every input.
