@@ -69,9 +69,9 @@ Not built or not run
   clock tree, so the estimate's +5 ps does not carry over to layout across
   the lane boundary. ``make synth`` was run as its three steps one by one,
   not in one call.
-- The sorter is laid out at 1,024 and
-  4,096 entries, not at 2,048. The whole block is laid out only through its
-  units.
+- The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
+  whole block is laid out only through its units, and the array around its
+  lanes has no routed layout (see "Missed targets").
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
   pass on a netlist of the 64-lane, 1,024-entry build (commit 114ce44, whose
   RTL last changed in 743eefe) joined from two synthesis runs, not on the
