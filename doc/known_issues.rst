@@ -192,7 +192,7 @@ Weaknesses
   maximum delays. The binner's second run counts its port delays from its
   own tree (``PNR_IO_TREE_binner``) and took 1,577 and 13,866 hold buffers
   against 154,316 and 20,309 in its first run, and the 1,024-entry sorter
-  3,298 and 1,664 against 36,156 and 560. The other runs were not laid out
+  3,298 and 1,664 against over 36,000 in all. The other runs were not laid out
   again that way. That rule assumes that the far register's clock
   arrives with the same latency as the reference pin, within the 50 ps of
   setup and 20 ps of hold uncertainty, which no layout of the whole block

@@ -1745,8 +1745,8 @@ coverage block and the 64-lane build's lane), apart from comments.
 - ``pnr-sorter1024``: the first run from this RTL missed setup at WC by
   21.6 ps (TNS -46.1 ps, 3 ends) from ``band_i`` (port) to
   ``u_seq.strip_end_q``, through about 900 ps of hold buffers that the
-  port's minimum delay from the ideal edge had asked for (36,156 and 560
-  hold buffers). The second run counts its port delays from its own tree
+  port's minimum delay from the ideal edge had asked for (over 36,000 hold
+  buffers in all). The second run counts its port delays from its own tree
   (``PNR_IO_TREE_sorter1024``) and meets setup and hold at both corners
   (+187.8 ps setup at WC, from ``job_flush_i`` to ``u_spill.drop_q``, and
   +6.1 ps hold at BC), with 3,298 and 1,664 hold buffers. Its earlier row
