@@ -10,12 +10,44 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
+# PORT DELAYS AT THE UNIT'S OWN CLOCK TREE
+# The port delays count from the ideal clock edge, while in the block the
+# register on the far side of a unit port sits behind the same clock tree as
+# the unit's own registers. A layout run that sets IO_TREE_REFERENCE (see
+# syn/config.mk) counts them from the clock pin of one of its own registers,
+# the first by name, so that once the tree is built every port sees the
+# tree's latency at that pin, at each corner. Before the tree, clocks are
+# ideal and the delays are the same. Synthesis and netlist timing never set
+# it, and their port delays take no reference.
+set port_reference {}
+if {[info exists ::env(IO_TREE_REFERENCE)] && $::env(IO_TREE_REFERENCE) == 1} {
+  set tree_register ""
+  foreach cell [all_registers -edge_triggered -cells] {
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      set name [get_full_name $cell]
+      if {$tree_register eq "" || [string compare $name $tree_register] < 0} {
+        set tree_register $name
+      }
+    }
+  }
+  if {$tree_register eq ""} {
+    error "IO_TREE_REFERENCE: no register to refer the port delays to"
+  }
+  set tree_pin [get_pins -of_objects [get_cells $tree_register] \
+    -filter "direction==input && is_clock==1"]
+  if {[llength $tree_pin] != 1} {
+    error "IO_TREE_REFERENCE: $tree_register has no single clock pin"
+  }
+  puts "port delays refer to the clock at [get_full_name $tree_pin]"
+  set port_reference [list -reference_pin $tree_pin]
+}
+
 # A list rather than a collection, so that synthesis and layout read the same line
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_input_delay -clock clk -max $io_max {*}$port_reference $data_inputs
+set_input_delay -clock clk -min $io_min {*}$port_reference $data_inputs
+set_output_delay -clock clk -max $io_max {*}$port_reference [all_outputs]
+set_output_delay -clock clk -min $io_min {*}$port_reference [all_outputs]
 
 # REGISTERED UNIT PORTS
 # A unit run stands for one unit inside the block. Where the block connects a
@@ -58,59 +90,13 @@ for {set bit 2} {$bit < $rd_beat_width} {incr bit} {
 foreach pattern $registered_inputs {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports] > 0} {
-    set_input_delay -clock clk -max $reg_max $ports
+    set_input_delay -clock clk -max $reg_max {*}$port_reference $ports
   }
 }
 foreach pattern $registered_outputs {
   set ports [get_ports -quiet $pattern]
   if {[llength $ports] > 0} {
-    set_output_delay -clock clk -max $reg_max $ports
-  }
-}
-
-# PORT DELAYS AT THE UNIT'S OWN CLOCK TREE
-# The delays above count from the ideal clock edge, while in the block the
-# register on the far side of a unit port sits behind the same clock tree as
-# the unit's own registers. A layout run that sets IO_TREE_REFERENCE (see
-# syn/config.mk) counts them from the clock pin of one of its own registers,
-# the first by name, so that once the tree is built every port sees the
-# tree's latency at that pin, at each corner. Before the tree, clocks are
-# ideal and the delays are those above. Synthesis and netlist timing never
-# set it.
-if {[info exists ::env(IO_TREE_REFERENCE)] && $::env(IO_TREE_REFERENCE) == 1} {
-  set tree_register ""
-  foreach cell [all_registers -edge_triggered -cells] {
-    if {[string match DFF* [get_property $cell ref_name]]} {
-      set name [get_full_name $cell]
-      if {$tree_register eq "" || [string compare $name $tree_register] < 0} {
-        set tree_register $name
-      }
-    }
-  }
-  if {$tree_register eq ""} {
-    error "IO_TREE_REFERENCE: no register to refer the port delays to"
-  }
-  set tree_pin [get_pins -of_objects [get_cells $tree_register] \
-    -filter "direction==input && is_clock==1"]
-  if {[llength $tree_pin] != 1} {
-    error "IO_TREE_REFERENCE: $tree_register has no single clock pin"
-  }
-  puts "port delays refer to the clock at [get_full_name $tree_pin]"
-  set_input_delay -clock clk -max $io_max -reference_pin $tree_pin $data_inputs
-  set_input_delay -clock clk -min $io_min -reference_pin $tree_pin $data_inputs
-  set_output_delay -clock clk -max $io_max -reference_pin $tree_pin [all_outputs]
-  set_output_delay -clock clk -min $io_min -reference_pin $tree_pin [all_outputs]
-  foreach pattern $registered_inputs {
-    set ports [get_ports -quiet $pattern]
-    if {[llength $ports] > 0} {
-      set_input_delay -clock clk -max $reg_max -reference_pin $tree_pin $ports
-    }
-  }
-  foreach pattern $registered_outputs {
-    set ports [get_ports -quiet $pattern]
-    if {[llength $ports] > 0} {
-      set_output_delay -clock clk -max $reg_max -reference_pin $tree_pin $ports
-    }
+    set_output_delay -clock clk -max $reg_max {*}$port_reference $ports
   }
 }
 
