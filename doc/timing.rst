@@ -131,7 +131,12 @@ Before the tree, clocks are ideal and the delays are as above, and after it
 each port sees the tree's latency at that pin, at each corner. The
 assumption is that the far register's clock arrives with the same latency,
 within the uncertainty. ``pnr-binner``, ``pnr-sorter1024`` and
-``pnr-raster64`` set it, and synthesis and netlist timing never do.
+``pnr-raster64`` set it, and synthesis and netlist timing never do. The
+runs of this section took the rule from a second copy of the port delays
+in the SDC. It now sets each delay once with the reference as an option.
+Both forms, read by the router on the lane's layout and written out again,
+gave the same constraints with the rule and without it, and ``make
+synth-ctrl`` gave the same netlist figures and log.
 
 The RAM macros are timed by their own Liberty files, which give 218 ps from
 the clock to the read data, and 50 ps of setup and of hold on every input.
