@@ -132,7 +132,7 @@ each port sees the tree's latency at that pin, at each corner. The
 assumption is that the far register's clock arrives with the same latency,
 within the uncertainty. ``pnr-binner``, ``pnr-sorter1024`` and
 ``pnr-raster64`` set it, and synthesis and netlist timing never do. The
-runs of this section took the rule from a second copy of the port delays
+layout runs that set it took the rule from a second copy of the port delays
 in the SDC. It now sets each delay once with the reference as an option.
 Both forms, read by the router on the lane's layout and written out again,
 gave the same constraints with the rule and without it, and ``make
