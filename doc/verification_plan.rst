@@ -1544,7 +1544,9 @@ the machine's PATH, passed on eight cores in 1,926 s (32 minutes) with
 nothing else running: ``make test`` ran 86 tests in 4,428 s of processor
 time, ``make mutants`` killed 38 of 47 rows, the 29 proofs passed in 333 s,
 and coverage gave the figures of 8be626c. Its total processor time was not
-recorded.
+recorded. The run of commit 54cb9b5 (layout settings and the SDC only since
+c8c2124) passed the same way in 1,944 s, with 4,583 s of processor time in
+``make test`` and the proofs in 342 s.
 
 In the 8-core run of 2f36c99 ``make test`` ran 86 tests in 4,464 s of
 processor time, ``make mutants`` killed 38 of its 47 rows, the 29 proofs

@@ -115,6 +115,7 @@ clones with an empty HOME it passed:
 
 | Cores | Commit | PATH | Time | Limit or aim |
 |---|---|---|---|---|
+| 8 | 54cb9b5 | the machine's | 1,944 s (32 minutes) | aim 30 minutes |
 | 8 | c8c2124 | the machine's | 1,926 s (32 minutes) | aim 30 minutes |
 | 8 | 2f36c99 | the machine's | 1,963 s (33 minutes) | aim 30 minutes |
 | 2 (`taskset -c 0,1`) | 2f36c99 | the distribution's standard bin and sbin folders only | 6,254 s (104 minutes) | limit 90 minutes |
@@ -122,8 +123,11 @@ clones with an empty HOME it passed:
 In the 8-core run of c8c2124, alone on the machine, `make test` ran 86
 tests (4,428 s of processor time), 38 of the 47 mutant rows were killed,
 the 29 proofs of `make formal` passed in 333 s, and coverage gave 1,299 of
-1,302 lines, 1,500 of 1,512 branches and 67 of 68 cover points. The later
-commits change documents only. In the 8-core run of 2f36c99 `make test`
+1,302 lines, 1,500 of 1,512 branches and 67 of 68 cover points. The run of
+54cb9b5, after the layout settings and the SDC's rearranged port delays,
+passed alone on the machine with the same counts (4,583 s of processor time
+in `make test`, the proofs in 342 s), and the later commits change
+documents only. In the 8-core run of 2f36c99 `make test`
 took 4,464 s of processor time, the proofs 359 s, and `make coverage`
 1,944 s beside the other targets. The 2-core run shared the machine with a layout
 run on the other six cores. It used 12,340 s of processor time, so two cores
