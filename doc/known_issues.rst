@@ -100,8 +100,9 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,926 s (32 minutes) on a clean clone of commit c8c2124
-  on this 8-core machine, alone on it, and 1,963 s on commit 2f36c99, above
+- ``.ci/run`` took 1,944 s (32 minutes) on a clean clone of commit 54cb9b5
+  on this 8-core machine, alone on it, 1,926 s on c8c2124 and 1,963 s on
+  commit 2f36c99, above
   the half hour aimed at. ``make coverage`` sets that time: it ends after
   the proofs and the mutant rows.
 - ``.ci/run`` took 6,254 s (104 minutes) on two cores of this machine
@@ -166,8 +167,8 @@ Weaknesses
   includes repair, meets the clock in those runs but the tile writer's.
   Layout repairs both in every unit run with macros, but at the macros'
   write data pins only with a margin or a repair after routing in the
-  memory port, splat fetch, the sorter and the tile writer, where the
-  router took back up to 17 ps.
+  memory port, splat fetch, the sorter, the tile writer and the binner,
+  where the router took back up to 17 ps.
 - The memory port meets setup at WC with 74.6 ps to spare on the final RTL
   (``make pnr-mem_port``), and with 1.8 ps in its earlier run, on a path
   from the length of splat fetch's read request, a port that is constant in
