@@ -30,6 +30,14 @@ package dgs_raster_pkg;
     qword_t c02;
   } coef_t;
 
+  // Polynomial of one lane row, rebased to the row's first pixel row, in the
+  // pixel column i only: q(i) = c00 + c10 i + c20 i^2
+  typedef struct packed {
+    qword_t c00;
+    qword_t c10;
+    qword_t c20;
+  } row_coef_t;
+
   // Setup result, one per splat
   typedef struct packed {
     coef_t                coef;
@@ -55,6 +63,12 @@ package dgs_raster_pkg;
     logic [1:0] phase;    // pixel group within the lane
     tile_seq_t  seq;
   } ctl_t;
+
+  // ARRAY TREE
+  // The shell's broadcast and row rebase registers, then the row's own input
+  // register, which is lane stage 0.
+  localparam int unsigned RowLanes = TileDim;
+  localparam int unsigned FeedLat = 2;
 
   // LANE STAGES, counted in clocks from the coefficient register: constant
   // products, two partial sums, q, support and y, table, products, mantissa,
