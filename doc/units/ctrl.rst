@@ -83,7 +83,7 @@ and written in one clock, the same 8 entries took 59.
   submit.
 - The sequencer sees the queue count only while the head is loaded. The
   entry comes from the head register one clock after the pop, as before, and
-  ``job_o`` is loaded from it before the start pulse.
+  ``job_o`` is loaded from the head register while the sequencer is idle.
 
 The submit is accepted while queued jobs + running job + unread status words
 < 9 and the queue is not full. Every job is counted exactly once in that sum
@@ -108,10 +108,11 @@ Sequencing
      - Action
      - Leaves when
    * - Idle
-     - pops the head when the queue is not empty and every unit is idle
+     - loads ``job_o`` from a head entry that passed the checks, pops the head
+       when the queue is not empty and every unit is idle
      - at the pop
    * - Load
-     - takes the entry from the RAM, loads ``job_o`` for a valid entry
+     - takes the check result and cancel flag of the popped entry
      - next clock
    * - Decide
      - posts ABORTED for a cancelled entry or an abort since the pop, PARAM
@@ -131,8 +132,17 @@ queue was empty and the units idle. The status word is posted in the clock in
 which ``job_done_i`` and all ``unit_idle_i`` are seen, and the next job starts
 three clocks later. After a PARAM or cancelled entry the next entry is popped
 four clocks after the pop of that entry rather than three, because its head
-load takes the extra clock. ``job_o`` does not change from the start pulse until the
-next entry is loaded, which an assertion checks during Run and Flush.
+load takes the extra clock.
+
+Every unit takes the job fields it uses into a register at its port, so it
+sees ``job_o`` one clock late. The sequencer therefore loads ``job_o`` in
+every Idle clock in which the head holds an entry that passed the checks,
+the pop clock included, and the units hold the new job from the start pulse
+on. ``job_o`` then holds still from the clock before the start pulse until
+the sequencer is idle again, and assertions check this in the clock of the
+pulse and during Run and Flush. A cancelled entry can be loaded as well,
+which does no harm because no unit runs while the sequencer is idle. The
+start timing seen by software is unchanged.
 
 In Run the first error sets the code. Errors arriving in one clock are ranked
 MEM, KEYBUF, SPILL, INTERNAL, because a memory error can cause the

@@ -149,9 +149,12 @@ module dgs_ctrl_seq
     end
   end
 
-  // Load before the start pulse so that the units see the job in the pulse cycle
+  // Every unit registers the job at its port, so the job is loaded from the
+  // head entry while idle and is in place two clocks before the start pulse.
+  // The head holds the popped entry in the pop clock, and only entries that
+  // passed the checks are taken.
   always_ff @(posedge clk_i) begin
-    if (entry_valid_i && entry_ok_i && !entry_cancel_i) begin
+    if ((state_q == SeqIdle) && (queued_i != '0) && entry_ok_i) begin
       job_q <= entry_job_i;
     end
   end
@@ -169,6 +172,8 @@ module dgs_ctrl_seq
   `DGS_ASSERT_NEVER(start_in_flush, job_start_o && job_flush_o, clk_i, rst_ni)
   `DGS_ASSERT(job_stable, (state_q == SeqRun || state_q == SeqFlush) |-> $stable(job_q), clk_i,
               rst_ni)
+  `DGS_ASSERT(job_before_start, job_start_o |-> $stable(job_q), clk_i, rst_ni)
+  `DGS_ASSERT(job_of_entry, job_start_o |-> (job_q == $past(entry_job_i, 2)), clk_i, rst_ni)
   `DGS_ASSERT(state_known, !$isunknown(state_q), clk_i, rst_ni)
 
 endmodule
