@@ -150,9 +150,8 @@ module dgs_ctrl_seq
   end
 
   // Every unit registers the job at its port, so the job is loaded from the
-  // head entry while idle and is in place two clocks before the start pulse.
-  // The head holds the popped entry in the pop clock, and only entries that
-  // passed the checks are taken.
+  // head entry while idle, at the pop at the latest, and is in place from the
+  // clock before the start pulse. Only entries that passed the checks are taken.
   always_ff @(posedge clk_i) begin
     if ((state_q == SeqIdle) && (queued_i != '0) && entry_ok_i) begin
       job_q <= entry_job_i;
