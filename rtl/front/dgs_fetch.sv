@@ -36,6 +36,15 @@ module dgs_fetch
   localparam int unsigned RotField = 6;
   localparam int unsigned OutFifoDepth = 2;
 
+  // JOB FIELDS
+  // Taken in every clock, since the control unit holds the job from the clock
+  // before the start pulse to the end of the job
+  job_t job_q;
+
+  always_ff @(posedge clk_i) begin
+    job_q <= job_i;
+  end
+
   // REQUESTS
   // Each burst is the longest of 16, 8, 4, 2 or 1 beats that is aligned to its own size and
   // does not pass the last record.
@@ -64,8 +73,8 @@ module dgs_fetch
       req_left_q  <= '0;
       req_valid_q <= 1'b0;
     end else if (job_start_i) begin
-      req_addr_q  <= job_i.scene_base;
-      req_left_q  <= {job_i.gauss_count, 1'b0};
+      req_addr_q  <= job_q.scene_base;
+      req_left_q  <= {job_q.gauss_count, 1'b0};
       req_valid_q <= 1'b0;
     end else if (job_flush_i) begin
       // A request already offered stays up until the port takes it
@@ -164,9 +173,9 @@ module dgs_fetch
     );
 
     if (f < NumFields32) begin : g_fp32
-      assign field[f] = (job_i.rec_fmt == RecFp32) ? raw_q[32*f+:32] : field16[f];
+      assign field[f] = (job_q.rec_fmt == RecFp32) ? raw_q[32*f+:32] : field16[f];
     end else begin : g_fp16_only
-      assign field[f] = (job_i.rec_fmt == RecFp32) ? '0 : field16[f];
+      assign field[f] = (job_q.rec_fmt == RecFp32) ? '0 : field16[f];
     end
 
     assign field_used[f] = f < (11 + 3 * int'(used_count_sh));
@@ -174,7 +183,7 @@ module dgs_fetch
   end
 
   always_comb begin
-    unique case (job_i.sh_degree)
+    unique case (job_q.sh_degree)
       2'd0: used_count_sh = 5'd1;
       2'd1: used_count_sh = 5'd4;
       2'd2: used_count_sh = 5'd9;
@@ -203,7 +212,7 @@ module dgs_fetch
   logic perf_nonfinite_q;
 
   assign rec_load = raw_take && !raw_err_q;
-  assign last_view = (job_i.view_count != 2'd2) || rec_view_q;
+  assign last_view = (job_q.view_count != 2'd2) || rec_view_q;
   assign rec_done = issue && last_view;
   assign rec_can_load = !rec_valid_q || rec_done;
 
@@ -250,7 +259,7 @@ module dgs_fetch
   logic last_item;
   logic [$clog2(OutFifoDepth+1)-1:0] geo_count, sh_count;
 
-  assign last_item = last_view && ({1'b0, rec_idx_q} == GaussCntW'(job_i.gauss_count - 1'b1));
+  assign last_item = last_view && ({1'b0, rec_idx_q} == GaussCntW'(job_q.gauss_count - 1'b1));
   assign issue = rec_valid_q && geo_in_ready && sh_in_ready && !job_flush_i;
 
   always_comb begin
@@ -311,7 +320,7 @@ module dgs_fetch
 
   // Other job fields belong to other units
   logic unused_job;
-  assign unused_job = ^job_i ^ (^raw_q[2*AxiDataW-1:16*NumFields16]) ^ mem_rd_beat_i.last;
+  assign unused_job = ^job_q ^ (^raw_q[2*AxiDataW-1:16*NumFields16]) ^ mem_rd_beat_i.last;
 
   // ASSERTIONS
   `DGS_ASSERT(
@@ -335,6 +344,6 @@ module dgs_fetch
   `DGS_ASSERT(ShHold,
               (sh_valid_o && !sh_ready_i && !job_flush_i) |=> (job_flush_i || (sh_valid_o && $stable
               (sh_o))), clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(RecordOverrun, rec_valid_q && (rec_count_q > job_i.gauss_count), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(RecordOverrun, rec_valid_q && (rec_count_q > job_q.gauss_count), clk_i, rst_ni)
 
 endmodule

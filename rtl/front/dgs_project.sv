@@ -31,29 +31,28 @@ module dgs_project
   localparam int unsigned ReachW = ViewDimW + 2;
 
   // JOB FIELDS
-  // The fields are taken into registers of their own at the start pulse, so that no job path
-  // runs from the control unit straight into an operator's first stage.
+  // Taken in every clock, since the control unit holds the job from the clock
+  // before the start pulse to the end of the job. No job path runs from the
+  // control unit straight into an operator's first stage.
   proj_job_t job_q;
 
   always_ff @(posedge clk_i) begin
-    if (job_start_i) begin
-      for (int v = 0; v < 2; v++) begin
-        job_q.view[v].view_matrix <= job_i.view[v].view_matrix;
-        job_q.view[v].fx <= job_i.view[v].fx;
-        job_q.view[v].fy <= job_i.view[v].fy;
-        job_q.view[v].cx <= job_i.view[v].cx;
-        job_q.view[v].cy <= job_i.view[v].cy;
-      end
-      job_q.plane_en   <= job_i.plane_en;
-      job_q.planes     <= job_i.planes;
-      job_q.width      <= job_i.width;
-      job_q.height     <= job_i.height;
-      job_q.dilation   <= job_i.dilation;
-      job_q.k_sigma    <= job_i.k_sigma;
-      job_q.near_plane <= job_i.near_plane;
-      job_q.alpha_min  <= job_i.alpha_min;
-      job_q.guard_band <= job_i.guard_band;
+    for (int v = 0; v < 2; v++) begin
+      job_q.view[v].view_matrix <= job_i.view[v].view_matrix;
+      job_q.view[v].fx <= job_i.view[v].fx;
+      job_q.view[v].fy <= job_i.view[v].fy;
+      job_q.view[v].cx <= job_i.view[v].cx;
+      job_q.view[v].cy <= job_i.view[v].cy;
     end
+    job_q.plane_en   <= job_i.plane_en;
+    job_q.planes     <= job_i.planes;
+    job_q.width      <= job_i.width;
+    job_q.height     <= job_i.height;
+    job_q.dilation   <= job_i.dilation;
+    job_q.k_sigma    <= job_i.k_sigma;
+    job_q.near_plane <= job_i.near_plane;
+    job_q.alpha_min  <= job_i.alpha_min;
+    job_q.guard_band <= job_i.guard_band;
   end
 
   // JOB SETUP
@@ -576,7 +575,7 @@ module dgs_project
       (geo_i))), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(AcceptDuringSetup, accept && setup_busy, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(StartWhileBusy, job_start_i && (credit_q != '0), clk_i, rst_ni)
-  `DGS_ASSERT(JobHeld, !job_start_i |=> ($isunknown(job_q) || $stable(job_q)), clk_i, rst_ni)
+  `DGS_ASSERT(JobHeld, !idle_o |-> $stable(job_q), clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(ProjKnown,
                     proj_valid_o ? {proj_o.idx, proj_o.view, proj_o.last, proj_o.cull} : '0, clk_i,
                     rst_ni)

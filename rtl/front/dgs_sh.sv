@@ -39,6 +39,15 @@ module dgs_sh
     logic       last;
   } meta_t;
 
+  // JOB FIELDS
+  // Taken in every clock, since the control unit holds the job from the clock
+  // before the start pulse to the end of the job
+  job_t job_q;
+
+  always_ff @(posedge clk_i) begin
+    job_q <= job_i;
+  end
+
   // CAMERA CENTRES
   // offset[v] = W^T t = -c of view v, from one multiply-add stepped through 18 terms.
   fp32_t [1:0][2:0] offset_q;
@@ -61,7 +70,7 @@ module dgs_sh
     fp32_t [15:0] matrix;  // view matrix padded to a power of two for the term select
     logic capture;
 
-    assign matrix = {128'd0, job_i.view[view_q].view_matrix};
+    assign matrix = {128'd0, job_q.view[view_q].view_matrix};
 
     dgs_fp32_madd u_madd (
         .clk_i (clk_i),
@@ -256,7 +265,7 @@ module dgs_sh
 
   always_comb begin
     for (int k = 0; k < NumBasis; k++) begin
-      basis_used[k] = k < ((int'(job_i.sh_degree) + 1) * (int'(job_i.sh_degree) + 1));
+      basis_used[k] = k < ((int'(job_q.sh_degree) + 1) * (int'(job_q.sh_degree) + 1));
     end
   end
 
@@ -363,7 +372,7 @@ module dgs_sh
 
   // Scene, projection and output fields of the job belong to other units
   logic unused_job;
-  assign unused_job = ^job_i ^ sh_i.nonfinite;
+  assign unused_job = ^job_q ^ sh_i.nonfinite;
 
   // ASSERTIONS
   `DGS_ASSERT(CreditInRange, credit_q <= CreditW'(BufDepth), clk_i, rst_ni)
