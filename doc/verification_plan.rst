@@ -510,7 +510,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys proof under ``dv/formal``, one folder
-per proof with a harness and its ``.sby`` file, two at a time with a limit
+per proof with a harness and its ``.sby`` file, one per core with a limit
 of 900 s each (``FORMAL_JOBS``, ``FORMAL_SECONDS``). It prints one line per
 proof with its status, its mode and its run time, and fails unless every
 proof ends in PASS. A failed, undecided or timed-out proof fails the target,
@@ -761,53 +761,47 @@ jobs, while order and the pad check apply to every item. A run of 9 keys is
 first written out at step 15, so at depth 14 no run of two beats is written
 out whole.
 
-The new depths were chosen the same way. In ``binner_wcb`` a key is placed
-at step 6 at the earliest and first written at step 15, so at depth 13 the
-slot and queue check applies to every step but no key is written and the
-band-end check is never reached. Its loss case needs only step 8. In
-``mem_rd`` an ID comes back after its last beat at step 9 and a later
-request's beat is filled ahead of an earlier one at step 8, which depth 10
-covers. The loader writes its first group at step 34, so ``sorter_load`` runs to
-depth 35 with at most four keys, which all sort into that group. The order
-of later groups and the hand-off of the tile, whose descriptor the harness
-also checks, lie beyond it. The hand-off first comes at step 49 (a cover run
-to depth 52 reached it in 213 s), and bounded runs to depths 52 and 37 with
-up to eight keys were stopped unfinished after 330 s and 390 s. A
-scratch tile of four keys ends at step 16 in ``sorter_scratch_merge``, so it
-runs to depth 17. The same harness with up to eight keys ends a tile at step
-20, and its bounded run to depth 21 was stopped unfinished after 574 s.
+The cost of a bounded proof grows about twofold with each further clock of
+depth, which sets the depths. Each is chosen from the step at which the
+harness first reaches its case:
 
-``binner_wcb_band_end`` shortens the band to one tile so that its end lies
-within reach. A band of one, two or three keys ends at step 16, 17 or 18, so
-depth 19 takes the band-end check for every count of the harness. With two
-tiles of keys the band ends later than step 23 (a cover run of the own-block
-harness to depth 24 did not reach it). At about twofold cost per clock a
-proof of ``binner_wcb`` to that depth would take far longer than the CI
-allows, so the two-tile proofs keep depth 13. In ``mem_wr`` a slot is first allocated again after its response at step
-8, and a client's second response with another client's write open comes
-at step 8 too, so it runs to depth 9. A burst of 8 or 16 beats is not sent
-whole within that depth, so the response checks apply to bursts of up to
-four beats, while the AW and W checks apply to every beat sent.
+- ``binner_wcb``: a key is placed at step 6 at the earliest and first written
+  at step 15, so at depth 13 the slot and queue check applies to every step
+  but no key is written and the band-end check is not reached. Its loss case
+  needs only step 8. With two tiles of keys the band ends later than step 23
+  (a cover run of the own-block harness to depth 24 did not reach it).
+- ``binner_wcb_band_end``: a band of one, two or three keys ends at step 16,
+  17 or 18, so depth 19 takes the band-end check for every count of the
+  harness.
+- ``mem_rd``: an ID comes back after its last beat at step 9 and a later
+  request's beat is filled ahead of an earlier one at step 8.
+- ``mem_wr``: a slot is first allocated again after its response at step 8,
+  and a client's second response with another client's write open comes at
+  step 8 too. A burst of 8 or 16 beats is not sent whole within depth 9, so
+  the response checks apply to bursts of up to four beats, while the AW and
+  W checks apply to every beat sent.
+- ``sorter_load``: the loader writes its first group at step 34. The order of
+  later groups and the hand-off of the tile, which first comes at step 49,
+  lie beyond depth 35. Bounded runs to depths 52 and 37 with up to eight keys
+  did not finish in 330 s and 390 s.
+- ``sorter_scratch_merge``: a scratch tile of four keys ends at step 16. With
+  up to eight keys a tile ends at step 20, and a bounded run to depth 21 did
+  not finish in 574 s.
 
 The scratch path has one harness, ``sorter_path``, from the loader's tile
 and list beats through the scratch banks to the merger's stream. The
 loader, the pass unit and the merger take the run length in groups as the
 ``RunGroups`` parameter. It defaults to 16 groups of four keys, the run of
-64 keys of every build, and the harness sets it to 2, so that the loader
-has one streaming merge stage and a run holds 8 keys. With 32 sort entries
-a tile of 9 keys takes two beats and two runs of two groups, the last
-group holding pad keys only, and the merger reads the runs from two
-leaves.
+64 keys of every build, and the harness sets it to 2, so that a run holds 8
+keys. With 32 sort entries a tile of 9 keys takes two beats and two runs of
+two groups, the last group holding pad keys only, and the merger reads the
+runs from two leaves.
 
-The joined proof is not closed within the CI budget. A tile of 9 keys in
-two runs first ends at step 36, which the cover run reaches (it starts its
-checks at step 34 with ``skip``, because the steps before cost solver time
-only). A bounded proof to depth 37 would take the TokEnd check for every
-count of the harness, but its cost grows steeply. At full rate the solver
-needed 112 s to reach step 26, 224 s to step 27 and 592 s to step 28,
-after which the run was stopped. A run that checked steps 28 to 37 only
-(``skip``) was stopped after 6 minutes on step 28. The CI therefore runs
-two shorter proofs:
+A tile of 9 keys in two runs first ends at step 36, which the cover run
+reaches (it starts its checks at step 34 with ``skip``). A bounded proof to
+depth 37 does not fit the CI: at full rate the solver needed 112 s to reach
+step 26, 224 s to step 27 and 592 s to step 28. The CI therefore runs two
+shorter proofs:
 
 - ``sorter_path`` to depth 20, with stalls. The write, descriptor and read
   checks apply to every step, and the loader hands a tile of one run to
@@ -816,11 +810,6 @@ two shorter proofs:
   ends at step 24 and a tile of four keys at step 27 (cover runs of this
   harness), so the TokEnd, count and watched-key checks apply to tiles of
   fewer than four keys. A tile of two runs does not end within the depth.
-
-A ``make formal`` run of the three files, three at a time on a loaded
-machine, took 373 s for ``sorter_path``, 299 s for
-``sorter_path_full_rate`` and 378 s for ``sorter_path_reach``. They are
-not yet part of the ``.ci/run`` results below.
 
 The order and exactly-once checks of a tile of more than one run are
 therefore shown reachable but not proved. The other limits of the harness
@@ -861,156 +850,11 @@ their responses in order. ``mem_wr`` proves that each AW carries the ID of
 the client that was granted, and that the port hands every response to that
 client with the address of its oldest open write.
 
-Results of the ``make formal`` run inside one ``.ci/run`` on a clean clone,
-with four proofs at a time beside ``make mutants`` and ``make coverage``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Mode
-     - Time
-   * - ``binner_wcb``
-     - PASS
-     - bmc depth 13
-     - 93 s
-   * - ``binner_wcb_own_block``
-     - PASS
-     - bmc depth 13
-     - 113 s
-   * - ``binner_wcb_reach``
-     - PASS
-     - cover depth 13
-     - 14 s
-   * - ``mem_arb``
-     - PASS
-     - prove (induction depth 3)
-     - 4 s
-   * - ``mem_rd``
-     - PASS
-     - bmc depth 10
-     - 51 s
-   * - ``mem_rd_reach``
-     - PASS
-     - cover depth 10
-     - 29 s
-   * - ``mem_rob``
-     - PASS
-     - bmc depth 16
-     - 41 s
-   * - ``sorter_load``
-     - PASS
-     - bmc depth 35
-     - 129 s
-   * - ``sorter_load_reach``
-     - PASS
-     - cover depth 35
-     - 120 s
-   * - ``sorter_merge_core``
-     - PASS
-     - bmc depth 10
-     - 53 s
-   * - ``sorter_merge_core_reach``
-     - PASS
-     - cover depth 10
-     - 6 s
-   * - ``sorter_merge_node``
-     - PASS
-     - prove (induction depth 4)
-     - 11 s
-   * - ``sorter_merger``
-     - PASS
-     - bmc depth 19
-     - 193 s
-   * - ``sorter_merger_reach``
-     - PASS
-     - cover depth 19
-     - 61 s
-   * - ``sorter_run_writer``
-     - PASS
-     - bmc depth 14
-     - 180 s
-   * - ``sorter_run_writer_reach``
-     - PASS
-     - cover depth 14
-     - 24 s
-   * - ``sorter_scratch_merge``
-     - PASS
-     - bmc depth 17
-     - 150 s
-   * - ``sorter_scratch_merge_reach``
-     - PASS
-     - cover depth 17
-     - 191 s
-   * - ``splat_queue``
-     - PASS
-     - prove
-     - 230 s
-   * - ``splat_victim``
-     - PASS
-     - prove (induction depth 1)
-     - 115 s
-
-The whole target took 554 s, and 20 of 20 proofs passed.
-The longest proof was ``splat_queue`` (230 s). The cost of a bounded
-proof grows about twofold with each further clock of depth, which set the
-depths above. The splat fetch proofs are described in the unit note.
-
-The proofs below were added after that run, and the ``binner_wcb`` proofs
-were run again on their changed harness. Each ran through ``make formal``
-with ``FORMAL_PROOFS`` naming its files, on the shared 8-core machine while
-other jobs kept its load average between 30 and 60, so the times are wall
-times under that load. They have not yet run inside ``.ci/run``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Mode
-     - Time
-   * - ``binner_wcb``
-     - PASS
-     - bmc depth 13
-     - 443 s
-   * - ``binner_wcb_own_block``
-     - PASS
-     - bmc depth 13
-     - 488 s
-   * - ``binner_wcb_reach``
-     - PASS
-     - cover depth 13
-     - 57 s
-   * - ``binner_wcb_band_end``
-     - PASS
-     - bmc depth 19
-     - 322 s
-   * - ``binner_wcb_band_end_reach``
-     - PASS
-     - cover depth 19
-     - 78 s
-   * - ``mem_wr``
-     - PASS
-     - bmc depth 9
-     - 203 s
-   * - ``mem_wr_reach``
-     - PASS
-     - cover depth 9
-     - 47 s
-   * - ``mem_wr_grant``
-     - PASS
-     - prove (induction depth 3)
-     - 56 s
-   * - ``mem_wr_grant_reach``
-     - PASS
-     - cover depth 9
-     - 31 s
-
-The bounded runs spent less than a quarter of their wall time on the
-processor. SymbiYosys reports a process time of 61 s for ``binner_wcb``, 67 s
-for ``binner_wcb_own_block``, 73 s for ``binner_wcb_band_end`` and 40 s for
-``mem_wr``.
+``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
+described in the splat fetch unit note. With the cover runs, ``make formal``
+holds 29 proofs. All of them passed in the ``.ci/run`` of commit 42d9c7c.
+In the 8-core run of commit 54cb9b5, whose proofs and RTL are those of
+42d9c7c, ``make formal`` took 342 s on four jobs beside the mutant rows.
 
 What the proofs do not cover:
 
@@ -1161,13 +1005,10 @@ for lines that change.
      - 1
      - ``M29`` line gone
 
-In the two-core run of ``.ci/run`` on commit 4b11741 (``taskset -c 0,1``),
-``make mutants`` ran one row at a time beside the proofs and passed in 543 s,
-with 38 of the 47 rows killed. The rows took 478 s of test time in all, and
-the longest were ``M34`` (95 s, a survivor, so a full run), ``M13`` (84 s)
-and ``M04`` (60 s). Every baseline came from ``make test``. The raster and
-sorter testbenches end the run at the first watchdog expiry, so a stall row
-costs one watchdog.
+In the ``.ci/run`` of commit 54cb9b5 on eight cores, ``make mutants`` killed
+38 of the 47 rows and passed, with every baseline taken from the ``make
+test`` run before it. The raster and sorter testbenches end the run at the
+first watchdog expiry, so a stall row costs one watchdog.
 
 Coverage
 --------
@@ -1262,24 +1103,22 @@ point that only a left-out run reaches would then be reported as missed.
 The builds are arranged for wall time, because the top-level model and its
 longest runs set it:
 
-- The top-level model is verilated without hierarchical blocks. Verilator
-  5.052 builds a parameterized hierarchical block (the blend lane) on its own
-  and then verilates the lane again inside the top level. With ``--binary``
-  it also verilated the top level three times over in nested makes, which
-  explains most of the earlier 46-minute build.
-- The top-level model is compiled at ``-O1`` and single-threaded, because
-  up to ``COV_JOBS`` runs share the machine. Most unit models are compiled at
+- The top-level model is verilated without hierarchical blocks, because
+  Verilator 5.052 verilates a parameterized hierarchical block (the blend
+  lane) again inside the top level.
+- The top-level model is compiled at ``-O1`` and single-threaded, because up
+  to ``COV_JOBS`` runs share the machine. Most unit models are compiled at
   ``-O0``, because they run for seconds. The sorter and ``fp_sweep`` models
   (``COV_UNIT_SLOW``) are compiled at ``-O1``, which took the run of
   ``sorter1024`` from 195 s to 36 s of processor time and that of
-  ``fp-sweep`` from 203 s to 29 s. The binner model stays at ``-O0``,
-  because at ``-O1`` its build took 511 s against 210 s, more than its
-  266 s run can save.
+  ``fp-sweep`` from 203 s to 29 s. The binner model
+  stays at ``-O0``, because at ``-O1`` its build took 511 s against 210 s,
+  more than its 266 s run can save.
 - The top-level part and the unit part run as two makes, ``COV_JOBS`` (one
-  per core) and ``COV_UNIT_JOBS`` (half the cores) jobs wide. The top-level
-  build compiles with one job per core and every unit build with two. Under
-  one job server the unit builds held every slot, the top-level runs waited
-  on them, and each build compiled its files one at a time.
+  per core) and ``COV_UNIT_JOBS`` (half the cores) jobs wide, so that the
+  unit builds do not hold every slot of one job server while the top-level
+  runs wait. The top-level build compiles with one job per core and every
+  unit build with two.
 - The top-level runs start longest first. No run was shortened.
 
 The report fails when a test fails (except one listed in
@@ -1293,12 +1132,15 @@ exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` run inside the 8-core
-``.ci/run`` on a clean clone of commit 2f36c99 (see Continuous integration),
-with the twelve runs of ``COV_LEFT_OUT`` left out. Every unit and top-level
-run passed, and so did the report.
+``make coverage`` passed in the ``.ci/run`` of commit 42d9c7c. The per-unit
+figures below come from the run inside the 8-core ``.ci/run`` of commit
+2f36c99, with the twelve runs of ``COV_LEFT_OUT`` left out. Since then only
+``test-sorter`` has changed (commit 6ee9931), and the runs of commits
+8be626c, c8c2124 and 54cb9b5 gave 1,299 of 1,302 lines (99.8%), 1,500 of
+1,512 branches (99.2%) and 67 of the 68 cover points, with the sorter's run
+writer line covered. The target is 90% of lines and of branches.
 
-.. list-table::
+.. list-table:: Coverage of commit 2f36c99
    :header-rows: 1
 
    * - Unit
@@ -1341,14 +1183,12 @@ run passed, and so did the report.
      - 1,298 of 1,302 (99.7%)
      - 1,500 of 1,512 (99.2%)
 
-In total 1,298 of 1,302 lines (99.7%) and 1,500 of 1,512 branches
-(99.2%) were covered, against the target of 90% of each, and 67 of the
-68 cover points were hit. The rows ``common`` and ``macros`` are the
-shared modules, not units. The report (``coverage/report.txt`` in the build
-folder) lists every uncovered point, and ``verilator_coverage --annotate``
-writes the annotated sources to ``coverage/annotated``.
+The rows ``common`` and ``macros`` are the shared modules, not units. The
+report (``coverage/report.txt`` in the build folder) lists every uncovered
+point, and ``verilator_coverage --annotate`` writes the annotated sources to
+``coverage/annotated``.
 
-The 16 uncovered points are these:
+The 15 points left uncovered are these:
 
 - In the binner, eight: the band plan that ends with no band left (one
   branch), the carry of the level sum in the coverage datapath (two), the
@@ -1360,23 +1200,14 @@ The 16 uncovered points are these:
   radius at the limit (two).
 - In the raster setup, the clamp of a mean beyond the tile on the high side
   (one line and one branch).
-- In the sorter's run writer, a clear that meets a burst request already
-  shown to the memory port (one line). The request is then kept until it is
-  taken, and the queued bursts are dropped one clock later. No run of that
-  commit stopped a job while a spill burst waited for its grant. Commit
-  6ee9931 adds that case to ``test-sorter``: the job is flushed while a run
-  write request waits 64 clocks for its grant with more bursts queued behind
-  it, and the test checks that the request stays valid and unchanged until
-  it is taken and that no other request follows it. ``make
-  cov-run-sorter1024`` alone counted the line 7 times. Applied to a copy of
-  the run writer, a request that falls at the clear and a clear that drops
-  no queued burst each failed the new case.
 - In splat fetch, a run-ahead above the region size less two.
 - In the tile writer's fixed-point conversion, negative, zero and NaN inputs
   and inputs of 1.0 and above (two).
 
 These were read from the sources and not analysed further. None is
-excluded.
+excluded. The sorter's run writer line (a clear that meets a burst request
+already shown to the memory port) is reached by the case of ``test-sorter``
+that flushes a job while a run write request waits 64 clocks for its grant.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -1426,14 +1257,10 @@ termination stage is compared with the splats the tile took and with the way
 it ended. The run ``cov-run-top-term-points`` (seed 77), made alone, hit each
 of the three once, at tiles (0, 0), (4, 0) and (8, 0) of its scene.
 
-In the coverage run of commit 2f36c99, 67 of the 68 cover points were hit.
-The one left over is listed in ``dv/coverage/exclusions.txt`` with its
+In the coverage runs since commit 2f36c99, 67 of the 68 cover points were
+hit. The one left over is listed in ``dv/coverage/exclusions.txt`` with its
 reason and the stimulus it needs: a list that needs two spill passes (256 S
-+ 1 keys), whose top-level scene would take over an hour. The SPILL status
-(``cov-run-top-spill-small``), ABORT during a flush
-(``cov-run-top-abort-error``), ABORT while a job loads
-(``cov-run-top-abort-load``) and status INTERNAL (``cov-run-top-internal``),
-which earlier runs missed, were hit in that run.
++ 1 keys), whose top-level scene would take over an hour.
 
 ABORT while a job loads is reached by ``test-top-abort-load``, which writes
 ABORT 0 to 12 clocks after the write response of a SUBMIT to an idle block,
@@ -1445,16 +1272,11 @@ SUBMIT's register write, two clocks after the pop. ``make
 cov-run-top-abort-load`` alone counted ``cp_abort_load`` twice.
 
 The INTERNAL tests turn off the binner's ``count_check`` from the record
-rewrite until the job has posted. Verilator ignores the scope of
-``$assertoff``, and the call also stopped every cover property, so
-``cp_status_internal`` missed the post although the testbench read code 5.
-The tests now use ``$assertcontrol`` with the assert directive type only,
-which leaves the cover properties running. The scope is still ignored in
-Verilator, so every assertion of that model is off in the same window. The
-simulator of ``make test`` turns off ``count_check`` alone. With the change,
-``make cov-run-top-internal`` and ``make cov-run-top-internal-more`` each
-counted ``cp_status_internal`` twice, once for the job alone and once for
-the job with a second job queued.
+rewrite until the job has posted. In the Verilator build they use
+``$assertcontrol`` with the assert directive type only, because
+``$assertoff`` there also stopped every cover property. Verilator ignores
+the scope, so every assertion of that model is off in that window, while
+the simulator of ``make test`` turns off ``count_check`` alone.
 
 Two spill passes are also reached in the sorter unit testbench, which holds
 its own ``cp_list_two_passes`` on the pass ends of the spill unit.
@@ -1515,57 +1337,25 @@ Run times
 
 ``.ci/run`` must end within 90 minutes on a two-core machine, and the aim on
 eight cores is 30 minutes. Both runs below are of a clean clone of commit
-2f36c99 with an empty HOME, and both passed with the figures of the coverage
-results above.
+42d9c7c with an empty HOME, each alone on the machine, and both passed.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Cores
      - Wall time
-     - Processor time (user + system)
-   * - 8 cores, the machine's PATH
-     - 1,963 s (33 minutes)
-     - 11,790 s
-   * - 2 cores (``taskset -c 0,1``, so that ``nproc`` gives 2), the
-       distribution's standard bin and sbin folders as PATH
-     - 6,254 s (104 minutes)
-     - 12,340 s
+     - Limit or aim
+   * - 8
+     - 1,336 s (22 minutes)
+     - aim 30 minutes
+   * - 2 (``taskset -c 0,1``, so that ``nproc`` gives 2)
+     - 3,820 s (64 minutes)
+     - limit 90 minutes
 
-After the new sorter case (commit 6ee9931), ``.ci/run`` on a clean clone of
-commit 8be626c passed in 2,339 s on eight cores, with a layout's global
-placement running beside it, so that time is not a figure of the run alone.
-Its coverage gave 1,299 of 1,302 lines (99.8%), 1,500 of 1,512 branches and
-67 of 68 cover points, with the run writer's line covered.
-
-``.ci/run`` on a clean clone of commit c8c2124 (the binner's second layout
-settings, no change to RTL or tests since 8be626c), with an empty HOME and
-the machine's PATH, passed on eight cores in 1,926 s (32 minutes) with
-nothing else running: ``make test`` ran 86 tests in 4,428 s of processor
-time, ``make mutants`` killed 38 of 47 rows, the 29 proofs passed in 333 s,
-and coverage gave the figures of 8be626c. Its total processor time was not
-recorded. The run of commit 54cb9b5 (layout settings and the SDC only since
-c8c2124) passed the same way in 1,944 s, with 4,583 s of processor time in
-``make test`` and the proofs in 342 s.
-
-In the 8-core run of 2f36c99 ``make test`` ran 86 tests in 4,464 s of
-processor time, ``make mutants`` killed 38 of its 47 rows, the 29 proofs
-passed in 359 s on four jobs and ``make coverage`` ended last, 1,944 s after
-its start. In the
-2-core run ``make test`` took 4,368 s of processor time, ``make formal``
-1,346 s on one job beside the mutant rows, and ``make coverage`` ended
-6,237 s after its start. That run shared the machine with a layout run on
-the other six cores.
-
-The 2-core run is bound by its processor time: 12,340 s on two cores is at
-least 103 minutes whatever the order of the jobs, so the order of the
-targets cannot bring it within 90 minutes, and at least 1,540 s of
-processor time must go. The first 2-core run, of commit 4b11741, took 6,393 s (107
-minutes). Between the two, commits 35b3d67 and 20ab9e6 took nine long
-top-level runs out of coverage and compiled the slow unit models at
-``-O1`` (about 2,000 s of processor time by the run times of 4b11741), and
-tests, proofs and cover runs were added. Their shares of the processor time
-were not measured one by one.
+In the 8-core run of commit 54cb9b5, whose tests, proofs and RTL are those of
+42d9c7c, ``make test`` ran 86 tests in 4,583 s of processor time and the 29
+proofs passed in 342 s. An earlier two-core time of 104 minutes came from a
+run that shared the machine with a layout on the other six cores.
 
 Limits
 ------
