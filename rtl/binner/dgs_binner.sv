@@ -76,11 +76,19 @@ module dgs_binner #(
   logic first_q;  // first clock in the current state
 
   // JOB FIELDS
+  // Taken in every clock, since the control unit holds the job from the clock
+  // before the start pulse to the end of the job
+  job_t job_q;
+
+  always_ff @(posedge clk_i) begin
+    job_q <= job_i;
+  end
+
   tile_coord_t tiles_x, tiles_y;
   logic [31:0] half_bytes;
-  assign tiles_x = tile_coord_t'((job_i.width + ViewDimW'(15)) >> 4);
-  assign tiles_y = tile_coord_t'((job_i.height + ViewDimW'(15)) >> 4);
-  assign half_bytes = job_i.keybuf_size >> 1;
+  assign tiles_x = tile_coord_t'((job_q.width + ViewDimW'(15)) >> 4);
+  assign tiles_y = tile_coord_t'((job_q.height + ViewDimW'(15)) >> 4);
+  assign half_bytes = job_q.keybuf_size >> 1;
 
   logic clear;
   assign clear = job_start_i;
@@ -97,7 +105,7 @@ module dgs_binner #(
 
   // Only the binner's own job fields are read, and write errors reach ctrl through the port
   logic unused_inputs;
-  assign unused_inputs = ^{job_i, mem_wr_resp_err_i};
+  assign unused_inputs = ^{job_q, mem_wr_resp_err_i};
 
   // The second record's view travels for symmetry and matches the first record's
   logic unused_view_b;
@@ -152,8 +160,8 @@ module dgs_binner #(
       .rst_ni       (rst_ni),
       .clear_i      (clear),
       .stop_i       (source_stop),
-      .gauss_count_i(job_i.gauss_count),
-      .rec2d_base_i ({job_i.view[1].rec2d_base, job_i.view[0].rec2d_base}),
+      .gauss_count_i(job_q.gauss_count),
+      .rec2d_base_i ({job_q.view[1].rec2d_base, job_q.view[0].rec2d_base}),
       .in_valid_i   (join_valid && cover_in_ready && (state_q == StPass1) && !flushing),
       .in_ready_o   (recwr_ready),
       .in_rec_i     (packed_rec),
@@ -205,7 +213,7 @@ module dgs_binner #(
   ) u_cover (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .k_sigma_i       (job_i.k_sigma),
+      .k_sigma_i       (job_q.k_sigma),
       .tiles_x_i       (tiles_x),
       .tiles_y_i       (tiles_y),
       .in_valid_i      (cover_in_valid),
@@ -309,10 +317,10 @@ module dgs_binner #(
   logic [31:0] plan_half_bytes_q;
 
   always_ff @(posedge clk_i) begin
-    plan_two_views_q  <= (job_i.view_count == 2'd2);
+    plan_two_views_q  <= (job_q.view_count == 2'd2);
     plan_tiles_x_q    <= tiles_x;
     plan_tiles_y_q    <= tiles_y;
-    plan_band_cap_q   <= job_i.band_cap;
+    plan_band_cap_q   <= job_q.band_cap;
     plan_half_bytes_q <= half_bytes;
   end
 
@@ -350,8 +358,8 @@ module dgs_binner #(
     if (state_q == StBandWait) begin
       band_cur   <= band_plan;
       band_tiles <= band_plan_tiles;
-      half_base  <= job_i.keybuf_base + (band_plan.half ? addr_t'(half_bytes) : '0);
-      rb_base    <= job_i.view[band_plan.view].rec2d_base;
+      half_base  <= job_q.keybuf_base + (band_plan.half ? addr_t'(half_bytes) : '0);
+      rb_base    <= job_q.view[band_plan.view].rec2d_base;
     end
   end
 
@@ -409,7 +417,7 @@ module dgs_binner #(
       .stop_i        (stopping || (state_q != StBandScan)),
       .start_i       (rb_start),
       .base_i        (rb_base),
-      .gauss_count_i (job_i.gauss_count),
+      .gauss_count_i (job_q.gauss_count),
       .done_o        (rb_done),
       .idle_o        (rb_idle),
       .rd_req_valid_o(mem_rd_req_valid_o),
