@@ -241,9 +241,10 @@ rewrite until the job has posted.
 Tests
 -----
 
-Each test is a make target. ``TOP_TESTS`` holds all of them except the
-measured scene and the failing tests of ``TOP_KNOWN_ISSUES``, which
-``test-top-known`` runs without stopping at a failure.
+Each test is a make target, and ``TOP_TESTS`` holds every one that the
+table does not mark as outside it. A test listed under the failing tests of
+the known issues still runs in ``make test``, and its failure does not fail
+the target (``KNOWN_FAIL``).
 
 .. list-table::
    :header-rows: 1
@@ -505,6 +506,34 @@ The targets are those of the default build. With 64 lanes a splat takes four
 clocks, so ``accept_rate`` cannot exceed 0.25 there and the lines of that
 build are measurements only. One run took 392 s on the shared 8-core machine,
 which is why the target is outside ``TOP_TESTS``.
+
+The measured scene and the performance targets of the units gave these
+figures, on the default build unless a row says otherwise. A missed target is
+also in the known issues.
+
+.. csv-table::
+   :header: "Figure", "Result", "Make target", "Target"
+   :widths: 30, 30, 20, 20
+
+   "RGBA8 channels within 1 LSB of the model, measured scene", "100.0%, worst 1 LSB", ``test-top-throughput``, "99.9%, none beyond 4 LSB"
+   FP16 channels within 2 ulps, 100.0%, ``test-top-fp16-out``, 99.9%
+   "Output across 256, 128 and 64 lanes, and across three band splits", bit-identical, "``test-top-lanes-identical``, ``test-top-bands-identical``", bit-identical
+   Output under random memory latency and backpressure, bit-identical, "``test-top-random-mem``, ``test-top-long-random-mem``", bit-identical
+   "Output of a long-list scene across 1,024, 2,048 and 4,096 sort entries", bit-identical, ``test-top-long-identical``, bit-identical
+   "Blend accept rate while a tile has work, measured scene", "0.935 (124,785 of 133,464 cycles); 0.933 and 0.934 on scene seeds 2 and 3 before the memory port's issue stages", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", at least 0.90
+   "Job cycles, measured scene", "190,399 against 197,742; 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3 before the memory port's issue stages", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", 1.2 x (pairs + projections)
+   "Record-gather bytes, measured scene", "1,902,464 bytes against 3,610,992 (keys) and 1,996,560 (evaluated pairs)", ``test-top-throughput``, at most keys x 32 / 2
+   "Pass one, measured scene", "40,336 cycles", ``test-top-throughput``, "(plan: G = 40,000)"
+   "Binner pass two, measured scene", "7.58 keys per clock, view 0 scattered in 15,405 cycles", ``perf-binner``, (plan: two records per clock)
+   "Scatter at 1440 x 1440, 524,288 Gaussians", "5.73 keys per clock in Morton order, 0.22 in random order", ``perf-binner-full``, "stereo job within 6.67 million cycles (met in Morton order only)"
+   "Stream of a 20,000-key list from memory runs, 150-cycle memory", 1.000 key per clock, ``perf-sorter-long``, one key per clock
+   "RGBA8 at the least accepted dilation (2^-10), needles on pixel rows", "100% within 1 LSB, worst 1 LSB", ``test-top-dilation``, "99.9%, none beyond 4 LSB"
+   "1440 x 1440 view with all 524,288 Gaussians in one tile, 1,024-entry build", "5,094,026 cycles, passes the model's checks", ``test-top-one-tile-all`` (RTL commit c0cb89a), completes
+
+The measured scene on the 64-lane build (``make
+test-top-throughput-lanes64``, RTL commit c0cb89a) took 499,515 cycles with
+an accept rate of 0.2506, against at most 0.25 there. RGBA8 is 100% within
+1 LSB and gather is 1,895,232 bytes.
 
 Formal proofs
 -------------
@@ -1304,6 +1333,10 @@ clone. It starts ``make coverage`` at once with a lower priority (``nice -n
 ``make formal`` beside ``make mutants``. The proofs and the mutant rows have
 wall-clock limits, so they split the cores between them and coverage takes
 the cores that they leave.
+
+``make lint`` runs Verilator with ``-Wall`` and slang on every build, and
+``make elab`` reads each build in synthesis and fails on a latch, a
+combinational loop or an undriven or multiply driven net.
 
 Every job count follows ``nproc``. The top-level simulations and the lint
 runs of the full builds take up to 2.5 GB each, so the targets that start one
