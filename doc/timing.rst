@@ -389,7 +389,8 @@ of the 256-lane build (``raster_lane``), the sorter at 1,024 entries
 (``sorter1024``, the smallest build that the tests run) and the binner's
 coverage block (``binner_cover``). The lane of the 64-lane build and the
 array around it are laid out outside ``make pnr`` (``pnr-raster_lane64``,
-``pnr-raster64``), and the sorter at 2,048 entries is not laid out.
+``pnr-raster64``), because the array has no routed run yet. The sorter is
+laid out at its largest and smallest tested sizes, not at 2,048 entries.
 
 Each run's settings are one line in ``syn/config.mk``: core utilization,
 placement density and the macro halo (left and right, and above and below).
@@ -467,11 +468,12 @@ proof takes it as any value of the netlist.
    ``pnr-binner``, 114ce44, "851,849", "212,760.2", 341, "+96.8, 0", +25.6, "+545.7, 0", +6.6, "0, 0", "proved, x as any value", "2,197 + 555"
    ``pnr-raster64``, , "154,279 and 64 lanes", n/a, 64 lanes, "missed, best -2,771.5, -18,908,822", "+6.0", not reached, not reached, not routed, not run, n/a
 
-The commit is that of the RTL laid out, and the RTL of every unit in these
-rows is that of commit 743eefe, apart from comments. The rows of commit
-743eefe were laid out from the tree of commits 5e711ca to 6903a8e. The tile
-writer's RTL is that of commit 4eff040, the 64-lane lane's that of 630184f,
-and the binner's that of c0d7f5d. Since then the control unit's sequencer
+The commit is that of the RTL laid out, or of the tree for
+``pnr-raster_lane64`` and ``pnr-binner``, whose RTL is that of commits
+630184f and c0d7f5d. The RTL of every unit in these rows is that of commit
+743eefe, apart from comments. The rows of commit 743eefe were laid out from
+the tree of commits 5e711ca to 6903a8e, and the tile writer's RTL is that of
+commit 4eff040. Since then the control unit's sequencer
 (commit 9e8bee8) and the blend array's package (commit a8ebc92) have changed.
 ``pnr-raster64`` is the failed run of the array (below), whose notes do not
 give its RTL commit, and its figures are those after the clock tree, on
