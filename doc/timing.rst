@@ -135,8 +135,9 @@ Results
 
 Area is in square micrometres, with the macros in runs that have them.
 Negative setup slack is a failure. Paths from ports are marked (port). Rows
-without a commit were measured with the RAM wrappers as black boxes, on RTL
-older than commit 743eefe, and have not been run again since.
+without a commit were measured on RTL older than commit 743eefe and have not
+been run again since. Most of them took the RAM wrappers as black boxes, and
+their notes name the runs with macros.
 
 .. csv-table:: Operators
    :header: "Make target", "Cells", "Registers", "Area", "Setup (ps)", "Hold (ps)", "Critical path"
