@@ -57,18 +57,21 @@ module dgs_sorter #(
   logic clear;
   assign clear = job_start_i || job_flush_i;
 
-  // KEY-BUFFER HALVES, job fields are stable for the job, so two register stages are free
-  addr_t keybuf_base_q, half_base_q[2], spill_base_q;
-  logic [31:1] keybuf_size_q;
-  logic [31:0] spill_size_q;
+  // JOB FIELDS
+  // Taken in every clock, since the control unit holds the job from the clock
+  // before the start pulse to the end of the job
+  job_t job_q;
 
   always_ff @(posedge clk_i) begin
-    keybuf_base_q  <= job_i.keybuf_base;
-    keybuf_size_q  <= job_i.keybuf_size[31:1];
-    half_base_q[0] <= keybuf_base_q;
-    half_base_q[1] <= keybuf_base_q + addr_t'(keybuf_size_q);
-    spill_base_q   <= job_i.spill_base;
-    spill_size_q   <= job_i.spill_size;
+    job_q <= job_i;
+  end
+
+  // KEY-BUFFER HALVES
+  addr_t half_base_q[2];
+
+  always_ff @(posedge clk_i) begin
+    half_base_q[0] <= job_q.keybuf_base;
+    half_base_q[1] <= job_q.keybuf_base + addr_t'(job_q.keybuf_size[31:1]);
   end
 
   // TILE ORDER
@@ -89,8 +92,8 @@ module dgs_sorter #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
-      .width_i        (job_i.width),
-      .strip_height_i (job_i.strip_height),
+      .width_i        (job_q.width),
+      .strip_height_i (job_q.strip_height),
       .band_valid_i   (band_valid_i && !job_flush_i),
       .band_ready_o   (seq_band_ready),
       .band_i         (band_i),
@@ -331,8 +334,8 @@ module dgs_sorter #(
     check_q <= entry_valid && !entry_pop && !clear;
     fits_q  <= (entry_head.count <= 32'(MaxGaussians)) &&
         ((entry_head.count > 32'(MergeWays * OnChipKeys)) ?
-         ({spill_runs_bytes, 1'b0} <= 41'(spill_size_q)) :
-         (spill_runs_bytes <= 40'(spill_size_q)));
+         ({spill_runs_bytes, 1'b0} <= 41'(job_q.spill_size)) :
+         (spill_runs_bytes <= 40'(job_q.spill_size)));
   end
 
   // A later tile's list waits while the long tile has run reads to issue
@@ -508,7 +511,7 @@ module dgs_sorter #(
       .rst_ni             (rst_ni),
       .start_i            (job_start_i),
       .clear_i            (clear),
-      .spill_base_i       (spill_base_q),
+      .spill_base_i       (job_q.spill_base),
       .long_valid_i       (list_start && entry_long),
       .long_tile_i        (entry_head.tile),
       .long_half_i        (entry_head.half),
@@ -722,7 +725,7 @@ module dgs_sorter #(
   assign idle_o = reads_idle && tiles_idle;
 
   logic unused_inputs;
-  assign unused_inputs = ^{job_i, list_start_addr[5:0], seq_count_unused, mem_wr_outstanding_i};
+  assign unused_inputs = ^{job_q, list_start_addr[5:0], seq_count_unused, mem_wr_outstanding_i};
 
   // ASSERTIONS
   `DGS_ASSERT(rd_req_hold,
@@ -753,7 +756,7 @@ module dgs_sorter #(
   `DGS_ASSERT_NEVER(two_memory_mergers, mem_mode == 2'b11, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(
       spill_outside_area,
-      mem_wr_req_valid_o && ((mem_wr_req_o.addr < spill_base_q) || ((mem_wr_req_o.addr + addr_t'({mem_wr_req_o.len, 6'b0}) + addr_t'(64)) > (spill_base_q + addr_t'(spill_size_q)))),
+      mem_wr_req_valid_o && ((mem_wr_req_o.addr < job_q.spill_base) || ((mem_wr_req_o.addr + addr_t'({mem_wr_req_o.len, 6'b0}) + addr_t'(64)) > (job_q.spill_base + addr_t'(job_q.spill_size)))),
       clk_i, rst_ni)
   `DGS_ASSERT(spill_hold, err_spill_o |=> !err_spill_o, clk_i, rst_ni)
   `DGS_ASSERT(
