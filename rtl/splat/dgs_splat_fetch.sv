@@ -55,6 +55,15 @@ module dgs_splat_fetch (
   logic clear;
   assign clear = job_start_i || job_flush_i;
 
+  // JOB FIELDS
+  // Taken in every clock, since the control unit holds the job from the clock
+  // before the start pulse to the end of the job
+  job_t job_q;
+
+  always_ff @(posedge clk_i) begin
+    job_q <= job_i;
+  end
+
   function automatic logic [RegionW-1:0] region_step(logic [RegionW-1:0] region, logic [1:0] steps);
     logic [2:0] sum;
     sum = 3'(region) + 3'(steps);
@@ -170,8 +179,8 @@ module dgs_splat_fetch (
   logic [1:0][Regions-1:0] issue_to;
   logic [9:0] cap;
 
-  assign cap = (job_i.run_ahead == '0) ? 10'd1 :
-      (job_i.run_ahead > 9'(RegionEntries - 2)) ? 10'(RegionEntries - 2) : 10'(job_i.run_ahead);
+  assign cap = (job_q.run_ahead == '0) ? 10'd1 :
+      (job_q.run_ahead > 9'(RegionEntries - 2)) ? 10'(RegionEntries - 2) : 10'(job_q.run_ahead);
 
   for (genvar r = 0; r < Regions; r++) begin : g_used
     assign issue_region[r] = issue_to[0][r] || issue_to[1][r];
@@ -547,16 +556,8 @@ module dgs_splat_fetch (
   logic [1:0] miss_push, miss_valid, miss_ready, miss_pop;
   logic fill_space, fill_valid, req_fire, beat_fire;
   miss_t [1:0] slot_miss_req, miss_in, miss_out;
-  logic req_parity_q;
+  logic  req_parity_q;
   miss_t miss_head;
-
-  addr_t [1:0] rec_base_q;
-
-  // The job is stable long before the sweep ends
-  always_ff @(posedge clk_i) begin
-    rec_base_q[0] <= job_i.view[0].rec2d_base;
-    rec_base_q[1] <= job_i.view[1].rec2d_base;
-  end
 
   for (genvar p = 0; p < 2; p++) begin : g_miss_req
     logic view;
@@ -564,7 +565,7 @@ module dgs_splat_fetch (
 
     assign view = slot_q[p].tok.tile.view;
     assign index = slot_q[p].tok.key[GaussIdxW-1:0];
-    assign slot_miss_req[p].addr = rec_base_q[view] + addr_t'({index, 5'b0});
+    assign slot_miss_req[p].addr = job_q.view[view].rec2d_base + addr_t'({index, 5'b0});
     assign slot_miss_req[p].line = slot_entry[p].line;
   end
 
@@ -898,7 +899,7 @@ module dgs_splat_fetch (
       (used == '0) && (miss_valid == '0) && !fill_valid && (fill_count == '0);
 
   logic unused_inputs;
-  assign unused_inputs = ^{job_i, mem_rd_beat_i.last, in_count_unused, out_space_unused};
+  assign unused_inputs = ^{job_q, mem_rd_beat_i.last, in_count_unused, out_space_unused};
 
   // ASSERTIONS
   logic req_stall;
