@@ -37,39 +37,37 @@ module dgs_tile_writer (
   localparam int unsigned OutDepth = 4;
 
   // JOB FIELDS
-  // The job is held from job_start_i to the end of the job, so local copies
-  // are taken every clock. They cut the input port off the operator inputs
-  // and the wide beat multiplexers. The background feeds a multiplier in
-  // every pixel, so it is kept in one copy per four pixels, and keep stops
-  // synthesis from merging the equal copies.
+  // The control unit holds the job from the clock before the start pulse to
+  // the end of the job, so the job is registered at the port in every clock
+  // and the copies below are taken from that register. The background feeds
+  // a multiplier in every pixel, so it is kept in one copy per four pixels,
+  // and keep stops synthesis from merging the equal copies.
   localparam int unsigned BackgroundCopies = 4;
 
+  job_t job_q;
   (* keep *) fp32_t [BackgroundCopies-1:0][3:0] background_q;
-  view_params_t [1:0] views_q;
-  logic [ViewDimW-1:0] width_q, height_q;
-  logic fp16_q, depth_en_q, trans_en_q;
+  logic fp16_q;
   logic [2:0] color_beats_q, row_beats_q, gap_q, pos_trans_q;
 
   always_ff @(posedge clk_i) begin
-    background_q  <= {BackgroundCopies{job_i.background}};
-    views_q       <= job_i.view;
-    width_q       <= job_i.width;
-    height_q      <= job_i.height;
-    fp16_q        <= job_i.out_fmt == OutFp16;
-    depth_en_q    <= job_i.depth_en;
-    trans_en_q    <= job_i.trans_en;
-    color_beats_q <= !job_i.color_en ? 3'd0 : ((job_i.out_fmt == OutFp16) ? 3'd2 : 3'd1);
+    job_q <= job_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    background_q  <= {BackgroundCopies{job_q.background}};
+    fp16_q        <= job_q.out_fmt == OutFp16;
+    color_beats_q <= !job_q.color_en ? 3'd0 : ((job_q.out_fmt == OutFp16) ? 3'd2 : 3'd1);
   end
 
   // ROW SHAPE PER JOB
   logic [2:0] row_beats;
 
-  assign row_beats = color_beats_q + 3'(depth_en_q) + 3'(trans_en_q);
+  assign row_beats = color_beats_q + 3'(job_q.depth_en) + 3'(job_q.trans_en);
 
   always_ff @(posedge clk_i) begin
     row_beats_q <= row_beats;
     gap_q       <= (row_beats == 3'd0) ? 3'd1 : row_beats;
-    pos_trans_q <= color_beats_q + 3'(depth_en_q);
+    pos_trans_q <= color_beats_q + 3'(job_q.depth_en);
   end
 
   // Intake waits two clocks after job_start_i for the copies above
@@ -95,7 +93,7 @@ module dgs_tile_writer (
   logic in_view;
 
   assign row_y = {pix_i.tile.ty, pix_i.row};
-  assign in_view = row_y < height_q;
+  assign in_view = row_y < job_q.height;
   assign room = (spacing_q == '0) && !job_start_i && (start_q == '0) &&
       ((committed_q + CountW'(row_beats_q)) <= CountW'(BeatDepth));
   assign accept = pix_valid_i && room && !job_flush_i;
@@ -152,9 +150,9 @@ module dgs_tile_writer (
     row_q     <= pix_i;
     y_q       <= row_y;
     in_view_q <= in_view;
-    view_q    <= views_q[pix_i.tile.view];
+    view_q    <= job_q.view[pix_i.tile.view];
     for (int unsigned c = 0; c < TileDim; c++) begin
-      mask_q[c] <= ({pix_i.tile.tx, 4'(c)} < (TileCoordW + 4)'(width_q));
+      mask_q[c] <= ({pix_i.tile.tx, 4'(c)} < (TileCoordW + 4)'(job_q.width));
     end
   end
 
@@ -301,12 +299,12 @@ module dgs_tile_writer (
         beat_strb[b] = (b == 0) ? s_color0 : s_color1;
         beat_last[b] = 3'(b) == color_beats_q - 3'd1;
         beat_req[b]  = '{addr: meta_out.color_addr, len: BurstLenW'(color_beats_q - 3'd1)};
-      end else if (depth_en_q && (3'(b) == color_beats_q)) begin
+      end else if (job_q.depth_en && (3'(b) == color_beats_q)) begin
         beat_data[b] = d_depth;
         beat_strb[b] = s_word;
         beat_last[b] = 1'b1;
         beat_req[b]  = '{addr: meta_out.depth_addr, len: '0};
-      end else if (trans_en_q && (3'(b) == pos_trans_q)) begin
+      end else if (job_q.trans_en && (3'(b) == pos_trans_q)) begin
         beat_data[b] = d_trans;
         beat_strb[b] = s_word;
         beat_last[b] = 1'b1;
@@ -522,7 +520,7 @@ module dgs_tile_writer (
 
   // Job fields of other units, and stride products past the address width
   logic unused;
-  assign unused = ^{mem_wr_resp_err_i, out_in_ready, req_in_ready, req_count, row_q.tile.seq, job_i,
+  assign unused = ^{mem_wr_resp_err_i, out_in_ready, req_in_ready, req_count, row_q.tile.seq, job_q,
                     color_off_q, depth_off_q, trans_off_q, view_q2};
 
   // ASSERTIONS
