@@ -57,6 +57,11 @@ if {[info exists env(SYN_MEMORY_MAX_BITS)] && $env(SYN_MEMORY_MAX_BITS) ne ""} {
   set_memory_limit $env(SYN_MEMORY_MAX_BITS)
 }
 
+# Equal registers stay apart where the caller asks, for copies made on purpose
+if {[info exists env(SYN_KEEP_REGISTERS)] && $env(SYN_KEEP_REGISTERS) eq "1"} {
+  set_keep_registers
+}
+
 set options [list -top $top]
 foreach dir $includes {
   lappend options -include $dir
