@@ -227,21 +227,253 @@ if {[info exists ::env(STA_BORDERS)]} {
   close $channel
 }
 
-# LANE BOUNDARY
-# Paths into and out of the lanes, where the block holds them as cells of a
-# timing model. The inputs that every lane shares reach 256 pins through one
-# driver here, which layout splits into a buffer tree.
-if {[info exists ::env(STA_LANES)]} {
-  set lanes [get_cells -quiet $::env(STA_LANES)]
-  set channel [open $outdir/lanes.txt w]
-  if {[llength $lanes] == 0} {
-    puts $channel "no cell fits $::env(STA_LANES)"
+# NET LOADS
+# A load is a pin behind any buffers and inverters. Clock pins and the
+# asynchronous set and clear pins of registers are not counted, so clock and
+# reset nets do not show as loads of the registers that drive them.
+proc is_repeater {cell} {
+  set name [get_property $cell ref_name]
+  return [expr {[string match BUF* $name] || [string match INV* $name] || [string match HB* $name]}]
+}
+
+proc is_register {cell} {
+  return [string match DFF* [get_property $cell ref_name]]
+}
+
+proc is_data_pin {pin} {
+  return [expr {[is_register [$pin instance]] && [get_property $pin lib_pin_name] eq "D"}]
+}
+
+# Load pins and output ports of a net, behind buffers and inverters
+proc net_loads {net pins_var ports_var} {
+  upvar $pins_var pins $ports_var ports
+  set pins {}
+  set ports {}
+  set nets [list $net]
+  while {[llength $nets] > 0} {
+    set nets [lassign $nets net]
+    foreach pin [get_pins -quiet -of_objects $net -filter "direction==input"] {
+      set cell [$pin instance]
+      if {[is_repeater $cell]} {
+        foreach out [get_pins -of_objects $cell -filter "direction==output"] {
+          set next [get_nets -quiet -of_objects $out]
+          if {$next ne ""} {
+            lappend nets $next
+          }
+        }
+      } elseif {![get_property $pin is_clock] &&
+                [get_property $pin lib_pin_name] ni {SETN RESETN}} {
+        lappend pins $pin
+      }
+    }
+    foreach port [get_ports -quiet -of_objects $net -filter "direction==output"] {
+      lappend ports $port
+    }
+  }
+}
+
+# The cell or input port that drives a net, before any buffers and
+# inverters, as {kind name}: register, cell (another cell), input or constant
+proc net_source {net row_ref} {
+  while {1} {
+    set driver [get_pins -quiet -of_objects $net -filter "direction==output"]
+    if {[llength $driver] == 0} {
+      set port [get_ports -quiet -of_objects $net -filter "direction==input"]
+      if {[llength $port] > 0} {
+        return [list input [get_full_name [lindex $port 0]]]
+      }
+      return [list constant [get_full_name $net]]
+    }
+    set cell [[lindex $driver 0] instance]
+    if {![is_repeater $cell]} {
+      break
+    }
+    set net [get_nets -quiet -of_objects [get_pins -of_objects $cell -filter "direction==input"]]
+    if {$net eq ""} {
+      return [list constant [get_full_name $cell]]
+    }
+  }
+  if {[is_register $cell]} {
+    return [list register [get_full_name $cell]]
+  }
+  if {[string match TIE* [get_property $cell ref_name]]} {
+    return [list constant [get_full_name $cell]]
+  }
+  if {[string match $row_ref [get_property $cell ref_name]]} {
+    return [list row [get_full_name $cell]]
+  }
+  return [list cell [get_full_name $cell]]
+}
+
+# Loads of the source of a net, the cell before any buffers and inverters
+proc source_loads {net pins_var ports_var} {
+  upvar $pins_var pins $ports_var ports
+  while {1} {
+    set driver [get_pins -quiet -of_objects $net -filter "direction==output"]
+    if {[llength $driver] == 0} {
+      break
+    }
+    set cell [[lindex $driver 0] instance]
+    if {![is_repeater $cell]} {
+      break
+    }
+    set before [get_nets -quiet -of_objects [get_pins -of_objects $cell -filter "direction==input"]]
+    if {$before eq ""} {
+      break
+    }
+    set net $before
+  }
+  net_loads $net pins ports
+}
+
+# The kinds of a list of load pins, as "registers 2, logic 14"
+proc load_kinds {pins row_ref} {
+  set counts [dict create]
+  foreach pin $pins {
+    set cell [$pin instance]
+    set ref [get_property $cell ref_name]
+    if {[is_data_pin $pin]} {
+      set kind registers
+    } elseif {[is_register $cell]} {
+      set kind "register controls"
+    } elseif {[string match $row_ref $ref]} {
+      set kind "row pins"
+    } elseif {[string match fake* $ref]} {
+      set kind "macro pins"
+    } else {
+      set kind logic
+    }
+    dict incr counts $kind
+  }
+  set words {}
+  dict for {kind count} $counts {
+    lappend words "$kind $count"
+  }
+  return [join $words ", "]
+}
+
+proc port_base {name} {
+  regsub {\[[0-9]+\]$} $name {} name
+  return $name
+}
+
+set fanout_limit 16
+
+# ROW PORTS
+# In the row's own run: every input bit must end at the data pin of one
+# register, at most behind one gate (a select) whose output reaches nothing
+# but that register, or be unread. Outputs are listed by their source, which
+# should be a register.
+if {[info exists ::env(STA_ROW_PORTS)]} {
+  set skip {clk_i rst_ni}
+  set bases {}
+  set directions [dict create]
+  set counts [dict create]
+  set failing {}
+  foreach port [all_inputs] {
+    set name [get_full_name $port]
+    set base [port_base $name]
+    if {$base in $skip} {
+      continue
+    }
+    if {![dict exists $directions $base]} {
+      lappend bases $base
+      dict set directions $base in
+    }
+    net_loads [get_nets -of_objects $port] pins ports
+    set count [expr {[llength $pins] + [llength $ports]}]
+    set kind other
+    if {$count == 0} {
+      set kind unread
+    } elseif {$count == 1 && [llength $pins] == 1} {
+      set pin [lindex $pins 0]
+      if {[is_data_pin $pin]} {
+        set kind register
+      } else {
+        # One gate in front: its output must reach the data pin of one register alone
+        set outs [get_pins -of_objects [$pin instance] -filter "direction==output"]
+        if {[llength $outs] == 1} {
+          net_loads [get_nets -of_objects $outs] next_pins next_ports
+          if {[llength $next_pins] == 1 && [llength $next_ports] == 0 &&
+              [is_data_pin [lindex $next_pins 0]]} {
+            set kind gate
+          }
+        }
+      }
+    }
+    dict incr counts "$base $kind"
+    dict incr counts "in $kind"
+    if {$kind eq "other"} {
+      set words [load_kinds $pins -]
+      if {[llength $ports] > 0} {
+        lappend words "output ports [llength $ports]"
+      }
+      lappend failing "$name: $count loads ($words)"
+    }
+  }
+  foreach port [all_outputs] {
+    set name [get_full_name $port]
+    set base [port_base $name]
+    if {![dict exists $directions $base]} {
+      lappend bases $base
+      dict set directions $base out
+    }
+    set source [net_source [get_nets -of_objects $port] -]
+    set kind [expr {[lindex $source 0] eq "register" ? "register" : "other"}]
+    dict incr counts "$base $kind"
+    dict incr counts "out $kind"
+    if {$kind eq "other"} {
+      lappend failing "$name: from [lindex $source 0] [lindex $source 1]"
+    }
+  }
+
+  proc count_of {counts key} {
+    return [expr {[dict exists $counts $key] ? [dict get $counts $key] : 0}]
+  }
+  set channel [open $outdir/row_ports.txt w]
+  set columns "%-20s %-4s %6s %9s %5s %7s %6s"
+  puts $channel [format $columns port dir bits register gate unread other]
+  foreach base $bases {
+    set row {}
+    foreach kind {register gate unread other} {
+      lappend row [count_of $counts "$base $kind"]
+    }
+    puts $channel [format $columns $base [dict get $directions $base] \
+      [tcl::mathop::+ {*}$row] {*}$row]
+  }
+  puts $channel ""
+  puts $channel "row inputs: [count_of $counts {in register}] bits into one register,\
+[count_of $counts {in gate}] through one gate, [count_of $counts {in unread}] unread,\
+[count_of $counts {in other}] other"
+  puts $channel "row outputs: [count_of $counts {out register}] bits from a register,\
+[count_of $counts {out other}] other"
+  foreach line [lrange $failing 0 49] {
+    puts $channel "  $line"
+  }
+  if {[llength $failing] > 50} {
+    puts $channel "  and [expr {[llength $failing] - 50}] more"
+  }
+  set in_bits [expr {[count_of $counts {in register}] + [count_of $counts {in gate}]}]
+  set pass [expr {$in_bits > 0 && [count_of $counts {in other}] == 0}]
+  puts $channel "result [expr {$pass ? "pass" : "fail"}]"
+  close $channel
+}
+
+# ROW BOUNDARY
+# Paths into and out of the rows, where the block holds them as cells of a
+# timing model, and the nets at the row pins with their sources and loads
+if {[info exists ::env(STA_ROWS)]} {
+  set row_ref $::env(STA_ROWS)
+  set rows [get_cells -quiet -filter "ref_name =~ $row_ref" *]
+  set channel [open $outdir/rows.txt w]
+  if {[llength $rows] == 0} {
+    puts $channel "no cell of $row_ref"
   } else {
-    puts $channel "lanes [llength $lanes]"
+    puts $channel "rows [llength $rows]"
     foreach {name direction corner min_max} {
       into_setup -to slow max out_setup -from slow max into_hold -to fast min out_hold -from fast min
     } {
-      set ends [find_timing_paths $direction $lanes -path_delay $min_max -corner $corner \
+      set ends [find_timing_paths $direction $rows -path_delay $min_max -corner $corner \
         -group_path_count 1]
       if {[llength $ends] == 0} {
         puts $channel "$name none"
@@ -249,15 +481,255 @@ if {[info exists ::env(STA_LANES)]} {
       }
       set end [lindex $ends 0]
       set pins [[$end path] pins]
-      # The net at the lane pin: driven by the pin before the end, or by the lane's output
-      set pin [expr {$direction eq "-to" ? [lindex $pins 1] : [lindex [lreverse $pins] 2]}]
-      set fanout [expr {[llength [get_pins -of_objects [get_nets -of_objects $pin]]] - 1}]
+      # The row's data pin on the path: the last input, or the first output
+      set pin ""
+      foreach path_pin [expr {$direction eq "-to" ? [lreverse $pins] : $pins}] {
+        if {[get_property $path_pin is_port] ||
+            ![string match $row_ref [get_property [$path_pin instance] ref_name]]} {
+          continue
+        }
+        set wanted [expr {$direction eq "-to" ? "input" : "output"}]
+        if {[get_property $path_pin direction] eq $wanted && ![get_property $path_pin is_clock]} {
+          set pin $path_pin
+          break
+        }
+      }
+      if {$pin eq ""} {
+        puts $channel "$name none, no row pin on the path"
+        continue
+      }
+      source_loads [get_nets -of_objects $pin] loads load_ports
       puts $channel [format "%s %.1f ps, fan-out %d at %s" $name \
-        [sta::time_sta_ui [$end slack]] $fanout [get_full_name $pin]]
-      report_checks $direction $lanes -path_delay $min_max -corner $corner -group_path_count 5 \
-        > $outdir/lanes_$name.txt
+        [sta::time_sta_ui [$end slack]] [expr {[llength $loads] + [llength $load_ports]}] \
+        [get_full_name $pin]]
+      report_checks $direction $rows -path_delay $min_max -corner $corner -group_path_count 5 \
+        > $outdir/rows_$name.txt
+    }
+
+    # Nets into the rows, each once, by source
+    set nets [dict create]
+    foreach row $rows {
+      foreach pin [get_pins -of_objects $row -filter "direction==input"] {
+        if {[get_property $pin is_clock] || [get_property $pin lib_pin_name] eq "rst_ni"} {
+          continue
+        }
+        set net [get_nets -quiet -of_objects $pin]
+        if {$net ne ""} {
+          dict set nets [get_full_name $net] $net
+        }
+      }
+    }
+    # Constants are left out of the worst fan-out, since no path starts there
+    set sources [dict create]
+    set worst 0
+    set worst_line ""
+    dict for {name net} $nets {
+      set source [net_source $net $row_ref]
+      dict incr sources [lindex $source 0]
+      if {[lindex $source 0] eq "constant"} {
+        continue
+      }
+      source_loads $net loads load_ports
+      set count [expr {[llength $loads] + [llength $load_ports]}]
+      if {$count > $worst} {
+        set worst $count
+        set worst_line "$name from [lindex $source 0] [lindex $source 1] ([load_kinds $loads $row_ref])"
+      }
+    }
+    set words {}
+    dict for {kind count} $sources {
+      lappend words "$kind $count"
+    }
+    puts $channel "nets into rows [dict size $nets], by source: [join $words {, }]"
+    puts $channel "nets into rows but constants, worst fan-out $worst: $worst_line"
+  }
+  close $channel
+}
+
+# SHELL FAN-OUT
+# Registers of the array outside the rows and the loads behind each. The
+# distribution tree is held to 16 loads: the registers that drive row pins,
+# and those that feed them, back to the depth of STA_SHELL_LEVELS (the
+# broadcast stage). Registers that match STA_SHELL_APART (the setup's
+# arithmetic) and the others of the shell are listed with their fan-outs but
+# not held to the limit.
+proc register_loads {cell pins_var ports_var} {
+  upvar $pins_var pins $ports_var ports
+  set pins {}
+  set ports {}
+  foreach out [get_pins -of_objects $cell -filter "direction==output"] {
+    set net [get_nets -quiet -of_objects $out]
+    if {$net ne ""} {
+      net_loads $net out_pins out_ports
+      lappend pins {*}$out_pins
+      lappend ports {*}$out_ports
     }
   }
+}
+
+if {[info exists ::env(STA_SHELL)]} {
+  set prefix $::env(STA_SHELL)
+  set row_ref [expr {[info exists ::env(STA_ROWS)] ? $::env(STA_ROWS) : "-"}]
+  set apart_patterns [expr {[info exists ::env(STA_SHELL_APART)] ? $::env(STA_SHELL_APART) : {}}]
+  set levels [expr {[info exists ::env(STA_SHELL_LEVELS)] ? $::env(STA_SHELL_LEVELS) : 2}]
+
+  # Fan-out of every register, and those that drive a row pin
+  set fanouts [dict create]
+  set cells [dict create]
+  set tree {}
+  foreach cell [get_cells -quiet $prefix*] {
+    if {![is_register $cell]} {
+      continue
+    }
+    set name [get_full_name $cell]
+    register_loads $cell pins ports
+    dict set fanouts $name [expr {[llength $pins] + [llength $ports]}]
+    dict set cells $name $cell
+    foreach pin $pins {
+      if {[string match $row_ref [get_property [$pin instance] ref_name]]} {
+        lappend tree $name
+        break
+      }
+    }
+  }
+
+  # Registers of the shell behind the data pins of the tree, level by level
+  set in_tree [dict create]
+  foreach name $tree {
+    dict set in_tree $name 1
+  }
+  set level_names $tree
+  for {set level 2} {$level <= $levels && [llength $level_names] > 0} {incr level} {
+    set data_pins {}
+    foreach name $level_names {
+      lappend data_pins {*}[get_pins -of_objects [dict get $cells $name] -filter "lib_pin_name==D"]
+    }
+    set level_names {}
+    foreach start [get_fanin -to $data_pins -startpoints_only -flat] {
+      if {[get_property $start is_port]} {
+        continue
+      }
+      set name [get_full_name [$start instance]]
+      if {[dict exists $fanouts $name] && ![dict exists $in_tree $name]} {
+        dict set in_tree $name $level
+        lappend level_names $name
+      }
+    }
+  }
+
+  set groups [dict create tree {} apart {} other {}]
+  dict for {name count} $fanouts {
+    set group other
+    if {[dict exists $in_tree $name]} {
+      set group tree
+    } else {
+      foreach pattern $apart_patterns {
+        if {[string match $pattern $name]} {
+          set group apart
+          break
+        }
+      }
+    }
+    dict lappend groups $group [list $count $name]
+  }
+
+  set channel [open $outdir/shell_fanout.txt w]
+  set over_tree 0
+  foreach {group title} [list \
+      tree "of the distribution tree ($levels levels back from the rows), limit $fanout_limit" \
+      apart "of the setup's arithmetic, not held to the limit" \
+      other "of the shell's control and output, not held to the limit"] {
+    set entries [lsort -integer -decreasing -index 0 [dict get $groups $group]]
+    set over 0
+    foreach entry $entries {
+      if {[lindex $entry 0] > $fanout_limit} {
+        incr over
+      }
+    }
+    if {$group eq "tree"} {
+      set over_tree $over
+    }
+    set worst [expr {[llength $entries] > 0 ? [lindex $entries 0 0] : 0}]
+    puts $channel "registers $title: [llength $entries], worst fan-out $worst, $over over $fanout_limit"
+    foreach entry [lrange $entries 0 19] {
+      lassign $entry count name
+      register_loads [dict get $cells $name] pins ports
+      puts $channel [format "  %6d %s (%s)" $count $name [load_kinds $pins $row_ref]]
+    }
+  }
+  if {[llength [dict get $groups tree]] == 0} {
+    puts $channel "result fail, no register of $prefix drives a pin of $row_ref"
+  } else {
+    puts $channel "result [expr {$over_tree == 0 ? "pass" : "fail"}]"
+  }
+  close $channel
+}
+
+# JOB PORTS
+# Each job bit leaves the control unit's job register and must enter every
+# unit that reads it at the data pin of one register. Combinational cells of
+# the flat netlist carry no unit name, so a load that is not a register is
+# counted as logic without its unit.
+if {[info exists ::env(STA_JOB_SOURCE)]} {
+  set units [expr {[info exists ::env(STA_JOB_UNITS)] ? $::env(STA_JOB_UNITS) : {}}]
+  set per_unit [dict create]
+  foreach unit $units {
+    dict set per_unit $unit [dict create one 0 more 0]
+  }
+  set source_bits 0
+  set logic {}
+  set doubled {}
+  foreach cell [get_cells -quiet $::env(STA_JOB_SOURCE)*] {
+    if {![is_register $cell]} {
+      continue
+    }
+    incr source_bits
+    set bit [get_full_name $cell]
+    set registers [dict create]
+    foreach out [get_pins -of_objects $cell -filter "direction==output"] {
+      set net [get_nets -quiet -of_objects $out]
+      if {$net eq ""} {
+        continue
+      }
+      net_loads $net loads load_ports
+      foreach pin $loads {
+        if {[is_data_pin $pin]} {
+          set unit [lindex [split [get_full_name [$pin instance]] .] 0]
+          dict lappend registers $unit [get_full_name [$pin instance]]
+        } else {
+          lappend logic "$bit -> [get_full_name $pin] ([get_property [$pin instance] ref_name])"
+        }
+      }
+      foreach port $load_ports {
+        lappend logic "$bit -> port [get_full_name $port]"
+      }
+    }
+    dict for {unit names} $registers {
+      if {![dict exists $per_unit $unit]} {
+        dict set per_unit $unit [dict create one 0 more 0]
+      }
+      if {[llength $names] == 1} {
+        dict set per_unit $unit one [expr {[dict get $per_unit $unit one] + 1}]
+      } else {
+        dict set per_unit $unit more [expr {[dict get $per_unit $unit more] + 1}]
+        lappend doubled "$bit -> [join $names {, }]"
+      }
+    }
+  }
+
+  set channel [open $outdir/job_ports.txt w]
+  puts $channel "source bits $source_bits ($::env(STA_JOB_SOURCE)*)"
+  puts $channel [format "%-16s %10s %14s" unit one_register more_registers]
+  dict for {unit counts} $per_unit {
+    puts $channel [format "%-16s %10d %14d" $unit [dict get $counts one] [dict get $counts more]]
+  }
+  puts $channel "loads other than one register of a unit: [llength $logic] logic, [llength $doubled] bits\
+with two or more registers in one unit"
+  foreach line [lrange [concat $logic $doubled] 0 49] {
+    puts $channel "  $line"
+  }
+  set result [expr {$source_bits > 0 && [llength $logic] == 0 && [llength $doubled] == 0}]
+  puts $channel "result [expr {$result ? "pass" : "fail"}]"
   close $channel
 }
 

@@ -42,10 +42,23 @@ syn_sources = $(abspath rtl/pkg/dgs_pkg.sv \
   $(foreach d,$(filter-out pkg,$(call syn_folders,$(1))),$(wildcard rtl/$(d)/*_pkg.sv)) \
   $(foreach d,$(filter-out pkg,$(call syn_folders,$(1))),$(filter-out %_pkg.sv,$(wildcard rtl/$(d)/*.sv))))
 
+# Reports of the netlist timing, removed before each run so that none is left from an earlier one
+SYN_STA_REPORTS := sta_summary.txt borders.txt rows.txt row_ports.txt shell_fanout.txt job_ports.txt
+
 # $(call syn_sta,NAME,TOP): time the netlist of a run
-syn_sta = if $(call sta_run,$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_SDC),$(SYN_DIR)/$(1)); then \
+syn_sta = rm -f $(addprefix $(SYN_DIR)/$(1)/,$(SYN_STA_REPORTS)); \
+  if $(call sta_run,$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_SDC),$(SYN_DIR)/$(1)); then \
   cat $(SYN_DIR)/$(1)/sta_summary.txt; \
   else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
+
+# $(call syn_check,NAME,FILE,PATTERNS): print a report and fail where it is missing or a pattern is found
+syn_check = test -s $(2) || { echo "synth: no report of the $(1) ($(2))"; exit 1; }; \
+  echo "synth: $(1)"; cat $(2); \
+  if grep -q $(3) $(2); then echo "synth: the check of the $(1) failed"; exit 1; fi
+
+# $(call syn_result,NAME,FILE): the same for a report that ends in a result line
+syn_result = $(call syn_check,$(1),$(2),-e '^result fail'); \
+  grep -q '^result pass' $(2) || { echo "synth: no result in the report of the $(1)"; exit 1; }
 
 # Netlist timing after each run. SYN_STA=0 leaves it out where its memory
 # is not to be had, and make sta-<run> runs it later.
@@ -61,6 +74,7 @@ SYN_TOP_$(1) := $(2)
 SYN_PARAMETERS_$(1) := $(4)
 .PHONY: synth-$(1)
 synth-$(1):
+	@rm -rf $(SYN_DIR)/$(1)
 	@mkdir -p $(SYN_DIR)/$(1)
 	@printf '%s\n' +incdir+$(abspath rtl/common) +incdir+$(abspath rtl/top) \
 	  $$(call syn_sources,$(3)) > $(SYN_DIR)/$(1)/files.f
@@ -92,8 +106,11 @@ $(eval $(call syn_unit,fp32_to_fix,dgs_fp32_to_fix,,,))
 $(eval $(call syn_unit,fix_to_fp32,dgs_fix_to_fp32,,,))
 
 # Blend array
-# Recurrences of the lane: transmittance product and colour sums
+# Recurrences of each lane: transmittance product and colour sums
 SYN_LANE_LOOPS := trans=u_trans.y_q*:u_trans.* accumulate=g_acc*.u_acc.y_q*:g_acc*.u_acc.*
+SYN_ROW_LOOPS := trans=*u_trans.y_q*:*u_trans.* accumulate=*g_acc*.u_acc.y_q*:*g_acc*.u_acc.*
+$(eval $(call syn_unit,raster_row,dgs_raster_row,raster,,,$(SYN_ROW_LOOPS)))
+$(eval $(call syn_unit,raster_row64,dgs_raster_row,raster,Lanes=64,,$(SYN_ROW_LOOPS)))
 $(eval $(call syn_unit,raster_lane,dgs_raster_lane,raster,,,$(SYN_LANE_LOOPS)))
 $(eval $(call syn_unit,raster_lane64,dgs_raster_lane,raster,Lanes=64,,$(SYN_LANE_LOOPS)))
 $(eval $(call syn_unit,raster_setup,dgs_raster_setup,raster,,))
@@ -103,9 +120,19 @@ $(eval $(call syn_unit,raster64,dgs_raster,raster,Lanes=64,))
 # RAM wrappers. It has not been lowered again.
 synth-raster64 synth-raster64_shell synth-raster_shell synth-top synth-top_shell: SYN_MEMORY_MAX_BITS := 262144
 
-# The array around black-box lanes, for the broadcast of coefficients and controls
-$(eval $(call syn_unit,raster64_shell,dgs_raster,raster,Lanes=64,dgs_raster_lane))
-$(eval $(call syn_unit,raster_shell,dgs_raster,raster,,dgs_raster_lane))
+# The array around black-box rows, for the distribution tree and the drain
+$(eval $(call syn_unit,raster64_shell,dgs_raster,raster,Lanes=64,dgs_raster_row))
+$(eval $(call syn_unit,raster_shell,dgs_raster,raster,,dgs_raster_row))
+
+# Registers that equal others stay where the array or the block is built.
+# The copies of the distribution tree and the job registers at the unit ports
+# are equal on purpose, and synthesis would otherwise join each set into one
+# register that drives all their loads.
+SYN_KEEP_RUNS := raster_row raster_row64 raster64 raster64_shell raster_shell top top_shell top_gl_shell
+$(foreach run,$(SYN_KEEP_RUNS),synth-$(run)): SYN_KEEP_REGISTERS := 1
+
+# The row's own checks: every input into one register, every output from one
+synth-raster_row sta-raster_row synth-raster_row64 sta-raster_row64: export STA_ROW_PORTS := 1
 
 # Other units
 $(eval $(call syn_unit,sorter_node,dgs_sorter_merge_node,sorter,,))
@@ -128,82 +155,88 @@ $(eval $(call syn_unit,tile_writer,dgs_tile_writer,writer raster,,))
 SYN_ALL_FOLDERS := ctrl mem front binner sorter splat raster writer top
 $(eval $(call syn_unit,top,dgs_top,$(SYN_ALL_FOLDERS),,))
 
-# Whole block with the lanes as cells of a timing model of synth-raster_lane
-$(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,dgs_raster_lane))
+# Whole block with the rows as cells of a timing model of synth-raster_row
+$(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,dgs_raster_row))
 
-# LANE MODEL
-# The model is written from the lane netlist, timed with ideal clocks and no
-# wires, and holds the arcs and checks of the lane's ports at both corners.
+# ROW MODEL
+# The model is written from the row netlist, timed with ideal clocks and no
+# wires, and holds the arcs and checks of the row's ports at both corners.
 # The library cell takes the place of the black box, so the block is timed
-# across the lane boundary. The cell ignores the Lanes parameter, which is why
+# across the row boundary. The cell ignores the Lanes parameter, which is why
 # the model serves the default build of 256 lanes only.
-SYN_LANE_MODEL := $(SYN_DIR)/raster_lane/model
-.PHONY: synth-raster_lane_model
-synth-raster_lane_model:
-	@test -s $(SYN_DIR)/raster_lane/netlist.v || \
-	  { echo "synth-raster_lane_model: no lane netlist, run make synth-raster_lane"; exit 1; }
-	@if $(call model_run,dgs_raster_lane,$(SYN_DIR)/raster_lane/netlist.v,$(SYN_SDC),$(SYN_LANE_MODEL)); then \
-	  echo "synth-raster_lane_model: $(SYN_LANE_MODEL)_slow.lib, $(SYN_LANE_MODEL)_fast.lib"; \
+SYN_ROW_MODEL := $(SYN_DIR)/raster_row/model
+.PHONY: synth-raster_row_model
+synth-raster_row_model:
+	@test -s $(SYN_DIR)/raster_row/netlist.v || \
+	  { echo "synth-raster_row_model: no row netlist, run make synth-raster_row"; exit 1; }
+	@if $(call model_run,dgs_raster_row,$(SYN_DIR)/raster_row/netlist.v,$(SYN_SDC),$(SYN_ROW_MODEL)); then \
+	  echo "synth-raster_row_model: $(SYN_ROW_MODEL)_slow.lib, $(SYN_ROW_MODEL)_fast.lib"; \
 	else \
-	  echo "synth-raster_lane_model: failed, see $(SYN_LANE_MODEL).log"; exit 1; \
+	  echo "synth-raster_row_model: failed, see $(SYN_ROW_MODEL).log"; exit 1; \
 	fi
 
-synth-top_shell sta-top_shell: SYN_SLOW_LIBS += $(SYN_LANE_MODEL)_slow.lib
-synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_LANE_MODEL)_fast.lib
+synth-top_shell sta-top_shell: SYN_SLOW_LIBS += $(SYN_ROW_MODEL)_slow.lib
+synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_ROW_MODEL)_fast.lib
 
-# Netlist timing of the block also times the paths behind the registered unit ports
+# CHECKS OF THE BLOCK
+# Netlist timing of the block also times the paths behind the registered unit
+# ports and across the row boundary, counts the loads of the array's
+# registers and follows each job bit from the control unit into the units.
 SYN_BORDERS := $(SYN_DIR)/top_shell/borders.txt
+SYN_JOB_UNITS := u_mem_port u_fetch u_project u_sh u_binner u_sorter u_splat_fetch u_raster u_tile_writer
 synth-top_shell sta-top_shell: export STA_BORDERS := $(abspath $(SYN_BORDERS))
-synth-top_shell sta-top_shell: export STA_LANES := u_raster.g_lane*.u_lane
+synth-top_shell sta-top_shell: export STA_ROWS := dgs_raster_row*
+synth-top_shell sta-top_shell: export STA_SHELL := u_raster.
+synth-top_shell sta-top_shell: export STA_SHELL_APART := u_raster.u_setup.*
+synth-top_shell sta-top_shell: export STA_JOB_SOURCE := u_ctrl.u_seq.job_q
+synth-top_shell sta-top_shell: export STA_JOB_UNITS := $(SYN_JOB_UNITS)
 
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
 # degree 3, because the smoke scene is lit at degree 3 and a build without SH refuses it.
 SYN_GL_PARAMETERS := Lanes=64 SortEntries=1024 ShDegreeMax=3
 synth-top_gl_shell: SYN_MEMORY_MAX_BITS := 262144
-$(eval $(call syn_unit,top_gl_shell,dgs_top,$(SYN_ALL_FOLDERS),$(SYN_GL_PARAMETERS),dgs_raster_lane))
+$(eval $(call syn_unit,top_gl_shell,dgs_top,$(SYN_ALL_FOLDERS),$(SYN_GL_PARAMETERS),dgs_raster_row))
 
-# The lane netlist of synth-raster_lane64 joins the shell under the name that synthesis
+# The row netlist of synth-raster_row64 joins the shell under the name that synthesis
 # gave the black box, and the block is renamed so that a wrapper of dgs_top's shape holds it
 SYN_GL_NETLIST := $(SYN_DIR)/top_gl/netlist.v
 .PHONY: synth-top_gl synth-top_gl-join
-synth-top_gl: synth-top_gl_shell synth-raster_lane64
+synth-top_gl: synth-top_gl_shell synth-raster_row64
 	@$(MAKE) --no-print-directory synth-top_gl-join
 
 synth-top_gl-join:
 	@mkdir -p $(SYN_DIR)/top_gl
-	@shell=$(SYN_DIR)/top_gl_shell/netlist.v; lane=$(SYN_DIR)/raster_lane64/netlist.v; \
-	box=$$(grep -o -m1 'dgs_raster_lane__[0-9a-f]*' $$shell); \
-	if [ -z "$$box" ]; then echo "synth-top_gl: no black-box lane in $$shell"; exit 1; fi; \
+	@shell=$(SYN_DIR)/top_gl_shell/netlist.v; row=$(SYN_DIR)/raster_row64/netlist.v; \
+	box=$$(grep -o -m1 'dgs_raster_row__[0-9a-f]*' $$shell); \
+	if [ -z "$$box" ]; then echo "synth-top_gl: no black-box row in $$shell"; exit 1; fi; \
 	sed 's/^module dgs_top(/module dgs_top_gl(/' $$shell > $(SYN_GL_NETLIST).part && \
-	sed "s/^module dgs_raster_lane(/module $$box(/" $$lane >> $(SYN_GL_NETLIST).part && \
+	sed "s/^module dgs_raster_row(/module $$box(/" $$row >> $(SYN_GL_NETLIST).part && \
 	if [ $$(grep -c -e '^module dgs_top_gl(' -e "^module $$box(" $(SYN_GL_NETLIST).part) -ne 2 ]; then \
-	  echo "synth-top_gl: the block or the lane module was not found"; exit 1; fi; \
+	  echo "synth-top_gl: the block or the row module was not found"; exit 1; fi; \
 	mv $(SYN_GL_NETLIST).part $(SYN_GL_NETLIST); \
-	echo "synth-top_gl: $(SYN_GL_NETLIST), the shell with the lane as $$box"
+	echo "synth-top_gl: $(SYN_GL_NETLIST), the shell with the row as $$box"
 
 # Every unit run, without the whole block and the full 64-lane array
 .PHONY: synth-units synth
 synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-raster64,$(SYN_UNITS))
 
-# The default build at 256 lanes in one figure: the lane alone and the block
-# around the lane model, which holds every path across the lane boundary
+# The default build at 256 lanes in one figure: the row alone and the block
+# around the row model, which holds every path across the row boundary, then
+# the checks of the row ports, the array's fan-out and the job ports
 synth:
-	@$(MAKE) --no-print-directory synth-raster_lane
-	@$(MAKE) --no-print-directory synth-raster_lane_model
+	@$(MAKE) --no-print-directory synth-raster_row
+	@$(MAKE) --no-print-directory synth-raster_row_model
 	@$(MAKE) --no-print-directory synth-top_shell
-	@block=$$($(call syn_slack,$(SYN_DIR)/top_shell)); lane=$$($(call syn_slack,$(SYN_DIR)/raster_lane)); \
-	if [ -z "$$block" ] || [ -z "$$lane" ]; then echo "synth: no setup estimate in a summary"; exit 1; fi; \
-	worst=$$(printf '%s\n%s\n' "$$block" "$$lane" | sort -g | head -n 1); \
+	@block=$$($(call syn_slack,$(SYN_DIR)/top_shell)); row=$$($(call syn_slack,$(SYN_DIR)/raster_row)); \
+	if [ -z "$$block" ] || [ -z "$$row" ]; then echo "synth: no setup estimate in a summary"; exit 1; fi; \
+	worst=$$(printf '%s\n%s\n' "$$block" "$$row" | sort -g | head -n 1); \
 	echo "synth: default build, 256 lanes, worst setup slack $$worst ps by the layout estimate" \
-	  "(block with lane models $$block ps, lane alone $$lane ps)"
-	@test -s $(SYN_BORDERS) || { echo "synth: no timing of the registered unit ports"; exit 1; }
-	@cat $(SYN_BORDERS)
-	@if grep -q -e 'no register fits' -e 'no path into' $(SYN_BORDERS); then \
-	  echo "synth: a registered unit port was not timed"; exit 1; fi
-	@test -s $(SYN_DIR)/top_shell/lanes.txt || { echo "synth: no timing of the lane boundary"; exit 1; }
-	@cat $(SYN_DIR)/top_shell/lanes.txt
-	@if grep -q -e 'no cell fits' -e ' none$$' $(SYN_DIR)/top_shell/lanes.txt; then \
-	  echo "synth: a path of the lane boundary was not timed"; exit 1; fi
+	  "(block with row models $$block ps, row alone $$row ps)"
+	@$(call syn_check,borders,$(SYN_BORDERS),-e 'no register fits' -e 'no path into')
+	@$(call syn_check,row boundary,$(SYN_DIR)/top_shell/rows.txt,-e 'no cell of' -e ' none$$')
+	@$(call syn_result,row ports,$(SYN_DIR)/raster_row/row_ports.txt)
+	@$(call syn_result,array fan-out,$(SYN_DIR)/top_shell/shell_fanout.txt)
+	@$(call syn_result,job ports,$(SYN_DIR)/top_shell/job_ports.txt)
 
 include syn/pnr.mk
