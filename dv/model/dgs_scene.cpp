@@ -129,7 +129,7 @@ Camera eye(const Rig& rig, int view, double fx, double fy, double cx, double cy)
 // buffers start just before a 4 KB boundary so that their bursts meet a page end.
 class Layout {
  public:
-  explicit Layout(Rng& rng) : rng_(rng) {}
+  Layout(Rng& rng, uint64_t start) : rng_(rng), cursor_(start) {}
   uint64_t place(uint64_t size, uint64_t align, bool near_page_end) {
     cursor_ += 64 * rng_.below(33);
     uint64_t base;
@@ -147,7 +147,7 @@ class Layout {
 
  private:
   Rng& rng_;
-  uint64_t cursor_ = 0x10000;
+  uint64_t cursor_;
 };
 
 class Builder {
@@ -179,6 +179,7 @@ class Builder {
   uint32_t spill_guard = 0;           // bytes kept free past the spill area
   uint32_t plane_pad[3] = {0, 0, 0};  // extra bytes per row, color, depth, transmittance
   double focal = 64;
+  uint64_t memory_start = 0x10000;  // lowest address of the scene's buffers
   Rig rig;
   std::vector<GenGaussian> gaussians;
   std::vector<Patch> patches;
@@ -261,7 +262,7 @@ class Builder {
   Scene finish() {
     uint32_t count = uint32_t(gaussians.size());
     uint32_t tiles_x = (width + 15) / 16;
-    Layout layout(rng_);
+    Layout layout(rng_, memory_start);
 
     // PLACEMENT
     uint64_t scene_base = layout.place(128ull * count, 64, true);
@@ -854,9 +855,11 @@ Scene case_back_to_back(uint32_t seed, uint32_t variant) {
   return b.finish();
 }
 
-Scene case_throughput(uint32_t seed, uint32_t) {
+// Variant 1 also writes the depth and transmittance planes.
+Scene case_throughput(uint32_t seed, uint32_t variant) {
   Builder b("throughput", seed);
   b.width = b.height = 256;
+  b.depth_en = b.trans_en = variant == 1;
   b.focal = 256;
   b.keybuf_size = 4u << 20;
   b.spill_size = 64 * 1024;
@@ -1033,7 +1036,7 @@ Scene case_formats(uint32_t seed, uint32_t variant) {
 // fillers inside the tile put it first in the list, in the middle or last. The fillers
 // reach no farther than 5 pixels from the tile center, and the opaque splats reach 32
 // pixels, so no test tile sees another one's opaque splat. Variants 1, 2 and 3 keep only
-// the first, middle or last opaque splat. Variant 4 keeps the first, with 60 fillers behind
+// the first, middle or last opaque splat. Variant 4 keeps the first, with 100 fillers behind
 // it, more than a terminated tile may evaluate late.
 Scene case_termination_points(uint32_t seed, uint32_t variant) {
   Builder b("termination_points", seed);
@@ -1052,7 +1055,7 @@ Scene case_termination_points(uint32_t seed, uint32_t variant) {
     b.gaussians.push_back(g);
   };
   opaque(0, 1.5);
-  b.add_tile_splats(0, 0, variant == 4 ? 60 : 12, 2, 9, 0.05, 0.1);
+  b.add_tile_splats(0, 0, variant == 4 ? 100 : 12, 2, 9, 0.05, 0.1);
   b.add_tile_splats(4, 0, 3, 2, 4, 0.05, 0.1);
   opaque(4, 5);
   b.add_tile_splats(4, 0, 12, 6, 9, 0.05, 0.1);
@@ -1074,6 +1077,88 @@ Scene case_abort_phases(uint32_t seed, uint32_t) {
   b.background[3] = 1.0;
   b.rig.rot = rotation_yx(-2.0, 1.0);
   b.add_random(160, 2, 10, 2, 12, 0.3, 1.0, 6);
+  return b.finish();
+}
+
+// JOB AFTER A TERMINATED LAST TILE
+// One view at T_TERM = 0.5, where an opaque splat centered on a tile covers it with alpha of at
+// least 0.6 and so completes every pixel. Variant 0 is one tile whose opaque splat is the last
+// of its list, variant 1 one tile whose opaque splat comes first with 30 fillers behind it, and
+// variant 2 a stereo view of 3 x 3 tiles that all terminate with fillers behind. Variant 8 is
+// the job that follows: faint splats that terminate no tile, 40 of them in tile (0, 0), with
+// its buffers above those of the other variants so that both jobs can be queued.
+Scene case_term_last(uint32_t seed, uint32_t variant) {
+  Builder b("term_last", seed);
+  b.views = variant == 2 || variant == 8 ? 2 : 1;
+  b.width = b.height = variant < 2 ? 16 : 48;
+  b.rig.baseline = 0;
+  b.tag = 0x900 + variant;
+  b.background[1] = 0.3;
+  b.background[3] = 1.0;
+  if (variant == 8) {
+    b.memory_start = 0x1000000;
+    b.add_tile_splats(0, 0, 40, 2, 9, 0.02, 0.05);
+    b.add_random(60, 2, 10, 2, 10, 0.05, 0.3);
+    b.shuffle();
+    return b.finish();
+  }
+  b.t_term = 0.5;
+  auto opaque = [&](uint32_t tx, uint32_t ty, double z) {
+    GenGaussian g = b.place(16.0 * tx + 8, 16.0 * ty + 8, z, 32, 1);
+    g.opacity = 1.0;
+    b.random_sh(g, 0.4, 0.1);
+    b.gaussians.push_back(g);
+  };
+  if (variant == 0) {
+    b.add_tile_splats(0, 0, 12, 2, 4, 0.05, 0.1);
+    opaque(0, 0, 6);
+  } else {
+    uint32_t tiles = variant == 1 ? 1 : 3;
+    for (uint32_t ty = 0; ty < tiles; ++ty) {
+      for (uint32_t tx = 0; tx < tiles; ++tx) {
+        opaque(tx, ty, b.rng().uniform(1.2, 1.6));
+        b.add_tile_splats(tx, ty, 30, 2, 9, 0.05, 0.1);
+      }
+    }
+  }
+  b.shuffle();
+  return b.finish();
+}
+
+// LANE WORDS NEAR THEIR WIDTH
+// K_SIGMA = 3.32 puts the support level just below 2^(K+9) for every splat whose scale K is set
+// by the support level, which is every splat of more than about 15 pixels sigma. Such splats
+// cross tiles at their support edge, where the polynomial reaches the support level at the
+// pixel nearest the mean and more at the tile origin, the farther corner when the mean lies
+// below and to the right. Variant 0 places round and elongated splats of 15 to 60 pixels
+// sigma over the viewport widened by 80 pixels, with means at the lower right of tiles, and a
+// few of 100 to 200 pixels sigma centered up to 250 pixels outside the viewport. All three
+// planes are written.
+Scene case_lane_words(uint32_t seed, uint32_t) {
+  Builder b("lane_words", seed);
+  b.width = b.height = 64;
+  b.views = 1;
+  b.rig.baseline = 0;
+  b.k_sigma = 3.32;
+  b.depth_en = true;
+  b.trans_en = true;
+  b.background[2] = 0.2;
+  b.background[3] = 1.0;
+  auto add = [&](double u, double v, double sigma, double aspect, double opacity) {
+    GenGaussian g = b.place(u, v, b.rng().uniform(2, 9), 3 * sigma, aspect);
+    g.opacity = opacity;
+    b.random_sh(g, 0.4, 0.1);
+    b.gaussians.push_back(g);
+  };
+  for (int n = 0; n < 48; ++n) {
+    double u = 16.0 * b.rng().below(10) - 80 + b.rng().uniform(15, 16);
+    double v = 16.0 * b.rng().below(10) - 80 + b.rng().uniform(15, 16);
+    add(u, v, b.rng().uniform(15, 60), n % 3 == 0 ? b.rng().uniform(1.5, 3) : 1,
+        b.rng().uniform(0.05, 0.25));
+  }
+  const double outside[4][2] = {{-250, 20}, {310, 40}, {30, -220}, {50, 290}};
+  for (const auto& spot : outside) add(spot[0], spot[1], b.rng().uniform(100, 200), 1, 0.3);
+  b.shuffle();
   return b.finish();
 }
 
@@ -1110,6 +1195,8 @@ const CaseEntry kCases[] = {
     {"formats", case_formats},
     {"termination_points", case_termination_points},
     {"abort_phases", case_abort_phases},
+    {"term_last", case_term_last},
+    {"lane_words", case_lane_words},
 };
 
 }  // namespace

@@ -270,6 +270,14 @@ package dgs_tb_pkg;
     output longint terminated
   );
   import "DPI-C" function int tb_job_check_output(input int id);
+  import "DPI-C" function int tb_job_check_tiles(input int id);
+  import "DPI-C" function int tb_job_tile_list(
+    input int id,
+    input int view,
+    input int tile,
+    output longint length,
+    output longint taken
+  );
   import "DPI-C" function real tb_job_within(
     input int id,
     input int kind

@@ -183,15 +183,21 @@ struct Tally {
   int printed = 0;
 };
 
+// Pixels x0 to x1 - 1 of rows y0 to y1 - 1
+struct Window {
+  uint32_t x0, y0, x1, y1;
+};
+
 // Compares one plane with the model, tolerance in LSB for RGBA8, in binary16 ulps for FP16
 // and in whole plane tolerances for depth and transmittance
-void compare_plane(const Job& job, const Plane& plane, Tally& tally, int tolerance, int hard) {
+void compare_plane(const Job& job, const Plane& plane, Tally& tally, int tolerance, int hard,
+                   Window window = Window{0, 0, ~0u, ~0u}) {
   const dgs::ViewResult& expect = job.model.view[plane.view];
   const bool color = std::strcmp(plane.name, "color") == 0;
   const bool fp16 = color && plane.bytes_per_pixel == 8;
   const uint32_t channels = color ? 4 : 1;
-  for (uint32_t y = 0; y < plane.height; ++y) {
-    for (uint32_t x = 0; x < plane.width; ++x) {
+  for (uint32_t y = window.y0; y < std::min(plane.height, window.y1); ++y) {
+    for (uint32_t x = window.x0; x < std::min(plane.width, window.x1); ++x) {
       const uint64_t pixel = plane.base + uint64_t(y) * plane.stride + uint64_t(x) * plane.bytes_per_pixel;
       for (uint32_t c = 0; c < channels; ++c) {
         const size_t index = size_t(y) * plane.width + x;
@@ -245,6 +251,17 @@ void compare_plane(const Job& job, const Plane& plane, Tally& tally, int toleran
 Job* find_job(int id) {
   if (id < 0 || size_t(id) >= jobs.size()) return nullptr;
   return &jobs[size_t(id)];
+}
+
+// Tolerance and hard limit of a plane kind: 0 color, 1 depth, 2 transmittance
+int kind_of(const Plane& plane) {
+  return std::strcmp(plane.name, "color") == 0 ? 0 : std::strcmp(plane.name, "depth") == 0 ? 1 : 2;
+}
+
+void plane_limits(const Job& job, int kind, int* tolerance, int* hard) {
+  const bool rgba8 = kind == 0 && !job.params.out_fp16;
+  *tolerance = rgba8 ? 1 : kind == 0 ? 2 : 1;
+  *hard = rgba8 ? 4 : kind == 2 ? 1 << 19 : 1 << 20;
 }
 
 }  // namespace
@@ -595,6 +612,59 @@ int tb_job_check_output(int id) {
   }
   std::fflush(stdout);
   return failures;
+}
+
+// Each tile of each plane against the targets on its own channels; returns the tiles that
+// miss them
+int tb_job_check_tiles(int id) {
+  Job* job = find_job(id);
+  if (!job) return 1;
+  uint32_t checked = 0;
+  uint32_t failed = 0;
+  for (const Plane& plane : job->planes) {
+    const int kind = kind_of(plane);
+    int tolerance;
+    int hard;
+    plane_limits(*job, kind, &tolerance, &hard);
+    for (uint32_t ty = 0; ty < (plane.height + 15) / 16; ++ty) {
+      for (uint32_t tx = 0; tx < (plane.width + 15) / 16; ++tx) {
+        Tally tally;
+        tally.printed = 8;
+        compare_plane(*job, plane, tally, tolerance, hard,
+                      Window{16 * tx, 16 * ty, 16 * tx + 16, 16 * ty + 16});
+        ++checked;
+        const bool pass = tally.within * 1000 >= tally.samples * 999 && tally.beyond_hard == 0;
+        if (!pass) {
+          if (failed < 16) {
+            std::printf("TILE job %u view %u %s tile (%u,%u): %llu of %llu channels within %d, "
+                        "max %d\n",
+                        job->id, plane.view, plane.name, tx, ty,
+                        (unsigned long long)tally.within, (unsigned long long)tally.samples,
+                        tolerance, tally.max_diff);
+          }
+          ++failed;
+        }
+      }
+    }
+  }
+  std::printf("TILES job %u: %u of %u plane tiles meet the targets\n", job->id, checked - failed,
+              checked);
+  std::fflush(stdout);
+  return int(failed);
+}
+
+// List length and splats taken up to termination of one tile in the model, tile = ty*TX + tx
+int tb_job_tile_list(int id, int view, int tile, int64_t* length, int64_t* taken) {
+  Job* job = find_job(id);
+  *length = *taken = 0;
+  if (!job || view < 0 || view > 1) return -1;
+  const dgs::ModelResult& m = job->model;
+  if (tile < 0 || size_t(tile) >= m.list_len[view].size() ||
+      size_t(tile) >= m.list_taken[view].size())
+    return -1;
+  *length = int64_t(m.list_len[view][size_t(tile)]);
+  *taken = int64_t(m.list_taken[view][size_t(tile)]);
+  return 0;
 }
 
 double tb_job_within(int id, int kind) {

@@ -333,6 +333,46 @@ module tb_cover;
   cp_abort_flush :
   cover property (@(posedge clk) abort && seq_state == 3'd4);
 
+  // BLEND ARRAY TREE
+  // Taken from the raster's ports and the testbench's row count of the tile at its output
+  logic raster_start, raster_flush, raster_term, raster_half;
+  tile_seq_t raster_term_seq, last_seq;
+  logic last_seen, last_terminated;
+
+  assign raster_start = tb_top.u_dut.u_raster.job_start_i;
+  assign raster_flush = tb_top.u_dut.u_raster.job_flush_i;
+  assign raster_term = tb_top.u_dut.u_raster.term_valid_o;
+  assign raster_term_seq = tb_top.u_dut.u_raster.term_seq_o;
+  assign raster_half = tb_top.drain_rows > 0 && tb_top.drain_rows < 16;
+
+  // whether the last tile of the job before terminated
+  always_ff @(posedge clk) begin
+    if (raster_start) begin
+      last_seen <= 1'b0;
+      last_terminated <= 1'b0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (tb_top.u_dut.u_raster.splat_valid_i[s] && tb_top.u_dut.u_raster.splat_ready_o[s] &&
+            tb_top.u_dut.u_raster.splat_tok_i[s].tile.last) begin
+          last_seen <= 1'b1;
+          last_seq  <= tb_top.u_dut.u_raster.splat_tok_i[s].tile.seq;
+        end
+      end
+      if (raster_term && last_seen && raster_term_seq == last_seq) last_terminated <= 1'b1;
+    end
+  end
+
+  cp_flush_half_drained :
+  cover property (@(posedge clk) raster_flush && raster_half);
+  cp_abort_half_drained :
+  cover property (@(posedge clk) abort && raster_half);
+  cp_mem_err_half_drained :
+  cover property (@(posedge clk) mem_err && raster_half);
+  cp_start_after_terminated_last :
+  cover property (@(posedge clk) raster_start && last_terminated);
+  cp_dilation_bound :
+  cover property (@(posedge clk) job_start && job.dilation == 32'h3A80_0000);
+
 endmodule
 
 bind tb_top tb_cover u_tb_cover ();

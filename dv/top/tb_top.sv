@@ -774,6 +774,7 @@ module tb_top;
   `include "tb_top_long.svh"
   `include "tb_top_checks.svh"
   `include "tb_top_phases.svh"
+  `include "tb_top_array.svh"
 
   // MAIN
   initial begin : main
@@ -818,6 +819,9 @@ module tb_top;
       "abort_start": test_abort_start(scene_seed);
       "abort_load": test_abort_load(scene_seed);
       "axil_directions": test_axil_directions(scene_seed);
+      "abort_drain": test_drain_stop(scene_seed, 1'b0);
+      "error_drain": test_drain_stop(scene_seed, 1'b1);
+      "term_next": test_term_next(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

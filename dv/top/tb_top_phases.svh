@@ -265,12 +265,17 @@ endtask
 // TERMINATION AT THE FIRST, MIDDLE AND LAST SPLAT
 // The model must agree with the scene's intent: three tiles terminate, dropping twelve,
 // twelve and no fillers. Variants 1 to 3 keep one of the three tiles each, and variant 4 the
-// first with sixty fillers behind its opaque splat. The pairs that the design evaluates past
-// the model's are those of dropped splats (keys above the model's least count are evaluated
-// too, so they are taken off), and each terminated tile may evaluate at most TermLateSplats
-// of its dropped splats.
-localparam int TermLateSplats = 1 + 40 * Lanes / 256;
-localparam int TermDropped[5] = '{24, 12, 12, 0, 60};
+// first with a hundred fillers behind its opaque splat, more than any build's window. The
+// pairs that the design evaluates past the model's are those of dropped splats (keys above
+// the model's least count are evaluated too, so they are taken off), and each terminated tile
+// may evaluate at most TermLateSplats of its dropped splats, the termination window of the
+// interface for the build's lane count.
+localparam int TermWindow256 = 41;
+localparam int TermWindow128 = 21;
+localparam int TermWindow64 = 11;
+localparam int TermLateSplats = Lanes == 64 ? TermWindow64 :
+    Lanes == 128 ? TermWindow128 : TermWindow256;
+localparam int TermDropped[5] = '{24, 12, 12, 0, 100};
 
 task automatic test_termination_points(input int seed);
   longint pairs;
@@ -284,6 +289,14 @@ task automatic test_termination_points(input int seed);
   longint dropped;
   longint late;
   longint allowed;
+  if (!(Lanes inside {64, 128, 256}))
+    fail($sformatf("no termination window is given for %0d lanes", Lanes));
+  if (TermDropped[4] <= TermLateSplats)
+    fail($sformatf(
+         "variant 4 drops %0d splats, not more than the window of %0d",
+         TermDropped[4],
+         TermLateSplats
+         ));
   reg_write(RegIrqEnable, IrqJobDone);
   for (int variant = 0; variant < 5; variant++) begin
     int id;
@@ -295,9 +308,9 @@ task automatic test_termination_points(input int seed);
     late = perf[PerfPairs] - pairs - (perf[PerfKeys] - keys_min);
     allowed = terminated * TermLateSplats < dropped ? terminated * TermLateSplats : dropped;
     $display(
-        "TERMINATION variant %0d: model %0d tiles terminated, %0d of %0d pairs evaluated; PERF_TERMINATED %0d, PERF_PAIRS %0d, PERF_KEYS %0d; %0d dropped pairs evaluated, at most %0d allowed",
+        "TERMINATION variant %0d: model %0d tiles terminated, %0d of %0d pairs evaluated; PERF_TERMINATED %0d, PERF_PAIRS %0d, PERF_KEYS %0d; %0d dropped pairs evaluated, at most %0d allowed by a window of %0d",
         variant, terminated, pairs, keys_min, perf[PerfTerminated], perf[PerfPairs],
-        perf[PerfKeys], late, allowed);
+        perf[PerfKeys], late, allowed, TermLateSplats);
     if (variant == 0 && (terminated != 3 || dropped != TermDropped[0]))
       fail("the scene does not terminate its three tiles at the first, middle and last splat");
     if (variant > 0 && (terminated != 1 || dropped != TermDropped[variant]))

@@ -394,8 +394,6 @@ endtask
 // MEASURED SCENE
 task automatic test_throughput(input int seed);
   int id;
-  real accept_rate;
-  longint budget;
   longint gather_bytes;
   reg_write(RegIrqEnable, IrqJobDone);
   load_scene("throughput", seed, 0);
@@ -414,11 +412,7 @@ task automatic test_throughput(input int seed);
            ) >= 99.9 ? "pass" : "miss");
   $display("METRIC rgba8_max_lsb %0d 4 %s", tb_job_max_diff(id, 0), tb_job_max_diff(id, 0
            ) <= 4 ? "pass" : "miss");
-  accept_rate = real'(perf[PerfAccept]) / real'(perf[PerfWork]);
-  $display("METRIC accept_rate %.4f 0.90 %s", accept_rate, accept_rate >= 0.90 ? "pass" : "miss");
-  budget = (12 * (perf[PerfPairs] + perf[PerfProjected])) / 10;
-  $display("METRIC job_cycles %0d %0d %s", perf[PerfCycles], budget,
-           perf[PerfCycles] <= budget ? "pass" : "miss");
+  print_rate_metrics("");
   gather_bytes = 32 * perf[PerfGather];
   $display("METRIC gather_bytes_keys %0d %0d %s", gather_bytes, 16 * perf[PerfKeys],
            gather_bytes <= 16 * perf[PerfKeys] ? "pass" : "miss");
@@ -426,4 +420,27 @@ task automatic test_throughput(input int seed);
            gather_bytes <= 16 * perf[PerfPairs] ? "pass" : "miss");
   $display("METRIC pass1_cycles %0d %0d %s", perf[PerfPass1], perf[PerfProjected],
            perf[PerfPass1] <= perf[PerfProjected] ? "pass" : "miss");
+
+  // The same scene with the depth and transmittance planes also written, for the report only
+  if (!$test$plusargs("ALL_PLANES")) return;
+  load_scene("throughput", seed, 1);
+  run_one(-1, 1, id);
+  read_perf();
+  if (perf[PerfWork] == 0 || perf[PerfCycles] == 0) begin
+    fail("performance counters read zero with all planes written");
+    $display("METRIC accept_rate_all_planes nan 0.90 miss");
+    $display("METRIC job_cycles_all_planes nan nan miss");
+    return;
+  end
+  print_rate_metrics("_all_planes");
+endtask
+
+// Accept rate and job cycles of the last job read, against the targets
+task automatic print_rate_metrics(input string suffix);
+  real accept_rate = real'(perf[PerfAccept]) / real'(perf[PerfWork]);
+  longint budget = (12 * (perf[PerfPairs] + perf[PerfProjected])) / 10;
+  $display("METRIC accept_rate%s %.4f 0.90 %s", suffix, accept_rate,
+           accept_rate >= 0.90 ? "pass" : "miss");
+  $display("METRIC job_cycles%s %0d %0d %s", suffix, perf[PerfCycles], budget,
+           perf[PerfCycles] <= budget ? "pass" : "miss");
 endtask

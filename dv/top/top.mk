@@ -230,9 +230,11 @@ test-top-one-tile-all: $(TOP_SO)
 	$(call top_sim,63,+TEST=scene +SCENE=one_tile_all +PROGRESS=200000 $(SORT1024))
 
 # MEASURED SCENE, the targets of the requirements
+# A second job writes the depth and transmittance planes as well and reports the accept rate
+# and job cycles beside those of the measured configuration.
 TOP_TESTS += test-top-throughput
 test-top-throughput: $(TOP_SO)
-	$(call top_sim,1,+TEST=throughput)
+	$(call top_sim,1,+TEST=throughput +ALL_PLANES)
 
 # The measured scene on two more seeds, outside the test run
 .PHONY: test-top-throughput-seed2 test-top-throughput-seed3
@@ -375,13 +377,46 @@ test-top-axil-directions: $(TOP_SO)
 	$(call top_sim,85,+TEST=axil_directions)
 
 # TERMINATION WINDOW OF THE 64-LANE BUILD
-# Its window of 11 splats is shorter than the 12 splats that the first and middle tiles of the
-# scene drop.
+# The window is a constant per lane count in the test. Variant 4 of the scene drops more
+# splats than any build's window, and the first and middle tiles drop 12 each.
 TOP_TESTS += test-top-term-points-lanes64
 .PHONY: test-top-term-points-lanes64
 
 test-top-term-points-lanes64: $(TOP_SO)
 	$(call top_sim,86,+TEST=termination_points +define+DGS_LANES=64)
+
+# BLEND ARRAY TREE
+# Stops while a tile is half drained, a job after a terminated last tile, and output at the
+# dilation bound and with lane words near their width, bit for bit across lane counts
+TOP_TESTS += test-top-abort-drain test-top-error-drain test-top-term-next test-top-term-next-lanes64
+TOP_TESTS += test-top-lanes-extremes
+.PHONY: test-top-abort-drain test-top-error-drain test-top-term-next test-top-term-next-lanes64
+.PHONY: test-top-lanes-extremes
+
+test-top-abort-drain: $(TOP_SO)
+	$(call top_sim,87,+TEST=abort_drain)
+
+test-top-error-drain: $(TOP_SO)
+	$(call top_sim,88,+TEST=error_drain)
+
+test-top-term-next: $(TOP_SO)
+	$(call top_sim,89,+TEST=term_next)
+
+test-top-term-next-lanes64: $(TOP_SO)
+	$(call top_sim,90,+TEST=term_next +define+DGS_LANES=64)
+
+# $(call top_lanes_dump,SEED,PLUSARGS,NAME): one scene at 256, 128 and 64 lanes, compared byte for byte
+define top_lanes_dump
+	$(call top_sim,$(1),$(2) +DUMP=$(TOP_BUILD)/$(3)_lanes256.bin)
+	$(call top_sim,$(1),$(2) +define+DGS_LANES=128 +DUMP=$(TOP_BUILD)/$(3)_lanes128.bin)
+	$(call top_sim,$(1),$(2) +define+DGS_LANES=64 +DUMP=$(TOP_BUILD)/$(3)_lanes64.bin)
+	cmp $(TOP_BUILD)/$(3)_lanes256.bin $(TOP_BUILD)/$(3)_lanes128.bin
+	cmp $(TOP_BUILD)/$(3)_lanes256.bin $(TOP_BUILD)/$(3)_lanes64.bin
+endef
+
+test-top-lanes-extremes: $(TOP_SO)
+	$(call top_lanes_dump,91,+TEST=scene +SCENE=dilation +VARIANT=0,dilation)
+	$(call top_lanes_dump,92,+TEST=scene +SCENE=lane_words,lane_words)
 
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
