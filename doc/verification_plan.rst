@@ -1433,3 +1433,38 @@ Limits
   not compared, because the interface calls them measures of the
   implementation. On seed 1 the design counted 1 terminated tile and 87
   pairs against the model's 3 and 71.
+
+Blend array tree
+----------------
+
+These tests cover the stops, job boundaries and lane words that the tree of
+lane rows adds. They watch the blend array only at its ports, and the row
+count of the tile at its pixel output tells when a tile is half drained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Content
+   * - ``test-top-abort-drain``
+     - ABORT swept over 24 clocks from the start of a stereo job's sixth tile
+       at the array output, so that the raster's flush meets a tile with 1 to
+       15 of its rows delivered, then a job of another pose checked tile by
+       tile against the model; fails if no run meets a half-drained tile
+   * - ``test-top-error-drain``
+     - the same sweep with an SLVERR or DECERR on the next read beat in place
+       of the ABORT, status MEM
+   * - ``test-top-term-next``, ``-term-next-lanes64``
+     - a job whose last tile terminates (one tile at its last splat, one tile
+       at its first, and 18 tiles that all terminate, by the model), with a
+       second job queued behind it, both checked tile by tile
+   * - ``test-top-lanes-extremes``
+     - needles of zero thickness at DILATION = 2^-10, and splats of 15 to 200
+       pixels sigma at K_SIGMA = 3.32, whose polynomial words reach a quarter
+       of the far-test bound at the pixel nearest the mean; each scene
+       against the model and byte for byte at 256, 128 and 64 lanes
+   * - ``test-top-throughput``
+     - also runs the measured scene with the depth and transmittance planes
+       written and prints its accept rate and job cycles as
+       ``accept_rate_all_planes`` and ``job_cycles_all_planes``, as a report
+       beside the targets
