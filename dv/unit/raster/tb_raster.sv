@@ -3,7 +3,7 @@ module tb_raster;
   import dgs_pkg::*;
 
   localparam int unsigned Builds = 3;
-  localparam int unsigned MaxTiles = 96;
+  localparam int unsigned MaxTiles = 256;
   localparam int unsigned MaxSplats = 4096;
   localparam int unsigned Watchdog = 400000;
   localparam int LaneCount[Builds] = '{256, 128, 64};
@@ -17,8 +17,9 @@ module tb_raster;
   logic job_start, job_flush;
   real k_sigma, alpha_cap, alpha_min, t_term;
 
-  // STIMULUS
+  // STIMULUS: the running job holds tiles job_first to num_tiles - 1, tagged from zero
   int unsigned num_tiles;
+  int unsigned job_first;
   tile_t tiles[MaxTiles];
   int unsigned tile_first[MaxTiles];
   int unsigned tile_count[MaxTiles];
@@ -38,9 +39,19 @@ module tb_raster;
   int unsigned rows_seen[Builds];
   longint unsigned row0_at[Builds][MaxTiles];
   longint unsigned now;
+  longint unsigned tick;  // monitor clock count
+  longint unsigned row_at[Builds][MaxTiles][TileDim];
   int unsigned run_gaps[Builds];  // clocks without a row inside the short run
   bit term_seen[Builds][MaxTiles];
   int unsigned errors;
+
+  // COVER COUNTS per build
+  int unsigned cov_rate[Builds];  // tiles on 16 consecutive clocks, in time after the last
+  int unsigned cov_term_then_one[Builds];  // one-splat tile's item a slot after a term_last tile
+  int unsigned cov_term_at_end[Builds];  // term pulse in the slot of its tile's end token
+  int unsigned cov_flush_busy[Builds];  // flush within 8 clocks of an item taken
+  int unsigned cov_flush_half[Builds];  // flush with 1 to 15 rows of a tile taken
+  int unsigned cov_start_after_term;  // job start after a job whose last tile terminated
 
   // FIELD ENCODING
   // binary32 conversions by bit manipulation, since not every simulator keeps shortreal
@@ -144,6 +155,7 @@ module tb_raster;
   // tile's last row and column
   localparam real DilationMin = 1.0 / 1024.0;
   bit bound_tile[MaxTiles];
+  bit term_last [MaxTiles];  // the tile's last splat completes it
 
   task automatic add_bound_tile();
     int unsigned s, tx, ty;
@@ -154,7 +166,7 @@ module tb_raster;
     tiles[s] = '0;
     tiles[s].tx = tile_coord_t'(tx);
     tiles[s].ty = tile_coord_t'(ty);
-    tiles[s].seq = tile_seq_t'(s);
+    tiles[s].seq = tile_seq_t'(s - job_first);
     tile_first[s] = num_recs;
     for (int unsigned k = 0; k < 8; k++) begin
       u = 16.0 * tx + $urandom_range(15, 0) + 0.5 + (urand() - 0.5) * 0.12;
@@ -202,7 +214,7 @@ module tb_raster;
     tiles[s] = '0;
     tiles[s].tx = tile_coord_t'(tx);
     tiles[s].ty = tile_coord_t'(ty);
-    tiles[s].seq = tile_seq_t'(s);
+    tiles[s].seq = tile_seq_t'(s - job_first);
     tile_first[s] = num_recs;
     depth = 2.0;
     case (kind)
@@ -324,6 +336,8 @@ module tb_raster;
   int unsigned drv_pos[Builds][2];
   bit skip_rest[Builds][MaxTiles];
   int unsigned valid_pct, ready_pct;
+  int rows_taken[Builds];
+  int row_stop  [Builds];  // pix_ready is held low once this many rows are taken, -1 for never
   longint unsigned work_cycles[Builds], accept_cycles[Builds];
 
   function automatic splat_tok_t token(input int unsigned s, input int unsigned pos);
@@ -381,11 +395,21 @@ module tb_raster;
             splat_tok[d][h]   <= token(drv_tile[d][h], drv_pos[d][h]);
           end
         end
-        pix_ready[d] <= ($urandom_range(99, 0) < ready_pct);
+        if (pix_valid[d] && pix_ready[d]) rows_taken[d]++;
+        pix_ready[d] <= ($urandom_range(
+            99, 0
+        ) < ready_pct) && !(row_stop[d] >= 0 && rows_taken[d] >= row_stop[d]);
         if (term_valid[d]) begin
-          term_seen[d][term_seq[d]] = 1'b1;
-          // upstream drops the rest of the tile on some tiles, on others it keeps sending
-          if (term_seq[d] % 3 != 0) skip_rest[d][term_seq[d]] = 1'b1;
+          automatic int unsigned s = job_first + term_seq[d];
+          if (s >= num_tiles) begin
+            $error("build %0d: term for tag %0d, which the job does not hold", LaneCount[d],
+                   term_seq[d]);
+            errors++;
+          end else begin
+            term_seen[d][s] = 1'b1;
+            // upstream drops the rest of the tile on some tiles, on others it keeps sending
+            if (term_seq[d] % 3 != 0) skip_rest[d][s] = 1'b1;
+          end
         end
         if (perf_work[d]) work_cycles[d]++;
         if (perf_accept[d]) accept_cycles[d]++;
@@ -394,33 +418,111 @@ module tb_raster;
   end
 
   // ROW MONITOR
+  bit collect;  // rows belong to the running job
+  bit flushing;  // rows are dropped from the clock in which job_flush is set until idle
+  int unsigned flushed_rows[Builds];
+  int unsigned tiles_out[Builds];
+
+  // Idle must be low from the second clock after a tile takes a token other than its
+  // start until its last row is taken, which allows for a registered idle_o.
+  bit quiet;  // the array went idle and no job has started since
+  bit tile_busy[Builds][MaxTiles];
+  int unsigned busy_tiles[Builds], busy_late[Builds], busy_later[Builds];
+  int unsigned idle_errors;
+
+  // PORT EVENTS
+  longint unsigned end_at[Builds][MaxTiles], term_at[Builds][MaxTiles];
+  bit end_seen[Builds][MaxTiles];
+  longint unsigned item_at[Builds];  // last item taken
+  int unsigned end_tile[Builds];  // last tile whose end token was taken
+
   always @(posedge clk) now++;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int d = 0; d < Builds; d++) begin
-        if (!pix_valid[d] && rows_seen[d] > 16 * run_first && rows_seen[d] < 16 * num_tiles)
-          run_gaps[d]++;
-        if (pix_valid[d] && pix_ready[d]) begin
-          automatic int unsigned s = rows_seen[d] / 16;
-          automatic int unsigned row = rows_seen[d] % 16;
-          if (row == 0) row0_at[d][s] = now;
-          if (pix[d].tile.seq != tile_seq_t'(s) || pix[d].row != 4'(row)) begin
-            $error("build %0d: row %0d of tile %0d arrived as row %0d of tile %0d", LaneCount[d],
-                   row, s, pix[d].row, pix[d].tile.seq);
+        // IDLE
+        if (!job_flush) begin
+          if ((busy_later[d] > tiles_out[d] && idle[d]) || (quiet && !idle[d])) begin
+            if (idle_errors < 10)
+              $error(
+                  "build %0d: idle %0d with %0d tiles in flight",
+                  LaneCount[d],
+                  idle[d],
+                  busy_later[d] - tiles_out[d]
+              );
+            idle_errors++;
             errors++;
           end
-          for (int unsigned c = 0; c < 16; c++) begin
-            dut_pix[d][s][row*16+c][0] = pix[d].pix[c].red;
-            dut_pix[d][s][row*16+c][1] = pix[d].pix[c].green;
-            dut_pix[d][s][row*16+c][2] = pix[d].pix[c].blue;
-            dut_pix[d][s][row*16+c][3] = pix[d].pix[c].trans;
-            dut_pix[d][s][row*16+c][4] = pix[d].pix[c].depth_sum;
+          busy_later[d] = busy_late[d];
+          busy_late[d]  = busy_tiles[d];
+        end
+
+        // TOKENS AND TERMS
+        // End tokens first, since the next tile's first item can be taken in the same clock
+        for (int h = 0; h < 2; h++) begin
+          if (started && splat_valid[d][h] && splat_ready[d][h]) begin
+            automatic int unsigned s = job_first + splat_tok[d][h].tile.seq;
+            if (s < MaxTiles && splat_tok[d][h].kind != TokStart && !tile_busy[d][s]) begin
+              tile_busy[d][s] = 1'b1;
+              busy_tiles[d]++;
+            end
+            if (splat_tok[d][h].kind == TokEnd && s < MaxTiles) begin
+              end_at[d][s] = tick;
+              end_seen[d][s] = 1'b1;
+              end_tile[d] = s;
+            end
           end
-          rows_seen[d]++;
+        end
+        for (int h = 0; h < 2; h++) begin
+          if (started && splat_valid[d][h] && splat_ready[d][h] &&
+              splat_tok[d][h].kind == TokItem) begin
+            automatic int unsigned s = job_first + splat_tok[d][h].tile.seq;
+            if (s == end_tile[d] + 1 && s < MaxTiles && end_seen[d][end_tile[d]] &&
+                term_last[end_tile[d]] && tile_count[s] == 1 &&
+                tick - end_at[d][end_tile[d]] <= 256 / LaneCount[d])
+              cov_term_then_one[d]++;
+            item_at[d] = tick;
+          end
+        end
+        if (started && term_valid[d] && job_first + term_seq[d] < MaxTiles)
+          term_at[d][job_first+term_seq[d]] = tick;
+
+        // ROWS
+        if (!pix_valid[d] && job_first == 0 && rows_seen[d] > 16 * run_first &&
+            rows_seen[d] < 16 * num_tiles)
+          run_gaps[d]++;
+        if (pix_valid[d] && pix_ready[d]) begin
+          automatic int unsigned s = job_first + rows_seen[d] / 16;
+          automatic int unsigned row = rows_seen[d] % 16;
+          if (!collect && flushing) begin
+            flushed_rows[d]++;
+          end else if (!collect || s >= num_tiles) begin
+            $error("build %0d: row %0d of tag %0d beyond the job's rows", LaneCount[d], pix[d].row,
+                   pix[d].tile.seq);
+            errors++;
+          end else begin
+            if (row == 0) row0_at[d][s] = now;
+            row_at[d][s][row] = tick;
+            if (pix[d].tile.seq != tiles[s].seq || pix[d].row != 4'(row)) begin
+              $error("build %0d: row %0d of tile %0d arrived as row %0d of tile %0d", LaneCount[d],
+                     row, tiles[s].seq, pix[d].row, pix[d].tile.seq);
+              errors++;
+            end
+            for (int unsigned c = 0; c < 16; c++) begin
+              dut_pix[d][s][row*16+c][0] = pix[d].pix[c].red;
+              dut_pix[d][s][row*16+c][1] = pix[d].pix[c].green;
+              dut_pix[d][s][row*16+c][2] = pix[d].pix[c].blue;
+              dut_pix[d][s][row*16+c][3] = pix[d].pix[c].trans;
+              dut_pix[d][s][row*16+c][4] = pix[d].pix[c].depth_sum;
+            end
+            rows_seen[d]++;
+            if (row == 15) tiles_out[d]++;
+          end
         end
       end
     end
+    tick++;
   end
 
   // OUTPUT FORMAT MODELS
@@ -486,6 +588,13 @@ module tb_raster;
     end
   endtask
 
+  // A term for a tile that the reference never completes, or none for one that had at least
+  // TermClocks of splats left after completion
+  function automatic bit term_differs(input int d, input int unsigned s);
+    return (term_seen[d][s] && !ref_term[s]) || (!term_seen[d][s] && ref_term[s] &&
+        (int'(tile_count[s]) - 1 - ref_done_at[s] >= TermClocks * LaneCount[d] / 256));
+  endfunction
+
   task automatic score();
     real dv, rv, t_d, t_r;
     int a, b;
@@ -534,8 +643,7 @@ module tb_raster;
         end
       end
       for (int d = 0; d < Builds; d++) begin
-        if ((term_seen[d][s] && !ref_term[s]) || (!term_seen[d][s] && ref_term[s] &&
-            (int'(tile_count[s]) - 1 - ref_done_at[s] >= TermClocks * LaneCount[d] / 256))) begin
+        if (term_differs(d, s)) begin
           term_mismatch++;
           $display("tile %0d at %0d lanes: term %0d, reference %0d at splat %0d of %0d", s,
                    LaneCount[d], term_seen[d][s], ref_term[s], ref_done_at[s], tile_count[s]);
@@ -549,19 +657,45 @@ module tb_raster;
   logic [31:0] first_pix[Builds][MaxTiles][TilePixels][5];
   int unsigned rerun_diff;
 
+  // Tiles in flight are dropped by a flush
+  task automatic forget_tiles();
+    for (int d = 0; d < Builds; d++) begin
+      tiles_out[d]  = 0;
+      busy_tiles[d] = 0;
+      busy_late[d]  = 0;
+      busy_later[d] = 0;
+      for (int unsigned s = 0; s < MaxTiles; s++) tile_busy[d][s] = 1'b0;
+    end
+  endtask
+
   task automatic restart();
     started = 1'b0;
     splat_valid <= '0;
     @(posedge clk);
     for (int d = 0; d < Builds; d++) begin
-      rows_seen[d] = 0;
-      run_gaps[d]  = 0;
+      rows_seen[d]  = 0;
+      run_gaps[d]   = 0;
+      rows_taken[d] = 0;
+      row_stop[d]   = -1;
+      tiles_out[d]  = 0;
+      busy_tiles[d] = 0;
+      busy_late[d]  = 0;
+      busy_later[d] = 0;
+      end_tile[d]   = MaxTiles - 1;
       for (int h = 0; h < 2; h++) begin
-        drv_tile[d][h] = h;
+        drv_tile[d][h] = job_first + h;
         drv_pos[d][h]  = 0;
       end
-      for (int unsigned s = 0; s < MaxTiles; s++) skip_rest[d][s] = 1'b0;
+      for (int unsigned s = 0; s < MaxTiles; s++) begin
+        skip_rest[d][s] = 1'b0;
+        tile_busy[d][s] = 1'b0;
+        end_seen[d][s]  = 1'b0;
+        if (s >= job_first) term_seen[d][s] = 1'b0;
+      end
     end
+    if (job_first > 0 && ref_term[job_first-1]) cov_start_after_term++;
+    quiet   = 1'b0;
+    collect = 1'b1;
     job_start <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
@@ -574,7 +708,9 @@ module tb_raster;
     first_pix = dut_pix;
     restart();
     repeat ($urandom_range(600, 100)) @(posedge clk);
-    started = 1'b0;
+    started  = 1'b0;
+    collect  = 1'b0;
+    flushing = 1'b1;
     splat_valid <= '0;
     job_flush   <= 1'b1;
     cycles = 0;
@@ -586,6 +722,9 @@ module tb_raster;
       $error("not idle %0d cycles into a flush", cycles);
       errors++;
     end
+    forget_tiles();
+    quiet = 1'b1;
+    flushing = 1'b0;
     job_flush <= 1'b0;
     @(posedge clk);
     restart();
@@ -610,12 +749,489 @@ module tb_raster;
     if (rerun_diff != 0) errors++;
   endtask
 
+  // DIRECTED JOBS
+  // Streams are always valid and pix_ready is always high, except where a case holds it.
+  localparam int unsigned IdleWait = 100;
+  localparam int unsigned TermFillers = 46;  // covers the termination window at 256 lanes
+  int unsigned idle_latency, flush_latency;
+  logic [31:0] golden_pix[Builds][MaxTiles][TilePixels][5];
+
+  task automatic begin_job();
+    job_first = num_tiles;
+  endtask
+
+  task automatic end_job();
+    tiles[num_tiles-1].last = 1'b1;
+    for (int unsigned s = job_first; s < num_tiles; s++) reference(s);
+  endtask
+
+  task automatic open_tile(output int unsigned s, output int unsigned tx, output int unsigned ty);
+    s = num_tiles;
+    tx = $urandom_range(89, 0);
+    ty = $urandom_range(89, 0);
+    tiles[s] = '0;
+    tiles[s].tx = tile_coord_t'(tx);
+    tiles[s].ty = tile_coord_t'(ty);
+    tiles[s].seq = tile_seq_t'(s - job_first);
+    tile_first[s] = num_recs;
+    tile_count[s] = 0;
+    term_last[s] = 1'b0;
+    bound_tile[s] = 1'b0;
+  endtask
+
+  // Splats near the tile centre, each of which blends at many of its pixels
+  task automatic add_visible_tile(input int unsigned n);
+    int unsigned s, tx, ty;
+    real depth;
+    open_tile(s, tx, ty);
+    depth = 2.0;
+    for (int unsigned k = 0; k < n; k++) begin
+      depth = depth + 0.1 + urand() * 0.5;
+      add_splat(tx, ty, depth, 2.0, 6.0, 0.3, 0.8, 3.0);
+    end
+    tile_count[s] = n;
+    num_tiles++;
+  endtask
+
+  // Opaque splats until the reference completes the tile, then fillers more of them
+  task automatic add_term_tile(input int unsigned fillers);
+    int unsigned s, tx, ty;
+    real depth;
+    open_tile(s, tx, ty);
+    depth = 2.0;
+    do begin
+      depth = depth + urand() * 0.5;
+      add_splat(tx, ty, depth, 30.0, 40.0, 0.995, 1.0, 2.0);
+      tile_count[s]++;
+      reference(s);
+    end while (!ref_term[s] && tile_count[s] < 16);
+    if (!ref_term[s]) $fatal(1, "no termination after 16 opaque splats");
+    term_last[s] = (fillers == 0);
+    for (int unsigned k = 0; k < fillers; k++) begin
+      depth = depth + urand() * 0.5;
+      add_splat(tx, ty, depth, 30.0, 40.0, 0.995, 1.0, 2.0);
+      tile_count[s]++;
+    end
+    num_tiles++;
+  endtask
+
+  task automatic wait_idle(input string label);
+    int unsigned cycles;
+    cycles = 0;
+    while (idle != '1 && cycles < IdleWait) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (idle != '1) begin
+      $error("%s: not idle %0d clocks after the last row", label, cycles);
+      errors++;
+    end else begin
+      quiet = 1'b1;
+    end
+    if (cycles > idle_latency) idle_latency = cycles;
+  endtask
+
+  // Start the job, wait for its last row, then for idle
+  task automatic run_job(input string label);
+    int unsigned cycles;
+    bit all_rows;
+    wait_idle(label);
+    restart();
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      all_rows = 1'b1;
+      for (int d = 0; d < Builds; d++)
+      if (rows_seen[d] < 16 * (num_tiles - job_first)) all_rows = 1'b0;
+    end while (!all_rows && cycles < Watchdog);
+    if (!all_rows) begin
+      $fatal(1, "%s: watchdog, rows %0d %0d %0d of %0d", label, rows_seen[0], rows_seen[1],
+             rows_seen[2], 16 * (num_tiles - job_first));
+    end
+    wait_idle(label);
+  endtask
+
+  // Raise job_flush until every build is idle
+  task automatic flush(input string label);
+    int unsigned cycles;
+    for (int d = 0; d < Builds; d++) begin
+      if (!idle[d] && tick - item_at[d] <= 8) cov_flush_busy[d]++;
+      if (!idle[d] && rows_seen[d] % 16 != 0) cov_flush_half[d]++;
+    end
+    started  = 1'b0;
+    collect  = 1'b0;
+    flushing = 1'b1;
+    splat_valid <= '0;
+    job_flush   <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (idle != '1 && cycles < 2000);
+    if (idle != '1) begin
+      $error("%s: not idle %0d clocks into the flush", label, cycles);
+      errors++;
+    end
+    if (cycles > flush_latency) flush_latency = cycles;
+    forget_tiles();
+    quiet = 1'b1;
+    flushing = 1'b0;
+    job_flush <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Every channel of the job's tiles against the reference and across builds, and terms
+  task automatic check_job(input string label);
+    int unsigned channels, over1, over4, half_over, trans_over, diffs, dropped, terms;
+    int unsigned blended, missing;
+    int a, b, worst;
+    real dv, rv, t_d, t_r;
+    channels = 0;
+    over1 = 0;
+    over4 = 0;
+    half_over = 0;
+    trans_over = 0;
+    diffs = 0;
+    dropped = 0;
+    terms = 0;
+    worst = 0;
+    for (int unsigned s = job_first; s < num_tiles; s++) begin
+      for (int d = 1; d < Builds; d++) begin
+        for (int unsigned p = 0; p < TilePixels; p++) begin
+          for (int ch = 0; ch < 5; ch++) begin
+            if (dut_pix[d][s][p][ch] !== dut_pix[0][s][p][ch]) diffs++;
+          end
+        end
+      end
+      blended = 0;
+      missing = 0;
+      for (int unsigned p = 0; p < TilePixels; p++) begin
+        t_d = from32(dut_pix[0][s][p][3]);
+        t_r = ref_pix[s][p][3];
+        if (t_r < 1.0) blended++;
+        if (t_r < 1.0 && t_d == 1.0) missing++;
+        if (t_d - t_r > 1.0 / 32.0 || t_r - t_d > 1.0 / 32.0) trans_over++;
+        for (int ch = 0; ch < 4; ch++) begin
+          if (ch < 3) begin
+            dv = from32(dut_pix[0][s][p][ch]) + t_d * background[ch];
+            rv = ref_pix[s][p][ch] + t_r * background[ch];
+          end else begin
+            dv = (1.0 - t_d) + t_d * background[3];
+            rv = (1.0 - t_r) + t_r * background[3];
+          end
+          a = rgba8(dv);
+          b = rgba8(rv);
+          channels++;
+          if (a - b > 1 || b - a > 1) over1++;
+          if (a - b > 4 || b - a > 4) over4++;
+          if (a - b > worst) worst = a - b;
+          if (b - a > worst) worst = b - a;
+          a = fp16_code(dv);
+          b = fp16_code(rv);
+          if (a - b > 2 || b - a > 2) half_over++;
+        end
+      end
+      if (blended >= 8 && missing == blended) begin
+        $error("%s: tag %0d shows none of its %0d splats", label, tiles[s].seq, tile_count[s]);
+        dropped++;
+      end
+      for (int d = 0; d < Builds; d++) begin
+        if (term_differs(d, s)) begin
+          $error("%s: tag %0d at %0d lanes: term %0d, reference %0d at splat %0d of %0d", label,
+                 tiles[s].seq, LaneCount[d], term_seen[d][s], ref_term[s], ref_done_at[s],
+                 tile_count[s]);
+          terms++;
+        end
+      end
+    end
+    $display(
+        "%s: %0d tiles, %0d RGBA8 channels, %0d beyond 1 LSB, worst %0d LSB, %0d FP16 beyond 2 ulp, %0d T beyond 1/32, %0d build differences",
+        label, num_tiles - job_first, channels, over1, worst, half_over, trans_over, diffs);
+    if (diffs != 0 || dropped != 0 || terms != 0 || over4 != 0 || trans_over != 0 ||
+        over1 * 1000 > channels || half_over * 1000 > channels) begin
+      $error("%s: the job differs from the reference or across builds", label);
+      errors++;
+    end
+  endtask
+
+  // Rows of a tile on 16 consecutive clocks and, with spacing, the tile rate of the short
+  // run (16 clocks per tile at 256 lanes, one slot more at 128 and 64)
+  task automatic check_rows(input string label, input bit spacing);
+    int unsigned split, late, bound;
+    longint unsigned gap, gap_min, gap_max;
+    for (int d = 0; d < Builds; d++) begin
+      split = 0;
+      late = 0;
+      gap_min = '1;
+      gap_max = 0;
+      bound = (LaneCount[d] == 256) ? 16 : 16 + 256 / LaneCount[d];
+      for (int unsigned s = job_first; s < num_tiles; s++) begin
+        bit whole;
+        whole = 1'b1;
+        for (int unsigned r = 1; r < 16; r++) begin
+          if (row_at[d][s][r] != row_at[d][s][0] + r) whole = 1'b0;
+        end
+        if (!whole) begin
+          if (split < 4)
+            $error("%s: tag %0d at %0d lanes left in pieces", label, tiles[s].seq, LaneCount[d]);
+          split++;
+        end
+        if (s + 1 < num_tiles) begin
+          gap = row_at[d][s+1][0] - row_at[d][s][0];
+          if (gap < gap_min) gap_min = gap;
+          if (gap > gap_max) gap_max = gap;
+          if (spacing && gap > bound) late++;
+          if (spacing && whole && gap <= bound) cov_rate[d]++;
+        end
+      end
+      if (spacing)
+        $display(
+            "%s: %0d lanes, row 0 to row 0 of the next tile %0d to %0d clocks (at most %0d)",
+            label,
+            LaneCount[d],
+            gap_min,
+            gap_max,
+            bound
+        );
+      if (split != 0 || late != 0) begin
+        $error("%s: %0d lanes, %0d tiles in pieces, %0d tiles late", label, LaneCount[d], split,
+               late);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic save_golden();
+    for (int d = 0; d < Builds; d++)
+      for (int unsigned s = job_first; s < num_tiles; s++) golden_pix[d][s] = dut_pix[d][s];
+  endtask
+
+  task automatic check_golden(input string label);
+    int unsigned diffs;
+    diffs = 0;
+    for (int d = 0; d < Builds; d++) begin
+      for (int unsigned s = job_first; s < num_tiles; s++) begin
+        for (int unsigned p = 0; p < TilePixels; p++) begin
+          for (int ch = 0; ch < 5; ch++) begin
+            if (dut_pix[d][s][p][ch] !== golden_pix[d][s][p][ch]) diffs++;
+          end
+        end
+      end
+    end
+    if (diffs != 0) begin
+      $error("%s: %0d values differ from the run without a flush", label, diffs);
+      errors++;
+    end
+  endtask
+
+  // CASE: short tiles back to back
+  task automatic case_back_to_back();
+    begin_job();
+    for (int unsigned k = 0; k < 8; k++) add_visible_tile(1);
+    for (int unsigned k = 0; k < 8; k++) add_visible_tile(2);
+    for (int unsigned k = 0; k < 8; k++) add_visible_tile(1 + k % 2);
+    end_job();
+    run_job("back to back");
+    check_job("back to back");
+    check_rows("back to back", 1'b1);
+  endtask
+
+  // CASE: tiles ended by their terminating splat, each followed at once by a one-splat tile
+  task automatic case_term_then_one();
+    begin_job();
+    for (int unsigned k = 0; k < 6; k++) begin
+      add_term_tile(0);
+      add_visible_tile(1);
+      if (k == 2) add_visible_tile(6);
+    end
+    end_job();
+    run_job("term then one splat");
+    check_job("term then one splat");
+    check_rows("term then one splat", 1'b0);
+  endtask
+
+  // CASE: the terminating splat followed by 0 to TermFillers more, so that the term meets
+  // the end token at every offset across the window
+  task automatic case_term_at_end();
+    longint off, off_min, off_max;
+    int unsigned at_end;
+    begin_job();
+    for (int unsigned m = 0; m <= TermFillers; m++) add_term_tile(m);
+    add_visible_tile(1);
+    end_job();
+    run_job("term at tile end");
+    check_job("term at tile end");
+    check_rows("term at tile end", 1'b0);
+    for (int d = 0; d < Builds; d++) begin
+      off_min = 1 << 30;
+      off_max = -(1 << 30);
+      at_end  = 0;
+      for (int unsigned s = job_first; s < num_tiles; s++) begin
+        if (term_seen[d][s] && end_seen[d][s]) begin
+          off = longint'(term_at[d][s]) - longint'(end_at[d][s]);
+          if (off < off_min) off_min = off;
+          if (off > off_max) off_max = off;
+          if (off < 256 / LaneCount[d] && -off < 256 / LaneCount[d]) at_end++;
+        end
+      end
+      cov_term_at_end[d] += at_end;
+      $display(
+          "term at tile end: %0d lanes, term %0d to %0d clocks from the end token, %0d in its slot",
+          LaneCount[d], off_min, off_max, at_end);
+    end
+  endtask
+
+  // CASE: flushes while the tree holds splats and while a tile is half taken, each followed
+  // by the same job, which must repeat its first run bit for bit
+  localparam int FlushAfter[14] = '{2, 3, 5, 8, 12, 17, 23, 30, 38, 47, 57, 68, 80, 95};
+  localparam int HalfTile[4] = '{0, 0, 2, 3};
+  localparam int HalfRows[4] = '{1, 8, 15, 8};
+
+  task automatic case_flush();
+    int unsigned cycles;
+    bit stopped;
+    begin_job();
+    add_visible_tile(3);
+    add_term_tile(20);
+    add_visible_tile(1);
+    add_visible_tile(6);
+    add_tile(1);
+    add_visible_tile(2);
+    end_job();
+    run_job("flush job");
+    check_job("flush job");
+    save_golden();
+
+    foreach (FlushAfter[i]) begin
+      wait_idle("flush in the tree");
+      restart();
+      repeat (FlushAfter[i]) @(posedge clk);
+      flush("flush in the tree");
+      run_job("after flush in the tree");
+      check_golden($sformatf("flush %0d clocks after start", FlushAfter[i]));
+      check_rows("after flush in the tree", 1'b0);
+    end
+    check_job("after flush in the tree");
+
+    foreach (HalfTile[i]) begin
+      wait_idle("flush in a tile");
+      restart();
+      for (int d = 0; d < Builds; d++) row_stop[d] = 16 * HalfTile[i] + HalfRows[i];
+      cycles = 0;
+      do begin
+        @(posedge clk);
+        cycles++;
+        stopped = 1'b1;
+        for (int d = 0; d < Builds; d++) if (rows_taken[d] < row_stop[d]) stopped = 1'b0;
+      end while (!stopped && cycles < Watchdog);
+      repeat (12) @(posedge clk);
+      for (int d = 0; d < Builds; d++) begin
+        if (rows_seen[d] != row_stop[d] || !pix_valid[d]) begin
+          $error("flush in a tile: %0d lanes took %0d rows of %0d, pix_valid %0d", LaneCount[d],
+                 rows_seen[d], row_stop[d], pix_valid[d]);
+          errors++;
+        end
+      end
+      flush("flush in a tile");
+      run_job("after flush in a tile");
+      check_golden($sformatf("flush after %0d rows of tile %0d", HalfRows[i], HalfTile[i]));
+      check_rows("after flush in a tile", 1'b0);
+    end
+    check_job("after flush in a tile");
+  endtask
+
+  // CASE: jobs after a job whose last tile terminated, by its last splat or in mid-list
+  task automatic case_after_term();
+    begin_job();
+    add_term_tile(0);
+    end_job();
+    run_job("one terminated tile");
+    check_job("one terminated tile");
+
+    begin_job();
+    add_visible_tile(1);
+    add_visible_tile(2);
+    add_visible_tile(1);
+    end_job();
+    run_job("after one terminated tile");
+    check_job("after one terminated tile");
+    check_rows("after one terminated tile", 1'b0);
+
+    begin_job();
+    add_visible_tile(2);
+    add_visible_tile(1);
+    add_term_tile(30);
+    end_job();
+    run_job("last tile terminated");
+    check_job("last tile terminated");
+
+    // new termination level for the next job, presented before its start
+    t_term = from32(f32(1.0e-3));
+    job.t_term = f32(t_term);
+    begin_job();
+    for (int unsigned k = 0; k < 3; k++) add_visible_tile(1);
+    add_visible_tile(4);
+    end_job();
+    run_job("after last tile terminated");
+    check_job("after last tile terminated");
+    check_rows("after last tile terminated", 1'b0);
+    t_term = from32(f32(1.0e-4));
+    job.t_term = f32(t_term);
+  endtask
+
+  task automatic report_cover();
+    string names[5] = '{"rate", "term then one", "term at end", "flush busy", "flush half"};
+    int unsigned hits[5];
+    for (int d = 0; d < Builds; d++) begin
+      hits = '{
+          cov_rate[d],
+          cov_term_then_one[d],
+          cov_term_at_end[d],
+          cov_flush_busy[d],
+          cov_flush_half[d]
+      };
+      $display(
+          "COVER %0d lanes: rate %0d, term then one %0d, term at end %0d, flush busy %0d, flush half %0d",
+          LaneCount[d], hits[0], hits[1], hits[2], hits[3], hits[4]);
+      foreach (hits[i]) begin
+        if (hits[i] == 0) begin
+          $error("%0d lanes: cover point %s not hit", LaneCount[d], names[i]);
+          errors++;
+        end
+      end
+    end
+    $display("COVER job start after a terminated last tile: %0d", cov_start_after_term);
+    if (cov_start_after_term == 0) begin
+      $error("cover point start after term not hit");
+      errors++;
+    end
+  endtask
+
+  task automatic directed_jobs();
+    valid_pct = 100;
+    ready_pct = 100;
+    idle_latency = 0;
+    flush_latency = 0;
+    case_back_to_back();
+    case_term_then_one();
+    case_term_at_end();
+    case_flush();
+    case_after_term();
+    $display("directed jobs: %0d tiles, idle %0d clocks after a job, %0d into a flush at most",
+             num_tiles, idle_latency, flush_latency);
+    $display("directed jobs: %0d rows dropped by flushes, idle errors %0d",
+             flushed_rows[0] + flushed_rows[1] + flushed_rows[2], idle_errors);
+    report_cover();
+  endtask
+
   // MAIN
   initial begin
     int unsigned cycles;
     bit all_rows;
     errors = 0;
     num_tiles = 0;
+    job_first = 0;
     num_recs = 0;
     valid_pct = 80;
     ready_pct = 70;
@@ -658,6 +1274,7 @@ module tb_raster;
 
     for (int d = 0; d < Builds; d++) begin
       rows_seen[d] = 0;
+      row_stop[d] = -1;
       work_cycles[d] = 0;
       accept_cycles[d] = 0;
       for (int h = 0; h < 2; h++) begin
@@ -669,6 +1286,7 @@ module tb_raster;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+    collect = 1'b1;
     job_start <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
@@ -693,6 +1311,7 @@ module tb_raster;
         errors++;
       end
     end
+    if (idle == '1) quiet = 1'b1;
 
     // bit identity across lane counts
     for (int d = 1; d < Builds; d++) begin
@@ -773,9 +1392,27 @@ module tb_raster;
       errors++;
     end
     flush_and_rerun();
+    directed_jobs();
     if (errors == 0) $display("tb_raster: PASS");
     else $fatal(1, "tb_raster: FAIL with %0d errors", errors);
     $finish;
+  end
+
+  // COVER PROPERTIES at the ports
+  for (genvar d = 0; d < Builds; d++) begin : g_cover
+    for (genvar h = 0; h < 2; h++) begin : g_stream
+      cp_term_with_end :
+      cover property (@(posedge clk) term_valid[d] && splat_valid[d][h] && splat_ready[d][h] &&
+                      splat_tok[d][h].kind == TokEnd && splat_tok[d][h].tile.seq == term_seq[d]);
+      cp_end_and_item :
+      cover property (@(posedge clk) splat_valid[d][h] && splat_ready[d][h] &&
+                      splat_tok[d][h].kind == TokEnd && splat_valid[d][1-h] &&
+                      splat_ready[d][1-h] && splat_tok[d][1-h].kind == TokItem);
+    end
+    cp_flush_busy :
+    cover property (@(posedge clk) $rose(job_flush) && !idle[d]);
+    cp_flush_in_tile :
+    cover property (@(posedge clk) $rose(job_flush) && pix_valid[d] && pix[d].row != 4'd0);
   end
 
 endmodule
