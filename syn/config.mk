@@ -40,7 +40,10 @@ PNR_SETTINGS_splat_fetch    := 30 0.60 5 2
 PNR_SETTINGS_tile_writer    := 35 0.60 2 2
 PNR_SETTINGS_raster_lane    := 40 0.60 2 2
 PNR_SETTINGS_raster_lane64  := 40 0.60 2 2
-PNR_SETTINGS_raster64       := 45 0.60 10 10
+PNR_SETTINGS_raster_row     := 45 0.60 2 2
+PNR_SETTINGS_raster_row64   := 45 0.60 2 2
+PNR_SETTINGS_raster64       := 40 0.60 5 2
+PNR_SETTINGS_raster         := 40 0.60 5 2
 PNR_SETTINGS_sh             := 35 0.60 2 2
 PNR_SETTINGS_project        := 35 0.60 5 2
 PNR_SETTINGS_sorter1024     := 35 0.60 5 2
@@ -89,37 +92,62 @@ endif
 PNR_IO_TREE_binner := 1
 PNR_IO_TREE_raster64 := 1
 PNR_IO_TREE_sorter1024 := 1
+PNR_IO_TREE_raster_row := 1
+PNR_IO_TREE_raster_row64 := 1
+PNR_IO_TREE_raster := 1
 export IO_TREE_REFERENCE = $(or $(PNR_IO_TREE_$(PNR_RUN)),0)
 
-# LANE MACROS
-# The array run places the lane's abstract as a macro, timed by the lane
-# run's own model of each corner. The lane of that build routes up to M6, so
-# that the array's power grid can reach the lane's M6 supply straps from M7.
+# LANE OF THE 64-LANE BUILD
+# It routes up to M6, as it did when the 64-lane array placed lanes as its
+# macros.
 ifeq ($(PNR_RUN),raster_lane64)
 export MAX_ROUTING_LAYER = M6
 endif
-ifeq ($(PNR_RUN),raster64)
+
+# LANE ROW
+# The row is a strip of 16 lanes side by side, one lane high, and routes up
+# to M6 so that the array's grid can reach its M6 supply straps from M7. Its
+# drain chain crosses the long edges and the shell's ports sit on the left
+# short edge (syn/row_pins.tcl). PNR_CHAIN_PORTS pairs each chain input with
+# the output that the row above takes as that input.
+ifneq ($(filter $(PNR_RUN),raster_row raster_row64),)
+export CORE_ASPECT_RATIO = 0.0625
+export MAX_ROUTING_LAYER = M6
+export IO_CONSTRAINTS = $(SYN_HOME)/row_pins.tcl
+export PNR_CHAIN_PORTS ?= trans_chain_i:trans_chain_o sum_chain_i:sum_chain_o
+endif
+
+# ARRAY OF ROWS
+# The array runs place the row run's abstract as a macro (PNR_BLOCK_RESULTS,
+# from syn/pnr.mk), timed by the row run's own model of each corner. The die
+# is sized in syn/array_die.tcl and the rows are stacked by
+# syn/array_stack.tcl, with the grid of tools/pdn_array.tcl.
+ifneq ($(filter $(PNR_RUN),raster raster64),)
+export PNR_ARRAY_MACRO = dgs_raster_row
+export PNR_ROW_GAP = 10
+export PNR_BAND_ROOM = 20
+export PNR_ARRAY_MARGIN = 2
+export PRE_FLOORPLAN_TCL = $(SYN_HOME)/array_die.tcl
+export MACRO_PLACEMENT_TCL = $(SYN_HOME)/array_stack.tcl
 export PDN_TCL = $(SYN_HOME)/../tools/pdn_array.tcl
-# Timing-driven global placement of the array did not settle: from its
-# first timing round on, each round sent the overflow back up from about 0.16
-# to 0.26, with the unbuffered broadcast nets at -3 to -14 ns, and after 800
-# iterations it had not reached its target. Timing is repaired after it.
+# Timing-driven global placement of the array around 64 lanes did not
+# settle: from its first timing round on, each round sent the overflow back
+# up from about 0.16 to 0.26, and after 800 iterations it had not reached
+# its target. Timing is repaired after it.
 export GPL_TIMING_DRIVEN = 0
-# With halos of 2 um the lanes stood 4 um apart, and the routability rounds
-# of global placement put the most crowded 1% of the routing at 3.4 times
-# its capacity or more. The settings line gives the lanes 10 um on every
-# side and the core 45% utilization.
-export ADDITIONAL_LEFS += $(PNR_LANE_RESULTS)/dgs_raster_lane.lef
-export ADDITIONAL_GDS = $(PNR_LANE_RESULTS)/6_final.gds
-export WC_LIB_FILES += $(PNR_LANE_RESULTS)/dgs_raster_lane_WC.lib
-export BC_LIB_FILES += $(PNR_LANE_RESULTS)/dgs_raster_lane_BC.lib
+export ADDITIONAL_LEFS += $(PNR_BLOCK_RESULTS)/$(PNR_ARRAY_MACRO).lef
+export ADDITIONAL_GDS = $(PNR_BLOCK_RESULTS)/6_final.gds
+export WC_LIB_FILES += $(PNR_BLOCK_RESULTS)/$(PNR_ARRAY_MACRO)_WC.lib
+export BC_LIB_FILES += $(PNR_BLOCK_RESULTS)/$(PNR_ARRAY_MACRO)_BC.lib
+# No port on the edges that the rows take
+PNR_PINS_EXCLUDE := -exclude right:* -exclude bottom:*
 endif
 
 # FLOW
 export TNS_END_PERCENT = 100
 
 # Unit ports outnumber the pin slots of a small die at every second track
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks $(PNR_PINS_EXCLUDE)
 
 # Macro pins between the tracks of the layer above, clear of the supply straps
 export POST_MACRO_PLACE_TCL = $(SYN_HOME)/macro_snap.tcl

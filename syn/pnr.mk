@@ -57,7 +57,7 @@ eq-$(1):
 	echo "equivalence $$$$(( $$$$(date +%s) - start ))" >> $(PNR_DIR)/$(1)/time.txt
 endef
 
-# The full 64-lane array is laid out with hardened lanes, below
+# The arrays are laid out around hardened rows, below
 $(foreach run,$(filter-out raster64,$(patsubst synth-%,%,$(SYN_UNITS))),$(eval $(call pnr_unit,$(run))))
 
 # Every run, then the report of all; a run that fails does not stop the others
@@ -68,76 +68,80 @@ pnr:
 	done; \
 	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS)
 
-# HARDENED LANES
-# pnr-raster64 lays out the 64-lane array (synth-raster64_shell) around 64
-# copies of the lane's own layout (pnr-raster_lane64). The lane run's abstract,
-# a LEF view and a timing model per corner, stands in for each lane as a macro.
-PNR_LANE := raster_lane64
-PNR_LANE_RESULTS = $(call pnr_results,$(PNR_LANE))
-PNR_ARRAY := raster64
-PNR_ARRAY_SYN := raster64_shell
+# HARDENED ROWS
+# pnr-raster lays out the default array (synth-raster_shell) around 16 copies
+# of the row's own layout (pnr-raster_row), and pnr-raster64 the 64-lane
+# array (synth-raster64_shell) around 4 copies of pnr-raster_row64. The row
+# run's abstract, a LEF view and a timing model per corner, stands in for
+# each row as a macro. Synthesis names the black-box row by its parameters,
+# and the array run names it after the abstract. The equivalence check takes
+# the synthesized name back, so that the row pins meet the reference's box.
 
-# Abstract of the routed lane, in the lane run's results folder
-.PHONY: pnr-$(PNR_LANE)-abstract
-pnr-$(PNR_LANE)-abstract:
-	@if [ ! -f $(PNR_LANE_RESULTS)/6_final.odb ]; then \
-	  echo "pnr-$(PNR_LANE)-abstract: the lane has no layout, run make pnr-$(PNR_LANE)"; exit 1; fi
-	@if $(call pnr_flow,$(PNR_DIR)/$(PNR_LANE),DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_LANE)) \
-	    PNR_RUN=$(PNR_LANE) DESIGN_NAME=$(SYN_TOP_$(PNR_LANE)) SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$(PNR_LANE)/netlist.v) \
-	    NUM_CORES=$(PNR_THREADS) do-generate_abstract) > $(PNR_DIR)/$(PNR_LANE)/abstract.log 2>&1 && \
-	  [ -s $(PNR_LANE_RESULTS)/dgs_raster_lane.lef ] && [ -s $(PNR_LANE_RESULTS)/dgs_raster_lane_WC.lib ] && \
-	  [ -s $(PNR_LANE_RESULTS)/dgs_raster_lane_BC.lib ]; then \
-	  echo "pnr-$(PNR_LANE)-abstract: $(PNR_LANE_RESULTS)"; \
+# $(call pnr_array,ARRAY,SHELL,BLOCK,MODULE): layout of ARRAY from the
+# synthesis run SHELL around the routed block run BLOCK of module MODULE
+define pnr_array
+# Abstract of the routed block, in the block run's results folder
+.PHONY: pnr-$(3)-abstract
+pnr-$(3)-abstract:
+	@if [ ! -f $(call pnr_results,$(3))/6_final.odb ]; then \
+	  echo "pnr-$(3)-abstract: the block has no layout, run make pnr-$(3)"; exit 1; fi
+	@if $$(call pnr_flow,$(PNR_DIR)/$(3),DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$(3)) \
+	    PNR_RUN=$(3) DESIGN_NAME=$(4) SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$(3)/netlist.v) \
+	    NUM_CORES=$(PNR_THREADS) do-generate_abstract) > $(PNR_DIR)/$(3)/abstract.log 2>&1 && \
+	  [ -s $(call pnr_results,$(3))/$(4).lef ] && [ -s $(call pnr_results,$(3))/$(4)_WC.lib ] && \
+	  [ -s $(call pnr_results,$(3))/$(4)_BC.lib ]; then \
+	  echo "pnr-$(3)-abstract: $(call pnr_results,$(3))"; \
 	else \
-	  echo "pnr-$(PNR_LANE)-abstract: failed, see $(PNR_DIR)/$(PNR_LANE)/abstract.log"; exit 1; \
+	  echo "pnr-$(3)-abstract: failed, see $(PNR_DIR)/$(3)/abstract.log"; exit 1; \
 	fi
 
-# Synthesis names the black-box lane by its parameters, and the array run
-# names it after the abstract. The equivalence check takes the synthesized
-# name back, so that the lane pins meet the reference's box.
-.PHONY: pnr-$(PNR_ARRAY)
-pnr-$(PNR_ARRAY): SYN_THREADS = $(PNR_THREADS)
-pnr-$(PNR_ARRAY):
-	@$(MAKE) --no-print-directory pnr-$(PNR_LANE)-abstract
-	@rm -rf $(PNR_DIR)/$(PNR_ARRAY) $(SYN_DIR)/$(PNR_ARRAY_SYN)/stages
-	@mkdir -p $(call pnr_results,$(PNR_ARRAY))
-	@$(MAKE) --no-print-directory synth-$(PNR_ARRAY_SYN) SYN_THREADS=$(PNR_THREADS) SYN_STAGES=$(abspath $(SYN_DIR)/$(PNR_ARRAY_SYN)/stages)
-	@shell=$(SYN_DIR)/$(PNR_ARRAY_SYN)/netlist.v; \
-	box=$$(grep -o -m1 'dgs_raster_lane__[0-9a-f]*' $$shell); \
-	if [ -z "$$box" ]; then echo "pnr-$(PNR_ARRAY): no black-box lane in $$shell"; exit 1; fi; \
-	echo $$box > $(PNR_DIR)/$(PNR_ARRAY)/lane_box; \
-	sed "s/\b$$box\b/dgs_raster_lane/g" $$shell > $(PNR_DIR)/$(PNR_ARRAY)/netlist.v
-	@cp $(PNR_DIR)/$(PNR_ARRAY)/netlist.v $(call pnr_results,$(PNR_ARRAY))/1_2_yosys.v
-	@cp $(SYN_SDC) $(call pnr_results,$(PNR_ARRAY))/1_2_yosys.sdc
-	@start=$$(date +%s); \
-	if $(call pnr_flow,$(PNR_DIR)/$(PNR_ARRAY),DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_ARRAY)) \
-	    PNR_RUN=$(PNR_ARRAY) PNR_LANE_RESULTS=$(PNR_LANE_RESULTS) DESIGN_NAME=$(SYN_TOP_$(PNR_ARRAY_SYN)) \
-	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(PNR_ARRAY)/netlist.v) NUM_CORES=$(PNR_THREADS) \
-	    -o $(call pnr_results,$(PNR_ARRAY))/1_2_yosys.v \
-	    -o $(call pnr_results,$(PNR_ARRAY))/1_2_yosys.sdc) > $(PNR_DIR)/$(PNR_ARRAY)/flow.log 2>&1; then \
-	  echo "layout $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(PNR_ARRAY)/time.txt; \
+.PHONY: pnr-$(1)
+pnr-$(1): SYN_THREADS = $(PNR_THREADS)
+pnr-$(1):
+	@$(MAKE) --no-print-directory pnr-$(3)-abstract
+	@rm -rf $(PNR_DIR)/$(1) $(SYN_DIR)/$(2)/stages
+	@mkdir -p $(call pnr_results,$(1))
+	@$(MAKE) --no-print-directory synth-$(2) SYN_THREADS=$(PNR_THREADS) SYN_STAGES=$(abspath $(SYN_DIR)/$(2)/stages)
+	@shell=$(SYN_DIR)/$(2)/netlist.v; \
+	box=$$$$(grep -o -m1 '$(4)__[0-9a-f]*' $$$$shell); \
+	if [ -z "$$$$box" ]; then echo "pnr-$(1): no black-box $(4) in $$$$shell"; exit 1; fi; \
+	echo $$$$box > $(PNR_DIR)/$(1)/box; \
+	sed "s/\b$$$$box\b/$(4)/g" $$$$shell > $(PNR_DIR)/$(1)/netlist.v
+	@cp $(PNR_DIR)/$(1)/netlist.v $(call pnr_results,$(1))/1_2_yosys.v
+	@cp $(SYN_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
+	@start=$$$$(date +%s); \
+	if $$(call pnr_flow,$(PNR_DIR)/$(1),DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
+	    PNR_RUN=$(1) PNR_BLOCK_RESULTS=$(call pnr_results,$(3)) DESIGN_NAME=$(SYN_TOP_$(2)) \
+	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/netlist.v) NUM_CORES=$(PNR_THREADS) \
+	    -o $(call pnr_results,$(1))/1_2_yosys.v \
+	    -o $(call pnr_results,$(1))/1_2_yosys.sdc) > $(PNR_DIR)/$(1)/flow.log 2>&1; then \
+	  echo "layout $$$$(( $$$$(date +%s) - start ))" > $(PNR_DIR)/$(1)/time.txt; \
 	else \
-	  echo "pnr-$(PNR_ARRAY): layout failed, see $(PNR_DIR)/$(PNR_ARRAY)/flow.log"; exit 1; \
+	  echo "pnr-$(1): layout failed, see $(PNR_DIR)/$(1)/flow.log"; exit 1; \
 	fi
-	@$(MAKE) --no-print-directory eq-$(PNR_ARRAY)
-	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_LANE) $(PNR_ARRAY)
+	@$(MAKE) --no-print-directory eq-$(1)
+	@python3 syn/pnr_report.py $(PNR_DIR) $(3) $(1)
 
-# Equivalence of the array around black-box lanes
-.PHONY: eq-$(PNR_ARRAY)
-eq-$(PNR_ARRAY): SYN_THREADS = $(PNR_THREADS)
-eq-$(PNR_ARRAY):
-	@rm -rf $(PNR_DIR)/$(PNR_ARRAY)/eq
-	@mkdir -p $(PNR_DIR)/$(PNR_ARRAY)/eq/in
-	@sed "s/\bdgs_raster_lane\b/$$(cat $(PNR_DIR)/$(PNR_ARRAY)/lane_box)/g" \
-	  $(call pnr_results,$(PNR_ARRAY))/6_final.v > $(PNR_DIR)/$(PNR_ARRAY)/eq/in/net.v
-	@cp -r $(SYN_DIR)/$(PNR_ARRAY_SYN)/stages $(PNR_DIR)/$(PNR_ARRAY)/eq/in/stages
-	@start=$$(date +%s); \
-	if $(call eq_ref,$(SYN_TOP_$(PNR_ARRAY_SYN)),$(abspath $(SYN_DIR)/$(PNR_ARRAY_SYN)/files.f),$(SYN_PARAMETERS_$(PNR_ARRAY_SYN)),$(SYN_MACRO_LIBS),$(PNR_DIR)/$(PNR_ARRAY)/eq/in/ref.v,dgs_raster_lane) \
-	    > $(PNR_DIR)/$(PNR_ARRAY)/eq/ref.log 2>&1; then \
-	  $(call eq_run,$(PNR_DIR)/$(PNR_ARRAY)/eq,$(SYN_TOP_$(PNR_ARRAY_SYN)),$(SYN_SLOW_LIBS),clk_i); \
-	  echo "exit $$?" > $(PNR_DIR)/$(PNR_ARRAY)/eq/status; \
+# Equivalence of the array around black-box blocks
+.PHONY: eq-$(1)
+eq-$(1): SYN_THREADS = $(PNR_THREADS)
+eq-$(1):
+	@rm -rf $(PNR_DIR)/$(1)/eq
+	@mkdir -p $(PNR_DIR)/$(1)/eq/in
+	@sed "s/\b$(4)\b/$$$$(cat $(PNR_DIR)/$(1)/box)/g" \
+	  $(call pnr_results,$(1))/6_final.v > $(PNR_DIR)/$(1)/eq/in/net.v
+	@cp -r $(SYN_DIR)/$(2)/stages $(PNR_DIR)/$(1)/eq/in/stages
+	@start=$$$$(date +%s); \
+	if $$(call eq_ref,$(SYN_TOP_$(2)),$(abspath $(SYN_DIR)/$(2)/files.f),$(SYN_PARAMETERS_$(2)),$(SYN_MACRO_LIBS),$(PNR_DIR)/$(1)/eq/in/ref.v,$(4)) \
+	    > $(PNR_DIR)/$(1)/eq/ref.log 2>&1; then \
+	  $$(call eq_run,$(PNR_DIR)/$(1)/eq,$(SYN_TOP_$(2)),$(SYN_SLOW_LIBS),clk_i); \
+	  echo "exit $$$$?" > $(PNR_DIR)/$(1)/eq/status; \
 	else \
-	  echo "reference failed" > $(PNR_DIR)/$(PNR_ARRAY)/eq/status; \
+	  echo "reference failed" > $(PNR_DIR)/$(1)/eq/status; \
 	fi; \
-	sed -i '/^equivalence /d' $(PNR_DIR)/$(PNR_ARRAY)/time.txt; \
-	echo "equivalence $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/$(PNR_ARRAY)/time.txt
+	sed -i '/^equivalence /d' $(PNR_DIR)/$(1)/time.txt; \
+	echo "equivalence $$$$(( $$$$(date +%s) - start ))" >> $(PNR_DIR)/$(1)/time.txt
+endef
+
+$(eval $(call pnr_array,raster,raster_shell,raster_row,dgs_raster_row))
+$(eval $(call pnr_array,raster64,raster64_shell,raster_row64,dgs_raster_row))

@@ -1,0 +1,60 @@
+# Die of the blend array around its hardened rows (PRE_FLOORPLAN_TCL). The
+# rows stand in one column on the right, each PNR_ROW_GAP above the next
+# (syn/array_stack.tcl), and the shell's cells fill a column on their left
+# and a band above the top row, which also holds the RAM macros. The band
+# takes the lines of RAM macros with their halos and PNR_BAND_ROOM of cells,
+# and the left column takes the rest of the shell's cells at
+# CORE_UTILIZATION, but is never narrower than PNR_BAND_ROOM. The run's
+# utilization sizes this column only, so the die is given here in its place.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+set gap $::env(PNR_ROW_GAP)
+set margin $::env(PNR_ARRAY_MARGIN)
+set band_room $::env(PNR_BAND_ROOM)
+set utilization [expr {$::env(CORE_UTILIZATION) / 100.0}]
+
+# CONTENTS
+set rows 0
+set cell_area 0.0
+set ram_height 0.0
+set ram_width 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set width [expr {double([$master getWidth]) / $dbu}]
+  set height [expr {double([$master getHeight]) / $dbu}]
+  if {[$master getName] eq $::env(PNR_ARRAY_MACRO)} {
+    incr rows
+    set row_width $width
+    set row_height $height
+  } elseif {[$master isBlock]} {
+    set ram_height [expr {max($ram_height, $height)}]
+    set ram_width [expr {$ram_width + $width + 2 * $halo_x}]
+  } else {
+    set cell_area [expr {$cell_area + $width * $height}]
+  }
+}
+if {$rows == 0} {
+  error "array_die: no instance of $::env(PNR_ARRAY_MACRO)"
+}
+
+# SIZES
+# Each row has a gap below it. The cell rows in the gaps and in the band count
+# towards the shell's room, and the left column takes what they leave.
+set stack_height [expr {$rows * ($row_height + $gap)}]
+set ram_lines [expr {int(ceil($ram_width / ($row_width + $halo_x)))}]
+set band_height [expr {$band_room + $ram_lines * ($ram_height + 2 * $halo_y)}]
+set core_height [expr {$stack_height + $band_height}]
+set free_area [expr {$row_width * ($band_height + $rows * ($gap - 2 * $halo_y))}]
+set column_width [expr {max($band_room, ($cell_area / $utilization - $free_area) / $core_height)}]
+set core_width [expr {$column_width + $halo_x + $row_width}]
+
+set die_width [expr {$core_width + 2 * $margin}]
+set die_height [expr {$core_height + 2 * $margin}]
+set ::env(DIE_AREA) [list 0 0 $die_width $die_height]
+set ::env(CORE_AREA) [list $margin $margin [expr {$margin + $core_width}] [expr {$margin + $core_height}]]
+unset ::env(CORE_UTILIZATION)
+
+puts [format "array_die: %d rows of %.1f x %.1f um, shell cells %.0f um2, column %.1f um, band %.1f um, die %.1f x %.1f um" \
+  $rows $row_width $row_height $cell_area $column_width $band_height $die_width $die_height]
