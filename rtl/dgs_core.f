@@ -30,6 +30,8 @@ raster/dgs_exp_table.sv
 raster/dgs_raster_scale.sv
 raster/dgs_raster_setup.sv
 raster/dgs_raster_lane.sv
+raster/dgs_raster_row.sv
+raster/dgs_raster_feed.sv
 raster/dgs_raster_ctrl.sv
 raster/dgs_raster_drain.sv
 raster/dgs_raster_out.sv

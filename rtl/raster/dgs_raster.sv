@@ -28,15 +28,30 @@ module dgs_raster
 );
 
   localparam int unsigned Groups = TilePixels / Lanes;
-  localparam int unsigned RowsPerGroup = Lanes / TileDim;
+  localparam int unsigned Rows = Lanes / RowLanes;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
+
+  // JOB FIELDS
+  // The control unit holds the job from a clock before the start pulse, so
+  // this register already has the new job in the pulse's clock.
+  fp32_t k_sigma_q, alpha_cap_q, alpha_min_q, t_term_q;
+
+  always_ff @(posedge clk_i) begin
+    k_sigma_q   <= job_i.k_sigma;
+    alpha_cap_q <= job_i.alpha_cap;
+    alpha_min_q <= job_i.alpha_min;
+    t_term_q    <= job_i.t_term;
+  end
+
+  logic flush;
+  assign flush = job_flush_i || job_start_i;
 
   // SEQUENCER
   rec2d_t slot_rec;
   tile_coord_t slot_tx, slot_ty;
   ctl_t slot_ctl;
-  logic [Lanes-1:0] lane_done;
-  ctl_t ctl_pipe[Stages];
+  logic [Rows-1:0] row_done;
+  tile_seq_t [Rows-1:0] row_seq;
   logic out_space, out_idle, capture;
   tile_t capture_tile;
 
@@ -55,8 +70,8 @@ module dgs_raster
       .tx_o          (slot_tx),
       .ty_o          (slot_ty),
       .ctl_o         (slot_ctl),
-      .lane_done_i   (lane_done),
-      .ctl_term_i    (ctl_pipe[StTerm]),
+      .row_done_i    (row_done),
+      .row_seq_i     (row_seq),
       .term_valid_o  (term_valid_o),
       .term_seq_o    (term_seq_o),
       .out_space_i   (out_space),
@@ -76,7 +91,8 @@ module dgs_raster
   dgs_raster_setup u_setup (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .k_sigma_i(job_i.k_sigma),
+      .flush_i  (flush),
+      .k_sigma_i(k_sigma_q),
       .rec_i    (slot_rec),
       .tx_i     (slot_tx),
       .ty_i     (slot_ty),
@@ -85,11 +101,12 @@ module dgs_raster
       .ctl_o    (setup_ctl)
   );
 
-  // ROW GROUP REBASE
+  // PIXEL GROUP REBASE
   // With fewer than 256 lanes, group g covers rows from g*Lanes/16 on. Shifting
   // the polynomial by whole rows is exact, so every build sees the same q.
   setup_t held_q, splat;
   coef_t [Groups-1:0] group_coef;
+  coef_t slot_coef;
 
   always_ff @(posedge clk_i) begin
     if (setup_ctl.phase == '0) begin
@@ -100,8 +117,8 @@ module dgs_raster
   assign splat = (setup_ctl.phase == '0) ? setup : held_q;
 
   for (genvar g = 0; g < Groups; g++) begin : g_rebase
-    localparam qword_t Row0 = qword_t'(g * RowsPerGroup);
-    localparam qword_t Row0Sq = qword_t'(g * g * RowsPerGroup * RowsPerGroup);
+    localparam qword_t Row0 = qword_t'(g * Rows);
+    localparam qword_t Row0Sq = qword_t'(g * g * Rows * Rows);
     assign group_coef[g].c00 = splat.coef.c00 + splat.coef.c01 * Row0 + splat.coef.c02 * Row0Sq;
     assign group_coef[g].c10 = splat.coef.c10 + splat.coef.c11 * Row0;
     assign group_coef[g].c01 = splat.coef.c01 + splat.coef.c02 * (Row0 + Row0);
@@ -110,29 +127,11 @@ module dgs_raster
     assign group_coef[g].c02 = splat.coef.c02;
   end
 
-  // BROADCAST REGISTER
-  coef_t  coef_q;
-  setup_t fields_q;
+  assign slot_coef = group_coef[(Groups>1)?GroupW'(setup_ctl.phase) : '0];
 
-  always_ff @(posedge clk_i) begin
-    coef_q   <= group_coef[(Groups>1)?GroupW'(setup_ctl.phase) : '0];
-    fields_q <= splat;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < Stages; s++) begin
-        ctl_pipe[s] <= '0;
-      end
-    end else begin
-      ctl_pipe[0] <= setup_ctl;
-      for (int unsigned s = 1; s < Stages; s++) begin
-        ctl_pipe[s] <= ctl_pipe[s-1];
-      end
-    end
-  end
-
-  // SHARED SPLAT FIELDS PER STAGE
+  // SPLAT FIELDS PER STAGE
+  // Each field is delayed by its stage here, and the tree adds the same clocks as
+  // to the coefficients.
   qword_t k2_q;
   logic [ShiftW-1:0] shift_q;
   logic in_range_q;
@@ -144,7 +143,7 @@ module dgs_raster
       .Depth(StQ)
   ) u_d_level (
       .clk_i(clk_i),
-      .d_i  ({fields_q.k2, fields_q.shift, fields_q.in_range}),
+      .d_i  ({splat.k2, splat.shift, splat.in_range}),
       .q_o  ({k2_q, shift_q, in_range_q})
   );
 
@@ -153,7 +152,7 @@ module dgs_raster
       .Depth(StM)
   ) u_d_opacity (
       .clk_i(clk_i),
-      .d_i  (fields_q.opacity),
+      .d_i  (splat.opacity),
       .q_o  (opacity_m)
   );
 
@@ -162,69 +161,113 @@ module dgs_raster
       .Depth(StW)
   ) u_d_color (
       .clk_i(clk_i),
-      .d_i  ({fields_q.depth, fields_q.blue, fields_q.green, fields_q.red}),
+      .d_i  ({splat.depth, splat.blue, splat.green, splat.red}),
       .q_o  (color_w)
   );
 
-  // LANES
-  // Lane l owns pixels l, l + Lanes and so on. Its output bank entry g takes
-  // the next pixel row's entry from lane l + 16, or from entry g + 1 of lane
-  // l + 16 - Lanes, so the banks drain as one chain in pixel order.
-  ctl_t [Stages-1:0] ctl_lanes;
-  logic shift_trans, shift_sum;
-  fp32_t [Lanes-1:0][Groups-1:0] trans_bank, trans_next;
-  acc_pair_t [Lanes-1:0][Groups-1:0] sum_bank, sum_next;
-  fp32_t [TileDim-1:0] trans_row;
-  acc_pair_t [TileDim-1:0] sum_row;
+  // CENTRAL SLOT CONTROL
+  // The rows run TreeLat clocks behind the setup output. Entry s-1 holds the
+  // slot that the rows see at stage s TreeLat clocks later, so an event that
+  // must reach the rows at stage s is raised from it.
+  ctl_t ctl_q[StAcc];
 
-  for (genvar s = 0; s < Stages; s++) begin : g_ctl
-    assign ctl_lanes[s] = ctl_pipe[s];
-  end
-
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    localparam int unsigned Source = (l + TileDim) % Lanes;
-    localparam int unsigned Step = (l + TileDim >= Lanes) ? 1 : 0;
-
-    for (genvar g = 0; g < Groups; g++) begin : g_chain
-      if (g + Step < Groups) begin : g_link
-        assign trans_next[l][g] = trans_bank[Source][g+Step];
-        assign sum_next[l][g]   = sum_bank[Source][g+Step];
-      end else begin : g_end
-        assign trans_next[l][g] = '0;
-        assign sum_next[l][g]   = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < StAcc; s++) begin
+        ctl_q[s] <= '0;
+      end
+    end else if (flush) begin
+      for (int unsigned s = 0; s < StAcc; s++) begin
+        ctl_q[s] <= '0;
+      end
+    end else begin
+      ctl_q[0] <= setup_ctl;
+      for (int unsigned s = 1; s < StAcc; s++) begin
+        ctl_q[s] <= ctl_q[s-1];
       end
     end
+  end
 
-    dgs_raster_lane #(
-        .Lanes(Lanes)
-    ) u_lane (
+  // ROWS
+  // Row r covers the pixel rows r + g*Rows. Entry g of each lane drains into
+  // entry g - 1, and entry 0 into the last entry of the row above, so that at
+  // most one pixel row crosses between two rows per clock.
+  logic shift_trans, shift_sum;
+  logic [Rows-1:0] feed_flush, feed_shift_trans, feed_shift_sum;
+  ctl_t [Rows-1:0] feed_ctl;
+  fp32_t [Rows:0][RowLanes-1:0] trans_chain;
+  acc_pair_t [Rows:0][RowLanes-1:0] sum_chain;
+
+  assign trans_chain[Rows] = '0;
+  assign sum_chain[Rows]   = '0;
+
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    row_coef_t row_coef;
+    qword_t row_k2;
+    logic [ShiftW-1:0] row_shift;
+    logic row_in_range;
+    logic [UFloat19W-1:0] row_opacity;
+    fp32_t [3:0] row_color;
+    fp32_t row_alpha_cap, row_alpha_min, row_t_term;
+
+    dgs_raster_feed #(
+        .Row(r)
+    ) u_feed (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .col_i        (4'(l % TileDim)),
-        .row_i        (4'(l / TileDim)),
-        .ctl_i        (ctl_lanes),
-        .coef_i       (coef_q),
+        .flush_i      (flush),
+        .coef_i       (slot_coef),
         .k2_i         (k2_q),
         .shift_i      (shift_q),
         .in_range_i   (in_range_q),
         .opacity_i    (opacity_m),
         .color_i      (color_w),
-        .alpha_cap_i  (job_i.alpha_cap),
-        .alpha_min_i  (job_i.alpha_min),
-        .t_term_i     (job_i.t_term),
-        .done_o       (lane_done[l]),
+        .ctl_i        (setup_ctl),
+        .alpha_cap_i  (alpha_cap_q),
+        .alpha_min_i  (alpha_min_q),
+        .t_term_i     (t_term_q),
         .shift_trans_i(shift_trans),
         .shift_sum_i  (shift_sum),
-        .trans_next_i (trans_next[l]),
-        .sum_next_i   (sum_next[l]),
-        .trans_bank_o (trans_bank[l]),
-        .sum_bank_o   (sum_bank[l])
+        .flush_o      (feed_flush[r]),
+        .coef_o       (row_coef),
+        .k2_o         (row_k2),
+        .shift_o      (row_shift),
+        .in_range_o   (row_in_range),
+        .opacity_o    (row_opacity),
+        .color_o      (row_color),
+        .ctl_o        (feed_ctl[r]),
+        .alpha_cap_o  (row_alpha_cap),
+        .alpha_min_o  (row_alpha_min),
+        .t_term_o     (row_t_term),
+        .shift_trans_o(feed_shift_trans[r]),
+        .shift_sum_o  (feed_shift_sum[r])
     );
-  end
 
-  for (genvar c = 0; c < TileDim; c++) begin : g_row
-    assign trans_row[c] = trans_bank[c][0];
-    assign sum_row[c]   = sum_bank[c][0];
+    dgs_raster_row #(
+        .Lanes(Lanes)
+    ) u_row (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (feed_flush[r]),
+        .coef_i       (row_coef),
+        .k2_i         (row_k2),
+        .shift_i      (row_shift),
+        .in_range_i   (row_in_range),
+        .opacity_i    (row_opacity),
+        .color_i      (row_color),
+        .ctl_i        (feed_ctl[r]),
+        .alpha_cap_i  (row_alpha_cap),
+        .alpha_min_i  (row_alpha_min),
+        .t_term_i     (row_t_term),
+        .shift_trans_i(feed_shift_trans[r]),
+        .shift_sum_i  (feed_shift_sum[r]),
+        .trans_chain_i(trans_chain[r+1]),
+        .sum_chain_i  (sum_chain[r+1]),
+        .trans_chain_o(trans_chain[r]),
+        .sum_chain_o  (sum_chain[r]),
+        .done_o       (row_done[r]),
+        .done_seq_o   (row_seq[r])
+    );
   end
 
   // OUTPUT BUFFER
@@ -233,13 +276,13 @@ module dgs_raster
   ) u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (job_flush_i || job_start_i),
+      .flush_i       (flush),
       .capture_i     (capture),
       .capture_tile_i(capture_tile),
-      .ctl_trans_i   (ctl_pipe[StT]),
-      .ctl_acc_i     (ctl_pipe[StAcc]),
-      .trans_row_i   (trans_row),
-      .sum_row_i     (sum_row),
+      .ctl_trans_i   (ctl_q[StT-1]),
+      .ctl_acc_i     (ctl_q[StAcc-1]),
+      .trans_row_i   (trans_chain[0]),
+      .sum_row_i     (sum_chain[0]),
       .shift_trans_o (shift_trans),
       .shift_sum_o   (shift_sum),
       .space_o       (out_space),
@@ -249,22 +292,57 @@ module dgs_raster
       .pix_o         (pix_o)
   );
 
-  logic unused_fields;
-  assign unused_fields = ^{job_i, fields_q.coef};
+  logic unused_job;
+  assign unused_job = ^job_i;
 
   // ASSERTIONS
   `DGS_ASSERT(LanesDivide, (TilePixels % Lanes == 0) && (Lanes >= TileDim) && (Groups <= 4), clk_i,
               rst_ni)
   `DGS_ASSERT(TermPulse, term_valid_o |=> !term_valid_o, clk_i, rst_ni)
-  `DGS_ASSERT(
-      SplatHold0,
-      (splat_valid_i[0] && !splat_ready_o[0] && !job_flush_i) |=> (job_flush_i || (splat_valid_i[0] && $stable
-      (splat_tok_i[0]))), clk_i, rst_ni)
-  `DGS_ASSERT(
-      SplatHold1,
-      (splat_valid_i[1] && !splat_ready_o[1] && !job_flush_i) |=> (job_flush_i || (splat_valid_i[1] && $stable
-      (splat_tok_i[1]))), clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(PixValidKnown, pix_valid_o, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(TermKnown, term_valid_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Recent flushes, terminations and drain shifts, for the checks below
+  logic [FeedLat-1:0] flush_past_q, shift_trans_past_q, shift_sum_past_q;
+  logic [1:0] term_stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_past_q       <= '0;
+      shift_trans_past_q <= '0;
+      shift_sum_past_q   <= '0;
+      term_stream_q      <= '0;
+    end else begin
+      flush_past_q       <= FeedLat'({flush_past_q, flush});
+      shift_trans_past_q <= FeedLat'({shift_trans_past_q, shift_trans});
+      shift_sum_past_q   <= FeedLat'({shift_sum_past_q, shift_sum});
+      term_stream_q      <= {term_valid_o && term_seq_o[0], term_valid_o && !term_seq_o[0]};
+    end
+  end
+
+  // A stream holds its token until taken, except that upstream clears the
+  // stream of a tile in the clock after its termination.
+  for (genvar h = 0; h < 2; h++) begin : g_stream_checks
+    `DGS_ASSERT(SplatHold,
+                (splat_valid_i[h] && !splat_ready_o[h] && !job_flush_i) |=>
+                (job_flush_i || term_stream_q[h] || (splat_valid_i[h] && $stable(
+                    splat_tok_i[h]
+                ))),
+                clk_i, rst_ni)
+  end
+
+  // Every row takes the slot of the central copy and the same drain shifts.
+  for (genvar r = 0; r < Rows; r++) begin : g_row_checks
+    `DGS_ASSERT(RowCtlCentral, !flush_past_q[0] |-> (feed_ctl[r] == ctl_q[FeedLat-1]), clk_i,
+                rst_ni)
+    `DGS_ASSERT(RowShiftCentral,
+                !flush_past_q[FeedLat-1] |->
+                ((feed_shift_trans[r] == shift_trans_past_q[FeedLat-1]) &&
+                 (feed_shift_sum[r] == shift_sum_past_q[FeedLat-1])),
+                clk_i, rst_ni)
+    `DGS_ASSERT(RowFlushTogether, feed_flush[r] == feed_flush[0], clk_i, rst_ni)
+  end
+`endif
 
 endmodule

@@ -6,42 +6,42 @@ module dgs_raster_ctrl
   import dgs_raster_pkg::*;
 #(
     parameter  int unsigned Lanes  = 256,
-    localparam int unsigned Groups = TilePixels / Lanes
+    localparam int unsigned Groups = TilePixels / Lanes,
+    localparam int unsigned Rows   = Lanes / RowLanes
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    job_start_i,
-    input  logic                    job_flush_i,
-    output logic                    idle_o,
-    input  logic        [      1:0] splat_valid_i,
-    output logic        [      1:0] splat_ready_o,
-    input  splat_tok_t  [      1:0] splat_tok_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   job_start_i,
+    input  logic                   job_flush_i,
+    output logic                   idle_o,
+    input  logic        [     1:0] splat_valid_i,
+    output logic        [     1:0] splat_ready_o,
+    input  splat_tok_t  [     1:0] splat_tok_i,
     // slot towards setup
-    output rec2d_t                  rec_o,
-    output tile_coord_t             tx_o,
-    output tile_coord_t             ty_o,
-    output ctl_t                    ctl_o,
+    output rec2d_t                 rec_o,
+    output tile_coord_t            tx_o,
+    output tile_coord_t            ty_o,
+    output ctl_t                   ctl_o,
     // termination
-    input  logic        [Lanes-1:0] lane_done_i,
-    input  ctl_t                    ctl_term_i,      // slot at stage StTerm
-    output logic                    term_valid_o,
-    output tile_seq_t               term_seq_o,
+    input  logic        [Rows-1:0] row_done_i,
+    input  tile_seq_t   [Rows-1:0] row_seq_i,
+    output logic                   term_valid_o,
+    output tile_seq_t              term_seq_o,
     // output buffer
-    input  logic                    out_space_i,
-    input  logic                    out_idle_i,
-    output logic                    capture_o,
-    output tile_t                   capture_tile_o,
+    input  logic                   out_space_i,
+    input  logic                   out_idle_i,
+    output logic                   capture_o,
+    output tile_t                  capture_tile_o,
     // performance
-    output logic                    perf_work_o,
-    output logic                    perf_accept_o,
-    output logic                    perf_pair_o,
-    output logic                    perf_term_o
+    output logic                   perf_work_o,
+    output logic                   perf_accept_o,
+    output logic                   perf_pair_o,
+    output logic                   perf_term_o
 );
 
   localparam int unsigned PhaseW = 2;
   localparam int unsigned HoldClocks = 8;
   localparam int unsigned QuietClocks = 80;
-  localparam int unsigned DoneGroups = (Lanes + 15) / 16;
   // A tile's 16 rows leave the lanes' shift chains one per clock after the
   // last group is captured, so tile ends are at least this far apart.
   localparam int unsigned EndSpacing = TileDim + Groups - 1;
@@ -62,7 +62,9 @@ module dgs_raster_ctrl
   end
 
   // JOB START HOLD
-  // The support level is a product of job fields and settles a few clocks after start.
+  // The support level is a product of job fields and settles a few clocks after
+  // start. The hold also outlasts the rows' flush, which clears their done flags
+  // TreeLat + 1 clocks after the start, and the termination register behind them.
   logic [3:0] hold_q;
   logic reset_marker_q;
   logic armed_q;
@@ -119,35 +121,24 @@ module dgs_raster_ctrl
       (splat_tok_i[nxt_stream].kind == TokStart);
 
   // TERMINATION DETECT
-  // The done flags are sampled once a whole slot has passed the lanes' termination
-  // stage, then reduced in two registered steps.
-  logic [DoneGroups-1:0] done_group_q;
-  logic sample_q, sample2_q, all_done_q;
-  tile_seq_t sample_seq_q, sample2_seq_q;
+  // A row raises its flag once the last pixel group of a slot has passed the
+  // termination test with every pixel of the row done. Flags come with the
+  // slot's tile, and only those of the current tile count.
+  logic term_q;
+  tile_seq_t term_seq_q;
   logic term_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_group_q <= '0;
-      sample_q <= 1'b0;
-      sample2_q <= 1'b0;
-      all_done_q <= 1'b0;
-      sample_seq_q <= '0;
-      sample2_seq_q <= '0;
+      term_q     <= 1'b0;
+      term_seq_q <= '0;
     end else begin
-      for (int unsigned g = 0; g < DoneGroups; g++) begin
-        done_group_q[g] <= &lane_done_i[g*16+:((Lanes<16)?Lanes : 16)];
-      end
-      sample_q <= ctl_term_i.live && (ctl_term_i.phase == PhaseW'(Groups - 1));
-      sample_seq_q <= ctl_term_i.seq;
-      sample2_q <= sample_q;
-      sample2_seq_q <= sample_seq_q;
-      all_done_q <= &done_group_q;
+      term_q     <= &row_done_i;
+      term_seq_q <= row_seq_i[0];
     end
   end
 
-  assign term_now = sample2_q && all_done_q && cur_active_q && !term_pending_q &&
-      (sample2_seq_q == cur_tile_q.seq);
+  assign term_now = term_q && cur_active_q && !term_pending_q && (term_seq_q == cur_tile_q.seq);
 
   // SLOT DECISION
   logic finish, start, take_first, take_item;
@@ -358,7 +349,7 @@ module dgs_raster_ctrl
   assign perf_term_o = term_now;
 
   logic unused_ctl;
-  assign unused_ctl = ^{ctl_term_i, slot_tile.view, slot_tile.last};
+  assign unused_ctl = ^{slot_tile.view, slot_tile.last};
 
   // ASSERTIONS
   `DGS_ASSERT(ItemSeq, take_item |-> (splat_tok_i[cur_stream].tile.seq == cur_tile_q.seq), clk_i,
@@ -374,5 +365,12 @@ module dgs_raster_ctrl
   `DGS_ASSERT(TermOnce, term_now |=> !term_now, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(FinishWithoutSpace, finish && !out_space_i, clk_i, rst_ni)
   `DGS_ASSERT(EndsSpaced, finish |=> !finish [* EndSpacing - 1], clk_i, rst_ni)
+  `DGS_ASSERT(HoldCoversTree, HoldClocks > TreeLat + 2, clk_i, rst_ni)
+  `DGS_ASSERT(QuietCoversPipeline, QuietClocks > SetupLat + TreeLat + Stages, clk_i, rst_ni)
+  // A tile can only be done after it has taken a splat, so a flag of another tile never counts.
+  `DGS_ASSERT_NEVER(TermWithoutSplat, term_now && (count_q == '0), clk_i, rst_ni)
+  for (genvar r = 1; r < Rows; r++) begin : g_row_seq
+    `DGS_ASSERT(RowSeqEqual, row_seq_i[r] == row_seq_i[0], clk_i, rst_ni)
+  end
 
 endmodule

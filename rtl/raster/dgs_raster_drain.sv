@@ -31,6 +31,12 @@ module dgs_raster_drain
 );
 
   localparam int unsigned PhaseLast = Groups - 1;
+  localparam int unsigned Rows = Lanes / TileDim;
+
+  // Drained row n of a tile is pixel group n mod Groups of lane row n / Groups
+  function automatic logic [3:0] pixel_row(input logic [3:0] n);
+    return 4'((32'(n) % Groups) * Rows + 32'(n) / Groups);
+  endfunction
 
   // DRAIN CONTROL
   // Markers still in the pipeline after a flush find no tile due and are ignored.
@@ -93,10 +99,11 @@ module dgs_raster_drain
       .Depth(Latency)
   ) u_write_addr (
       .clk_i(clk_i),
-      .d_i  (RamAddrW'({slot_q, row_q})),
+      .d_i  (RamAddrW'({slot_q, pixel_row(row_q)})),
       .q_o  (write_addr)
   );
 
+  // Pixel row 15 is always drained last.
   assign last_o = write && (write_addr[3:0] == 4'd15);
 
   dgs_ram_1r1w #(

@@ -6,14 +6,13 @@ module dgs_raster_lane
   import dgs_raster_pkg::*;
 #(
     parameter  int unsigned Lanes  = 256,
+    parameter  int unsigned Column = 0,                  // pixel column within the row
     localparam int unsigned Groups = TilePixels / Lanes
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  logic      [          3:0] col_i,          // pixel column, tied per lane
-    input  logic      [          3:0] row_i,          // pixel row in group 0, tied per lane
     input  ctl_t      [   Stages-1:0] ctl_i,
-    input  coef_t                     coef_i,         // stage 0
+    input  row_coef_t                 coef_i,         // stage 0
     input  qword_t                    k2_i,           // stage StQ
     input  logic      [   ShiftW-1:0] shift_i,        // stage StQ
     input  logic                      in_range_i,     // stage StQ
@@ -23,47 +22,35 @@ module dgs_raster_lane
     input  fp32_t                     alpha_min_i,
     input  fp32_t                     t_term_i,
     output logic                      done_o,
-    // finished tile, shifted one row per clock towards lane 0
+    // finished tile, one pixel group per shift towards row 0
     input  logic                      shift_trans_i,
     input  logic                      shift_sum_i,
-    input  fp32_t     [   Groups-1:0] trans_next_i,
-    input  acc_pair_t [   Groups-1:0] sum_next_i,
-    output fp32_t     [   Groups-1:0] trans_bank_o,
-    output acc_pair_t [   Groups-1:0] sum_bank_o
+    input  fp32_t                     trans_chain_i,  // entry 0 of the row below
+    input  acc_pair_t                 sum_chain_i,
+    output fp32_t                     trans_chain_o,  // entry 0
+    output acc_pair_t                 sum_chain_o
 );
 
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
   // State arrays span the whole index range; with 256 lanes entry 1 is never used.
   localparam int unsigned Entries = 1 << GroupW;
+  localparam qword_t Col = qword_t'(Column);
+  localparam qword_t ColSq = qword_t'(Column * Column);
 
-  // PIXEL POSITION
-  qword_t pos_i, pos_j, pos_ii, pos_ij, pos_jj;
-
-  assign pos_i  = qword_t'(col_i);
-  assign pos_j  = qword_t'(row_i);
-  assign pos_ii = qword_t'({4'b0, col_i} * {4'b0, col_i});
-  assign pos_ij = qword_t'({4'b0, col_i} * {4'b0, row_i});
-  assign pos_jj = qword_t'({4'b0, row_i} * {4'b0, row_i});
-
-  // POSITION PRODUCTS
-  qword_t c00_q, t10_q, t01_q, t20_q, t11_q, t02_q;
+  // COLUMN PRODUCTS
+  qword_t c00_q, t10_q, t20_q;
 
   always_ff @(posedge clk_i) begin
     c00_q <= coef_i.c00;
-    t10_q <= coef_i.c10 * pos_i;
-    t01_q <= coef_i.c01 * pos_j;
-    t20_q <= coef_i.c20 * pos_ii;
-    t11_q <= coef_i.c11 * pos_ij;
-    t02_q <= coef_i.c02 * pos_jj;
+    t10_q <= coef_i.c10 * Col;
+    t20_q <= coef_i.c20 * ColSq;
   end
 
   // POLYNOMIAL SUM
-  qword_t part0_q, part1_q, q_q;
+  qword_t q_q;
 
   always_ff @(posedge clk_i) begin
-    part0_q <= c00_q + t10_q + t01_q;
-    part1_q <= t20_q + t11_q + t02_q;
-    q_q     <= part0_q + part1_q;
+    q_q <= c00_q + t10_q + t20_q;
   end
 
   // SUPPORT AND SCALE TO Y
@@ -438,10 +425,10 @@ module dgs_raster_lane
     end
   end
 
-  // OUTPUT SHIFT CHAIN
+  // OUTPUT BANK
   // A capture loads the state that the boundary marker leaves behind, and
-  // takes priority over a shift. The neighbour wiring in the array makes the
-  // banks of all lanes one chain in pixel order.
+  // takes priority over a shift. A shift moves every entry down by one, and the
+  // last entry takes entry 0 of the same column in the row below.
   fp32_t trans_bank_q[Groups];
   acc_pair_t sum_bank_q[Groups];
   logic capture_t, capture_acc;
@@ -450,22 +437,33 @@ module dgs_raster_lane
   assign capture_acc = ctl_i[StAcc].marker && ctl_i[StAcc].capture;
 
   for (genvar g = 0; g < Groups; g++) begin : g_bank
+    fp32_t bank_trans_in;
+    acc_pair_t bank_sum_in;
+
+    if (g + 1 < Groups) begin : g_inner
+      assign bank_trans_in = trans_bank_q[g+1];
+      assign bank_sum_in   = sum_bank_q[g+1];
+    end else begin : g_last
+      assign bank_trans_in = trans_chain_i;
+      assign bank_sum_in   = sum_chain_i;
+    end
+
     always_ff @(posedge clk_i) begin
       if (capture_t && (32'(group_t) == g)) begin
         trans_bank_q[g] <= trans_q[group_t];
       end else if (shift_trans_i) begin
-        trans_bank_q[g] <= trans_next_i[g];
+        trans_bank_q[g] <= bank_trans_in;
       end
       if (capture_acc && (32'(group_acc) == g)) begin
         sum_bank_q[g] <= acc_old;
       end else if (shift_sum_i) begin
-        sum_bank_q[g] <= sum_next_i[g];
+        sum_bank_q[g] <= bank_sum_in;
       end
     end
-
-    assign trans_bank_o[g] = trans_bank_q[g];
-    assign sum_bank_o[g]   = sum_bank_q[g];
   end
+
+  assign trans_chain_o = trans_bank_q[0];
+  assign sum_chain_o   = sum_bank_q[0];
 
   logic unused_low;
   assign unused_low = ^{diff_sq[13:0], lin_full[17:0], quad_full[15:0]};

@@ -12,10 +12,10 @@ module dgs_raster_out
     input  logic                    flush_i,
     input  logic                    capture_i,       // a tile ends and takes a place
     input  tile_t                   capture_tile_i,
-    input  ctl_t                    ctl_trans_i,     // slot at stage StT
-    input  ctl_t                    ctl_acc_i,       // slot at stage StAcc
-    input  fp32_t     [TileDim-1:0] trans_row_i,     // bottom row of the transmittance chain
-    input  acc_pair_t [TileDim-1:0] sum_row_i,       // bottom row of the sum chain
+    input  ctl_t                    ctl_trans_i,     // slot that the rows see at stage StT
+    input  ctl_t                    ctl_acc_i,       // slot that the rows see at stage StAcc
+    input  fp32_t     [TileDim-1:0] trans_row_i,     // row 0's end of the transmittance chain
+    input  acc_pair_t [TileDim-1:0] sum_row_i,       // row 0's end of the sum chain
     output logic                    shift_trans_o,
     output logic                    shift_sum_o,
     output logic                    space_o,         // a tile place is free
@@ -75,7 +75,7 @@ module dgs_raster_out
   dgs_raster_drain #(
       .Lanes  (Lanes),
       .Width  (32 * TileDim),
-      .Latency(0)
+      .Latency(TreeLat)
   ) u_trans (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -116,7 +116,7 @@ module dgs_raster_out
   dgs_raster_drain #(
       .Lanes  (Lanes),
       .Width  (128 * TileDim),
-      .Latency(FpAddLat)
+      .Latency(TreeLat + FpAddLat)
   ) u_sum (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

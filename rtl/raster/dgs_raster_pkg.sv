@@ -69,13 +69,15 @@ package dgs_raster_pkg;
   // register, which is lane stage 0.
   localparam int unsigned RowLanes = TileDim;
   localparam int unsigned FeedLat = 2;
+  localparam int unsigned TreeLat = FeedLat + 1;  // setup output to lane stage 0
+  localparam int unsigned SetupLat = 21;
 
-  // LANE STAGES, counted in clocks from the coefficient register: constant
-  // products, two partial sums, q, support and y, table, products, mantissa,
-  // alpha product, alpha rounding, cap and floor
-  localparam int unsigned StQ = 3;
-  localparam int unsigned StM = 7;
-  localparam int unsigned StAlpha = 10;
+  // LANE STAGES, counted in clocks from the row's coefficient register: column
+  // products, q, support and y, table, products, mantissa, alpha product, alpha
+  // rounding, cap and floor
+  localparam int unsigned StQ = 2;
+  localparam int unsigned StM = StQ + 4;
+  localparam int unsigned StAlpha = StM + 3;
   localparam int unsigned StF = StAlpha + FpAddLat;
   localparam int unsigned StP = StF + FpMulLat;
   localparam int unsigned StT = StP + FpMulLat;

@@ -7,6 +7,7 @@ module dgs_raster_setup
 (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        flush_i,
     input  fp32_t       k_sigma_i,
     input  rec2d_t      rec_i,
     input  tile_coord_t tx_i,
@@ -572,10 +573,15 @@ module dgs_raster_setup
   assign unused_radius = ^rec_i.radius;
 
   // CONTROL ALONGSIDE
+  // A flush empties the slots in flight, so that none of them reaches the lanes afterwards.
   ctl_t ctl_q[Latency];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      for (int unsigned i = 0; i < Latency; i++) begin
+        ctl_q[i] <= '0;
+      end
+    end else if (flush_i) begin
       for (int unsigned i = 0; i < Latency; i++) begin
         ctl_q[i] <= '0;
       end
@@ -588,5 +594,9 @@ module dgs_raster_setup
   end
 
   assign ctl_o = ctl_q[Latency-1];
+
+  // ASSERTIONS
+  `DGS_ASSERT(LatencyAsStated, Latency == SetupLat, clk_i, rst_ni)
+  `DGS_ASSERT(FlushEmpties, flush_i |=> (ctl_o == '0), clk_i, rst_ni)
 
 endmodule

@@ -12,6 +12,8 @@
 ../../../rtl/raster/dgs_raster_scale.sv
 ../../../rtl/raster/dgs_raster_setup.sv
 ../../../rtl/raster/dgs_raster_lane.sv
+../../../rtl/raster/dgs_raster_row.sv
+../../../rtl/raster/dgs_raster_feed.sv
 ../../../rtl/raster/dgs_raster_ctrl.sv
 ../../../rtl/raster/dgs_raster_drain.sv
 ../../../rtl/raster/dgs_raster_out.sv

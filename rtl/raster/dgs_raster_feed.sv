@@ -1,0 +1,149 @@
+// Feed of one lane row: broadcast copy of the slot, then the polynomial rebased to the row.
+`include "dgs_assert.svh"
+
+module dgs_raster_feed
+  import dgs_pkg::*;
+  import dgs_raster_pkg::*;
+#(
+    parameter int unsigned Row = 0  // first pixel row of the lane row
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      flush_i,
+    input  coef_t                     coef_i,         // pixel group rebased
+    input  qword_t                    k2_i,
+    input  logic      [   ShiftW-1:0] shift_i,
+    input  logic                      in_range_i,
+    input  logic      [UFloat19W-1:0] opacity_i,
+    input  fp32_t     [          3:0] color_i,
+    input  ctl_t                      ctl_i,
+    input  fp32_t                     alpha_cap_i,
+    input  fp32_t                     alpha_min_i,
+    input  fp32_t                     t_term_i,
+    input  logic                      shift_trans_i,
+    input  logic                      shift_sum_i,
+    output logic                      flush_o,
+    output row_coef_t                 coef_o,
+    output qword_t                    k2_o,
+    output logic      [   ShiftW-1:0] shift_o,
+    output logic                      in_range_o,
+    output logic      [UFloat19W-1:0] opacity_o,
+    output fp32_t     [          3:0] color_o,
+    output ctl_t                      ctl_o,
+    output fp32_t                     alpha_cap_o,
+    output fp32_t                     alpha_min_o,
+    output fp32_t                     t_term_o,
+    output logic                      shift_trans_o,
+    output logic                      shift_sum_o
+);
+
+  localparam qword_t RowOff = qword_t'(Row);
+  localparam qword_t RowSq = qword_t'(Row * Row);
+
+  // Splat fields and job fields, passed as one word
+  typedef struct packed {
+    qword_t               k2;
+    logic [ShiftW-1:0]    shift;
+    logic                 in_range;
+    logic [UFloat19W-1:0] opacity;
+    fp32_t [3:0]          color;
+    fp32_t                alpha_cap;
+    fp32_t                alpha_min;
+    fp32_t                t_term;
+  } fields_t;
+
+  // Slot control, drain shifts and flush
+  typedef struct packed {
+    logic flush;
+    ctl_t ctl;
+    logic shift_trans;
+    logic shift_sum;
+  } events_t;
+
+  fields_t fields_in;
+  events_t events_flushed;  // what a flush leaves behind
+
+  assign fields_in = '{
+          k2: k2_i,
+          shift: shift_i,
+          in_range: in_range_i,
+          opacity: opacity_i,
+          color: color_i,
+          alpha_cap: alpha_cap_i,
+          alpha_min: alpha_min_i,
+          t_term: t_term_i
+      };
+
+  assign events_flushed = '{flush: 1'b1, ctl: '0, shift_trans: 1'b0, shift_sum: 1'b0};
+
+  // BROADCAST COPY
+  coef_t   coef_b_q;
+  fields_t fields_b_q;
+  events_t events_b_q;
+
+  always_ff @(posedge clk_i) begin
+    coef_b_q   <= coef_i;
+    fields_b_q <= fields_in;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_b_q <= '0;
+    end else if (flush_i) begin
+      events_b_q <= events_flushed;
+    end else begin
+      events_b_q <= '{
+          flush: 1'b0,
+          ctl: ctl_i,
+          shift_trans: shift_trans_i,
+          shift_sum: shift_sum_i
+      };
+    end
+  end
+
+  // ROW REBASE
+  // Shifting the polynomial down by whole rows is exact in wrapping arithmetic,
+  // so every row and every build evaluates the same q.
+  row_coef_t coef_r_q;
+  fields_t   fields_r_q;
+  events_t   events_r_q;
+
+  always_ff @(posedge clk_i) begin
+    coef_r_q.c00 <= coef_b_q.c00 + coef_b_q.c01 * RowOff + coef_b_q.c02 * RowSq;
+    coef_r_q.c10 <= coef_b_q.c10 + coef_b_q.c11 * RowOff;
+    coef_r_q.c20 <= coef_b_q.c20;
+    fields_r_q   <= fields_b_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_r_q <= '0;
+    end else if (events_b_q.flush) begin
+      events_r_q <= events_flushed;
+    end else begin
+      events_r_q <= events_b_q;
+    end
+  end
+
+  assign flush_o       = events_r_q.flush;
+  assign coef_o        = coef_r_q;
+  assign k2_o          = fields_r_q.k2;
+  assign shift_o       = fields_r_q.shift;
+  assign in_range_o    = fields_r_q.in_range;
+  assign opacity_o     = fields_r_q.opacity;
+  assign color_o       = fields_r_q.color;
+  assign ctl_o         = events_r_q.ctl;
+  assign alpha_cap_o   = fields_r_q.alpha_cap;
+  assign alpha_min_o   = fields_r_q.alpha_min;
+  assign t_term_o      = fields_r_q.t_term;
+  assign shift_trans_o = events_r_q.shift_trans;
+  assign shift_sum_o   = events_r_q.shift_sum;
+
+  // ASSERTIONS
+  `DGS_ASSERT(RowInTile, Row < TileDim, clk_i, rst_ni)
+  `DGS_ASSERT(FlushEmpties,
+              flush_i |=> ##1 (flush_o && (ctl_o == '0) && !shift_trans_o && !shift_sum_o), clk_i,
+              rst_ni)
+  `DGS_ASSERT(EventsInOrder, !$past(flush_i) |=> (ctl_o == $past(ctl_i, FeedLat)), clk_i, rst_ni)
+
+endmodule
