@@ -406,7 +406,18 @@ dy = py - v the lane computes, from the packed record::
 
 T starts at 1 and C and Dsum at 0. A done pixel takes no further splats. When
 every pixel of the tile is done, the tile terminates and the rest of its list
-is dropped.
+is dropped. The blend array learns of the termination a fixed number of
+clocks after it takes the completing splat, and keeps taking the tile's
+splats meanwhile. With G = 256/LANES clocks per splat it evaluates at most
+1 + floor(41/G) splats after the completing one (42, 21 and 11 at 256, 128
+and 64 lanes). They leave the output unchanged and count as evaluated pairs.
+
+The blend array is built as LANES/16 rows of 16 lanes. Lane c of row r
+evaluates column c of the pixel rows r + g*LANES/16, one pixel group g per
+clock of a splat. The tile's polynomial is shifted exactly in integers, first
+to the pixel group and then to the row, so every pixel sees the same integer
+value of q in every build. A finished tile leaves the rows 16 pixels per
+clock.
 
 The lane computes exp(-q/2) from a table and a quadratic. Every pixel's
 arithmetic is the same sequence of operations on the same operands whatever the

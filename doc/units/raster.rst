@@ -4,15 +4,17 @@ Setup and blend array
 ``dgs_raster`` renders one 16x16 tile at a time from the splat tokens of the
 ping-pong splat queue. A setup pipeline rebases each splat's quadratic to the
 tile origin and turns it into fixed-point coefficients with a per-splat scale.
-These are broadcast to ``Lanes`` lanes. Lane ``l`` owns pixels ``l``,
-``l + Lanes``, and so on, so a splat takes ``256/Lanes`` clocks (one slot). Each
-lane evaluates the polynomial exactly with its own constant offsets, computes
-alpha from a table-and-quadratic exponential, and keeps the transmittance and
-the binary32 colour and depth sums of its pixels. At the end of a tile every
-lane copies its pixel state into its own output register. These registers form
-one shift chain in pixel order, which drains a row per clock through the
-even-odd join into tile RAMs. The tile writer reads the tiles from there as 16
-``pix_row_t`` rows while the next tiles run.
+The lanes are built as ``Lanes/16`` rows of 16 (``Rows`` = 16, 8 or 4), and
+each row is fed through its own registers, so that no register of the shell
+drives the lanes directly. Lane ``c`` of row ``r`` sits at pixel
+column ``c`` and covers the pixel rows ``r + g*Rows`` for its pixel groups
+``g``, so a splat takes ``256/Lanes`` clocks (one slot). Each lane evaluates
+the polynomial exactly, computes alpha from a table-and-quadratic exponential,
+and keeps the transmittance and the binary32 colour and depth sums of its
+pixels. At the end of a tile every lane copies its pixel state into its own
+output bank. The banks form a chain through the rows, which drains 16 pixels
+per clock through the even-odd join into tile RAMs. The tile writer reads the
+tiles from there as 16 ``pix_row_t`` rows while the next tiles run.
 
 Structure
 ---------
@@ -23,15 +25,19 @@ Structure
    * - Module
      - Function
    * - ``dgs_raster``
-     - row-group rebase, broadcast register, stage control pipeline, lane array
+     - job field register, pixel-group rebase, field delays, central slot control, row feeds and rows
    * - ``dgs_raster_ctrl``
-     - token intake, slots, tile change, discard after termination, termination detect, perf pulses, idle
+     - token intake, slots, tile change, discard after termination, termination register, perf pulses, idle
    * - ``dgs_raster_setup``
      - per splat and tile: offsets, scaled conic, six coefficients in binary32
    * - ``dgs_raster_scale``
      - splat scale, conversion to lane words, range test
+   * - ``dgs_raster_feed``
+     - one row's broadcast copy and row rebase
+   * - ``dgs_raster_row``
+     - 16 lanes with their input registers, slot control pipeline, done flag and drain link
    * - ``dgs_raster_lane``
-     - one lane: polynomial, support, exponential, alpha, transmittance, interleaved sums, output shift chain
+     - one lane: polynomial, support, exponential, alpha, transmittance, interleaved sums, output bank
    * - ``dgs_exp_table``
      - 32-segment quadratic table of 2^-f, written by ``gen_exp_table.py``
    * - ``dgs_raster_out``
@@ -39,7 +45,7 @@ Structure
    * - ``dgs_raster_drain``
      - one chain's drain: tiles due, row and place counters, tile RAM
    * - ``dgs_raster_pkg``
-     - formats, stage numbers
+     - formats, tree depth, stage numbers
 
 Slots and tile change
 ---------------------
@@ -52,12 +58,12 @@ tile information is ready before the current tile ends. At the end of a tile
 the next tile's first splat is at the head of the other stream, that splat
 too. The tile change therefore costs no clock.
 
-Every slot carries a control word (``ctl_t``) down a control pipeline shared by
-all lanes: splat present, splat index 0 or 1, index parity, boundary marker,
-capture, pixel group and tile tag. A boundary marker resets the pixel state of
-each pixel as it passes the stage that holds that state, after the old value
-has been copied into the lane's output register. The hand-off rules are in
-`Output buffer`_.
+Every slot carries a control word (``ctl_t``) down the setup and then down a
+control pipeline in each row, shared by the row's 16 lanes: splat present,
+splat index 0 or 1, index parity, boundary marker, capture, pixel group and
+tile tag. A boundary marker resets the pixel state of each pixel as it passes
+the stage that holds that state, after the old value has been copied into the
+lane's output bank. The hand-off rules are in `Output buffer`_.
 
 After a termination the controller sets a discard window on the tile's stream.
 Tokens with that tile's tag are taken and dropped until a token with another
@@ -173,27 +179,144 @@ Every pixel of the viewport is then within 3,487 pixels on each axis and
 4,932 pixels in all, below 2^13 = 8,192. The far test is therefore a guard
 for the fixed-point words and not a limit on distance.
 
-Row groups
+Array tree
 ----------
 
-With fewer than 256 lanes, pixel group ``g`` of a slot covers the rows from
-``j0 = g*Lanes/16``. The rebase stage shifts the polynomial by ``j0`` rows:
+The setup output reaches the lanes through three registers, so that every net
+between them has at most 16 register loads and a wire between two rows is a
+single register-to-register hop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock after the setup output
+     - Register
+     - Work
+   * - 1
+     - broadcast copy (``dgs_raster_feed``, one per row)
+     - six coefficients of the slot's pixel group, splat fields already delayed to their stage, slot control, job fields, drain shifts, flush
+   * - 2
+     - row rebase (``dgs_raster_feed``)
+     - three coefficients of the row, everything else passed on
+   * - 3
+     - row input (``dgs_raster_row``)
+     - lane stage 0
+
+Each source register of the shell (the setup's output, the field delay lines,
+the job field register and the drain's shift) drives at most the 16 broadcast
+copies and a few loads inside the shell, such as the central slot control.
+The flush, formed from the job start and flush inputs, also clears the
+setup's and the central control pipelines. Every row sees every event on the
+same clock. The package names the depth ``TreeLat`` = 3.
+
+With fewer than 256 lanes, pixel group ``g`` of a slot covers the pixel rows
+from ``j0 = g*Rows``. The shell shifts the polynomial by ``j0`` rows ahead of
+the broadcast copies, and each feed then shifts it by its own row ``r`` with
+constant multipliers:
 
 .. code-block:: none
 
-   c00' = c00 + j0*c01 + j0*j0*c02     c01' = c01 + 2*j0*c02     c10' = c10 + j0*c11
+   group:  c00' = c00 + j0*c01 + j0*j0*c02     c01' = c01 + 2*j0*c02     c10' = c10 + j0*c11
+   row:    c00'' = c00' + r*c01' + r*r*c02     c10'' = c10' + r*c11       c20'' = c20
 
-This is exact integer arithmetic, so every pixel sees the same integer value of
-the polynomial in every build, and everything after it is the same sequence of
-operations. Output is bit-identical for 64, 128 and 256 lanes.
+Both shifts are exact in 44-bit wrapping arithmetic, so every pixel sees the
+same integer value of the polynomial in every build, and everything after it
+is the same sequence of operations. Output is bit-identical for 64, 128 and
+256 lanes.
 
-The setup takes a slot's record in phase 0 only, and the array holds that
+The setup takes a slot's record in phase 0 only, and the shell holds that
 setup for the later groups. Its valid is low in the other phases, because the
 stream head then shows the next token or, with the stream empty, an undefined
 payload that an unwritten queue word can make look like a valid record.
 
+The shell delays the splat fields centrally by their stage (``StQ`` for the
+support level, shift and range flag, ``StM`` for the opacity, ``StW`` for the
+colour and depth), and the tree adds its three clocks to them as to the
+coefficients. The job fields that the array uses (``k_sigma``, ``alpha_cap``,
+``alpha_min``, ``t_term``) are taken into a register at the port on every
+clock, and only that register is read. The control unit holds the job from a
+clock before the start pulse, so the register has the new job in the pulse's
+clock.
+
+The shell keeps one central copy of the slot control for the drain. Since
+the rows run ``TreeLat`` clocks behind the setup output, an event that must
+reach the rows at stage ``s`` is raised from the slot ``s`` clocks after the
+setup output, and then travels the tree like the slot.
+
+Flush
+~~~~~
+
+A job start or flush clears the setup's control pipeline, the central copy
+and the broadcast copies at once. The broadcast copy carries the flush on, so
+the row rebase register is cleared one clock later and the row input one
+clock after that. The row registers the flush as well and, while its
+registered flush is high, clears its whole control pipeline, its done flag
+and its shift enables. The row thus sees the flush ``TreeLat`` clocks after
+the shell, exactly as it sees every slot, so the slots that it still
+evaluates in those clocks are the ones that the shell had issued before the
+flush, and none issued before the flush is left afterwards. Their captures
+load banks that no drain reads, because the output buffer has cleared its
+tiles due. The job start hold of 8 clocks outlasts the 5 clocks until the
+cleared flags have passed the controller's termination register.
+
+Lane rows
+---------
+
+Every row is the same module with ``Lanes`` as its only parameter, so it is
+one layout for all rows of a build. Its 16 lanes take their column as a
+constant of the row's own text (``Column`` = 0 to 15). Every row input goes
+straight into a register, at most through a select, and every row output
+comes straight from one.
+
+.. list-table:: ``dgs_raster_row`` ports
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Function
+   * - ``flush_i``
+     - 1
+     - flush, registered in the row
+   * - ``coef_i``
+     - 3 x 44
+     - ``row_coef_t``, one clock before stage 0
+   * - ``k2_i``, ``shift_i``, ``in_range_i``
+     - 44, 6, 1
+     - one clock before stage ``StQ``
+   * - ``opacity_i``
+     - 19
+     - one clock before stage ``StM``
+   * - ``color_i``
+     - 4 x 32
+     - one clock before stage ``StW``
+   * - ``ctl_i``
+     - ``ctl_t``
+     - slot control, one clock before stage 0
+   * - ``alpha_cap_i``, ``alpha_min_i``, ``t_term_i``
+     - 32 each
+     - job fields
+   * - ``shift_trans_i``, ``shift_sum_i``
+     - 1 each
+     - drain shifts
+   * - ``trans_chain_i``, ``sum_chain_i``
+     - 16 x 32, 16 x 256
+     - entry 0 of each lane of the row below (zero for the last row)
+   * - ``trans_chain_o``, ``sum_chain_o``
+     - 16 x 32, 16 x 256
+     - entry 0 of each lane, to the row above or the output buffer
+   * - ``done_o``, ``done_seq_o``
+     - 1, 16
+     - all pixels of the row done, and the tile of the slot that set the flag
+
+The row pipelines its control word ``Stages`` deep and hands the lanes every
+stage. Synthesis keeps only the fields that a stage's readers use.
+
 Lane datapath
 -------------
+
+The lane takes the row's three coefficients and multiplies only by its column
+constants ``i`` and ``i^2``. Stage numbers count clocks from the row's input
+register.
 
 .. list-table::
    :header-rows: 1
@@ -201,30 +324,30 @@ Lane datapath
    * - Stage
      - Work
    * - 1
-     - constant products ``c10*i``, ``c01*j``, ``c20*i^2``, ``c11*i*j``, ``c02*j^2``
-   * - 2, 3
-     - two partial sums, then ``Q`` (44 bits, exact)
-   * - 4
+     - ``c00``, ``c10*i`` and ``c20*i^2``
+   * - 2 (``StQ``)
+     - ``Q = c00 + c10*i + c20*i^2`` (44 bits, exact)
+   * - 3
      - support ``Q <= k2``, and ``y`` by a right shift of ``{Q, 16'b0}`` by ``22-K``, 6 integer and 22 fraction bits, saturating at 64
-   * - 5
+   * - 4
      - table lookup by ``y[21:17]`` and the square of the offset's top 14 bits
-   * - 6, 7
+   * - 5, 6 (``StM``)
      - ``m = c0 - c1*d + c2*d^2``, 26 fraction bits, held at 0.5 or above
-   * - 8, 9
+   * - 7, 8
      - ``opacity*m`` (12 x 26 bits), rounded to binary32 with exponent ``opacity_exp - floor(y)``
-   * - 10
+   * - 9 (``StAlpha``)
      - ``alpha = min(cap, alpha)``, pass when supported and not below the minimum alpha
-   * - 11-12
+   * - 10-11
      - ``f = 1 - alpha`` (1 when the splat does not pass)
-   * - 13-14
+   * - 12-13
      - ``P(n) = f(n-1)*f(n)``
-   * - 15-16
+   * - 14-15 (``StT``)
      - ``T(n+1) = T(n-1)*P(n)``
-   * - 17
+   * - 16 (``StTerm``)
      - termination test ``T(n+1) < t_term``, done flag, ``T(n)`` for the weight
-   * - 18-21
+   * - 17-20
      - ``w = alpha*T(n)``, then ``w*red``, ``w*green``, ``w*blue``, ``w*z``
-   * - 22-23
+   * - 21-22 (``StAcc``)
      - even or odd sum by splat index parity
 
 Caps, floors and the termination threshold are compared as integer bit
@@ -259,34 +382,106 @@ Termination
 
 A pixel is done when a passing splat would take its transmittance below
 ``t_term``. The splat is not blended and the pixel's transmittance stays
-``T(n)``. The controller samples the AND of all done flags once per slot,
-when the last pixel group of a slot has passed stage 17, and reduces it in two
-registered steps. When all 256 pixels of the current tile are done it pulses
-``term_valid_o`` with the tile's tag, stops taking its splats and ends the tile
-in the next slot. The pulse comes about 42 clocks after the slot of the
-completing splat, so about 42 splats of a terminated tile are taken and
-evaluated without effect at 256 lanes.
+``T(n)``. Each lane keeps a done flag per pixel group. Once the last pixel
+group of a live slot has passed the termination test, each row registers the
+AND of its lanes' flags together with the slot's tile tag. The controller
+ANDs the row flags in its own termination register, with row 0's tag, and
+accepts the result only when the tag is the current tile's and the tile is
+active and not already terminating. It then pulses ``term_valid_o`` with the
+tile's tag, stops taking the tile's splats and ends the tile in the next slot.
+
+A row flag that the tile before left high carries that tile's tag, so it
+never terminates the tile after, even when the new tile starts in the slot
+after the old tile's last splat. A job start clears the row flags through the
+flush, and the hold before the first slot outlasts it, so a terminated last
+tile of one job never terminates the first tile of the next. The controller
+asserts that every row returns the same tag and that a tile is never
+terminated before it has taken a splat.
+
+The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 42
+clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clocks
+     - Step
+   * - 21
+     - setup
+   * - 3
+     - broadcast copy, row rebase, row input (lane stage 0)
+   * - 16
+     - lane stages to the lane's done register (``StTerm``)
+   * - 1
+     - row done register
+   * - 1
+     - controller termination register, pulse in the same clock
+
+With ``G = 256/Lanes`` pixel groups the row samples at the slot's last phase,
+so the pulse is at ``t + 41 + G``. The controller takes a splat at every slot
+boundary ``t + k*G`` up to and including the pulse's clock, so a terminated
+tile evaluates at most ``1 + floor(41 * Lanes/256)`` splats after the
+terminating one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lanes
+     - Pulse after the terminating slot
+     - Splats evaluated after the terminating splat
+   * - 256
+     - 42 clocks
+     - 42
+   * - 128
+     - 43 clocks
+     - 21
+   * - 64
+     - 45 clocks
+     - 11
+
+These splats count as evaluated pairs and leave the output unchanged. Before
+the tree the pulse came 41 clocks after the slot (21 of setup, a broadcast
+register, 17 lane stages and two steps of done reduction), which gave 41, 21
+and 11 splats. The tree puts two more registers in front of the lanes, and
+the lane's polynomial takes one stage fewer, so the window grows by one clock
+and only the 256-lane figure changes.
+
+The splat fetch clears a tile's stream in the clock after its termination. At
+128 and 64 lanes the pulse now falls in a clock without a slot, so a token
+may be withdrawn while waiting, and the array's stream hold assertion allows
+that.
 
 Output buffer
 -------------
 
-When the boundary marker passes stage 16 (``StT``) each lane copies the
-transmittance of its pixel group into its output register, and when it
-passes stage 23 (``StAcc``) the even and odd sums. A capture takes priority
-over a shift. Entry ``g`` of lane ``l`` holds pixel ``l + g*Lanes``, and the
-array wires its shift input to the entry of the pixel 16 places on (lane
-``l + 16``, or entry ``g + 1`` of lane ``l + 16 - Lanes``). The
-transmittance and sum chains are therefore two shift registers in pixel
-order whose bottom row is entry 0 of lanes 0 to 15.
+When the boundary marker passes stage 15 (``StT``) each lane copies the
+transmittance of its pixel group into its output bank, and when it passes
+stage 22 (``StAcc``) the even and odd sums. A capture takes priority over a
+shift. Entry ``g`` of the lane in column ``c`` of row ``r`` holds the pixel
+at column ``c`` of pixel row ``r + g*Rows``. On a shift entry ``g`` takes
+entry ``g + 1`` of the same lane, and the last entry takes entry 0 of the same
+column in the row below. The transmittance and sum chains are therefore two
+shift registers of 16 pixels a step, whose end is entry 0 of row 0. A lane
+drains its groups one after another, and at most one pixel row (16 x 288
+bits) crosses a row boundary per clock, whatever ``Lanes`` is.
+
+Drained row ``n`` (0 to 15) of a tile is pixel row
+``(n mod Groups)*Rows + n/Groups``, a rotation of the bits of ``n``, and the
+drain writes it at that pixel row's RAM address. With 256 lanes this is
+``n`` itself.
 
 After the last pixel group is captured, each chain is shifted once per clock
 for 16 clocks by its own ``dgs_raster_drain``, which counts the tiles due,
-the row and the tile place, and writes the rows into its RAM. Each
-transmittance row goes straight into a RAM whose word is one row, and each
-sum row goes through 64 binary32 adders, which join the even and odd chains,
-into a second RAM. The join is the same single add per channel as before, so
-the output is bit-identical for 64, 128 and 256 lanes. Both RAMs are
-``dgs_ram_1r1w`` wrappers with ``OutTiles`` = 8 tile places of 16 rows.
+the row and the tile place, and writes the rows into its RAM. The drain
+starts from the central slot control, and its shift reaches the rows through
+the tree, so the row that a shift brings to row 0's output arrives ``TreeLat``
+clocks after the shift command. Each transmittance row goes straight from row
+0's banks into a RAM whose word is one row, and each sum row goes through 64
+binary32 adders, which join the even and odd chains, into a second RAM. The
+write latencies from the shift command are 3 and 5 clocks. The join is the
+same single add per channel as before, so the output is bit-identical for 64,
+128 and 256 lanes. Both RAMs are ``dgs_ram_1r1w`` wrappers with ``OutTiles``
+= 8 tile places of 16 rows.
 
 .. list-table::
    :header-rows: 1
@@ -329,21 +524,23 @@ The controller ends a tile only when it can guarantee both drains:
 Tiles of any length, empty ones included, therefore follow each other at one
 tile per 16 clocks at 256 lanes (18 at 128 and 20 at 64 lanes), which is the
 rate at which the writer takes the rows of RGBA8 colour. At 256 lanes a tile
-end reaches ``StAcc`` 45 clocks later, its sums are in the RAM 19 clocks after
-that, and its last row is read 16 clocks later if the writer never waits. A
-place is thus held for 80 clocks, and eight places cover that at one tile per
-16 clocks with three tiles to spare for a writer that waits. A writer that takes fewer rows per clock fills the places and
-then holds the tile ends back. On the measured scene the tiles are long
-enough that the hand-off does not set the pace: ``make test-top-throughput``
-gave an accept rate of 0.882 and 194,824 job cycles with it.
+end reaches the rows' ``StAcc`` 46 clocks later, its sums are in the RAM 19
+clocks after that, and its last row is read 16 clocks later if the writer
+never waits. A place is thus held for 81 clocks, and eight places cover that
+at one tile per 16 clocks with two tiles to spare for a writer that waits. A
+writer that takes fewer rows per clock fills the places and then holds the
+tile ends back. On the measured scene the tiles are long enough that the
+hand-off does not set the pace: ``make test-top-throughput`` gave an accept
+rate of 0.936 and 190,777 job cycles with the tree, against 0.90 and a budget
+of 198,296 cycles.
 
 We keep the second bank as registers in the lanes and hold only the tiles
 that wait for the writer in RAM wrappers, for these reasons:
 
 - The capture stays a single register load at a fixed stage, so the lanes
   never stall and their two-clock loops are untouched.
-- The chain needs no row multiplexer. Each lane's output register takes one
-  2:1 choice between capture and shift.
+- The chain needs no row multiplexer. Each bank entry takes one 2:1 choice
+  between capture and shift.
 - Writing RAM banks directly from the lanes needs a port as wide as a whole
   tile (73,728 bits at 256 lanes) or lanes that hold their state for 16
   clocks, which would stall the splat stream at every tile end.
@@ -431,31 +628,29 @@ most ``opacity*exp(-k^2/2)``, 0.011 at ``k = 3``), the minimum alpha (one step
 of ``alpha_min``) or termination (a change of at most ``t_term`` in
 transmittance).
 
-Lane structure
---------------
+Lane ports
+----------
 
-Every lane is the same module with the same parameters (``Lanes`` only), so
-a simulator or a hierarchical flow can compile it once. The lane's pixel
-position comes in on two ports, ``col_i`` (``l mod 16``) and ``row_i``
-(``l / 16``), which the array ties to constants. The lane forms ``i^2``,
-``i*j`` and ``j^2`` from them, so the products of stage 1 are general 44 x 8
-multiplies in a separate compile and constant multiplies once flattened. The
-output chain's neighbour wiring is done in ``dgs_raster``, and the lane sees
-it only as the ``trans_next_i`` and ``sum_next_i`` arrays.
+The lane's column is a parameter, so its stage-1 products are constant
+multiplies in every compile, and the 16 lanes of a row are 16 elaborations
+of one module.
 
 .. list-table::
    :header-rows: 1
 
-   * - Port
+   * - Port or parameter
      - Width
      - Function
-   * - ``col_i``, ``row_i``
-     - 4 each
-     - pixel position of group 0, constant per lane
+   * - ``Lanes``, ``Column``
+     - 
+     - build's lane count, pixel column within the row
    * - ``ctl_i``
      - ``Stages`` x ``ctl_t``
-     - control word at every stage
-   * - ``coef_i``, ``k2_i``, ``shift_i``, ``in_range_i``, ``opacity_i``, ``color_i``
+     - the row's control word at every stage
+   * - ``coef_i``
+     - 3 x 44
+     - row polynomial at stage 0
+   * - ``k2_i``, ``shift_i``, ``in_range_i``, ``opacity_i``, ``color_i``
      - 
      - splat fields at their stages
    * - ``alpha_cap_i``, ``alpha_min_i``, ``t_term_i``
@@ -466,13 +661,13 @@ it only as the ``trans_next_i`` and ``sum_next_i`` arrays.
      - all pixels of the lane done
    * - ``shift_trans_i``, ``shift_sum_i``
      - 1 each
-     - shift the output chains
-   * - ``trans_next_i``, ``sum_next_i``
-     - ``Groups`` x 32, ``Groups`` x 256
-     - chain input from the next pixel row
-   * - ``trans_bank_o``, ``sum_bank_o``
-     - ``Groups`` x 32, ``Groups`` x 256
-     - the lane's output registers
+     - shift the output banks
+   * - ``trans_chain_i``, ``sum_chain_i``
+     - 32, 256
+     - entry 0 of the same column in the row below
+   * - ``trans_chain_o``, ``sum_chain_o``
+     - 32, 256
+     - the lane's bank entry 0
 
 Known limits
 ------------
@@ -484,8 +679,8 @@ Known limits
   the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
   ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
   dilation bound 15 rows from the pivot.
-- Termination is seen about 42 clocks after the completing splat enters, and
-  those splats count as evaluated pairs.
+- Termination is seen 42 clocks after the completing splat's slot at 256
+  lanes, and the splats taken meanwhile count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles
   take 18 and 20 clocks instead of 16.
@@ -494,12 +689,18 @@ Synthesis
 ---------
 
 The unit targets of ``syn/syn.mk`` synthesize at the slow corner with the
-2.08 ns clock and time the netlist with ideal clocks.
+2.08 ns clock and time the netlist with ideal clocks. The row is synthesized
+alone by ``synth-raster_row`` and ``synth-raster_row64``, and the shell with
+the rows as black boxes by ``synth-raster_shell`` and
+``synth-raster64_shell``. None of these has been run on the tree yet, so the
+table below is of the array before it, when the lane took the whole tile's
+polynomial, the shell broadcast one register to every lane, and
+``synth-raster_shell`` held the lanes as black boxes.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
+   * - Target, before the tree
      - Cells (registers)
      - Area (um2)
      - Result
@@ -520,24 +721,16 @@ The unit targets of ``syn/syn.mk`` synthesize at the slow corner with the
      - 28,224
      - met by 29 ps in the layout estimate (worst path in the setup's ``u_c01h`` adder), netlist -190 ps setup and -22 ps hold before repair
 
-Only ``synth-raster_lane`` was run with the current lane. Against its
-earlier run (22,198 cells, 2,308 registers, lane 0), most of the 552 extra
-registers are the output chain (288) and the five stage-1 products, which
-were constant zero for lane 0. A lane synthesized alone sees ``col_i`` and ``row_i`` as ports
-with a 600 ps input delay, so its stage-1 products become general 44 x 8
-multiplies, and the worst netlist path runs from ``col_i`` into ``t11_q``. In
-the array these ports are constants. The other worst paths start at input
-ports, whose input delay stands for logic that is a register inside the
-array. The two older rows are from the lane with its position as a parameter,
-and the ``synth-raster_setup`` row is from the setup before the pivot was
-added. ``synth-raster_shell`` was run with the pivot and the eight-place
-output RAMs. Its worst netlist path before repair runs from the pivot's delay
-line into the rebase product ``j_c02_q``, because each pivot bit fans out to
-the partial products of six multipliers, and the layout estimate buffers it.
-The same run before these changes gave 134,601 cells, 16,082 registers, the
-same 40 macros with six places, and a 33 ps margin in the estimate. Hold is
-not fixed before layout. The whole array with its lanes has not been
-synthesized.
+In the ``synth-raster_lane`` run the position came in on ports with a 600 ps
+input delay, so the stage-1 products were general 44 x 8 multiplies and the
+worst netlist path ran from ``col_i`` into a product register. The lane now
+takes its column as a parameter and multiplies by ``i`` and ``i^2`` only.
+The ``synth-raster_lane64`` row is from an older lane with its position as a
+parameter, and the ``synth-raster_setup`` row is from the setup before the
+pivot was added. The worst path of ``synth-raster_shell`` before repair ran
+from the pivot's delay line into the rebase product ``j_c02_q``, because each
+pivot bit fans out to the partial products of six multipliers. Hold is not
+fixed before layout.
 
 Verification
 ------------
@@ -583,6 +776,8 @@ channels beyond 1 LSB, fails the run. The needles check the expansion around
 the pivot. With the setup expanded around the tile origin, run on a copy, run
 1 gave 3 channels beyond 1 LSB with a worst of 2 LSB, and fails.
 
+The tables give ``make test-raster`` on the array tree.
+
 .. list-table::
    :header-rows: 1
 
@@ -594,8 +789,8 @@ the pivot. With the setup expanded around the tile origin, run on a copy, run
    * - 1, 80%, 70%
      - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 729 / 934
-     - 22.83, 23.23, 23.23
+     - 729 / 930
+     - 23.00, 22.47, 22.90
    * - 2, 100%, 100%
      - 72,704, 0, 0 LSB
      - 0, 1 ulp
@@ -604,8 +799,8 @@ the pivot. With the setup expanded around the tile origin, run on a copy, run
    * - 3, 50%, 25%, random register start
      - 72,704, 0, 0 LSB
      - 0, 1 ulp
-     - 755 / 1,499
-     - 66.03, 63.17, 61.03
+     - 758 / 1,545
+     - 64.30, 61.93, 63.10
 
 .. list-table:: Dilation-bound tiles (512 pixels)
    :header-rows: 1
