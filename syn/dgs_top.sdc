@@ -61,7 +61,8 @@ set_output_delay -clock clk -min $io_min {*}$port_reference [all_outputs]
 set reg_max 250
 
 # Inputs and their source registers in the block
-#   job_i                   job_q of the control unit
+#   job_i                   job_q of the control unit, which every unit loads
+#                           straight into a job register of its own
 #   rd_weight_i wr_weight_i weight registers of the control unit
 #   term_seq_i              tile register cur_tile_q of the blend array
 #   rd_req_valid_i rd_req_i req_valid_q and req_q of fetch (client 0) and
@@ -76,12 +77,13 @@ foreach client {0 2} {
 }
 
 # Outputs and their capture registers in the block
+#   job_o                   job registers at the ports of the units
 #   perf_gather_o           event register of the performance counters
 #   mem_err_client_o, mem_err_write_o, mem_err_addr_o
 #                           error capture registers of the control unit
 #   rd_beat_o               beat registers beat0_q and raw_q of fetch, the
 #                           data bits of client 0 only
-set registered_outputs {perf_gather_o mem_err_client_o* mem_err_write_o mem_err_addr_o*}
+set registered_outputs {job_o* perf_gather_o mem_err_client_o* mem_err_write_o mem_err_addr_o*}
 set rd_beat_width 514
 for {set bit 2} {$bit < $rd_beat_width} {incr bit} {
   lappend registered_outputs "rd_beat_o\[$bit\]"

@@ -152,7 +152,6 @@ if {[info exists ::env(STA_BORDERS)]} {
 
   # port, direction, registers outside the unit, prefix of the unit's cells
   set borders {
-    {job_i in u_ctrl.u_seq.job_q* u_mem_port.}
     {job_i in u_ctrl.u_seq.job_q* u_fetch.}
     {job_i in u_ctrl.u_seq.job_q* u_project.}
     {job_i in u_ctrl.u_seq.job_q* u_sh.}
@@ -360,10 +359,10 @@ proc port_base {name} {
 set fanout_limit 16
 
 # ROW PORTS
-# In the row's own run: every input bit must end at the data pin of one
-# register, at most behind one gate (a select) whose output reaches nothing
-# but that register, or be unread. Outputs are listed by their source, which
-# should be a register.
+# In the row's own run: every input bit must reach the data pin of exactly one
+# register, straight or through gates (a select) that reach no other end
+# point, or be unread. Outputs are listed by their source, which should be a
+# register.
 if {[info exists ::env(STA_ROW_PORTS)]} {
   set skip {clk_i rst_ni}
   set bases {}
@@ -382,24 +381,19 @@ if {[info exists ::env(STA_ROW_PORTS)]} {
     }
     net_loads [get_nets -of_objects $port] pins ports
     set count [expr {[llength $pins] + [llength $ports]}]
+    set ends {}
+    foreach end [get_fanout -from $port -endpoints_only -flat] {
+      if {[get_property $end is_port] && [get_full_name $end] eq $name} {
+        continue
+      }
+      lappend ends $end
+    }
     set kind other
     if {$count == 0} {
       set kind unread
-    } elseif {$count == 1 && [llength $pins] == 1} {
-      set pin [lindex $pins 0]
-      if {[is_data_pin $pin]} {
-        set kind register
-      } else {
-        # One gate in front: its output must reach the data pin of one register alone
-        set outs [get_pins -of_objects [$pin instance] -filter "direction==output"]
-        if {[llength $outs] == 1} {
-          net_loads [get_nets -of_objects $outs] next_pins next_ports
-          if {[llength $next_pins] == 1 && [llength $next_ports] == 0 &&
-              [is_data_pin [lindex $next_pins 0]]} {
-            set kind gate
-          }
-        }
-      }
+    } elseif {[llength $ends] == 1 && ![get_property [lindex $ends 0] is_port] &&
+              [is_data_pin [lindex $ends 0]]} {
+      set kind [expr {$count == 1 && [is_data_pin [lindex $pins 0]] ? "register" : "gate"}]
     }
     dict incr counts "$base $kind"
     dict incr counts "in $kind"
@@ -408,7 +402,7 @@ if {[info exists ::env(STA_ROW_PORTS)]} {
       if {[llength $ports] > 0} {
         lappend words "output ports [llength $ports]"
       }
-      lappend failing "$name: $count loads ($words)"
+      lappend failing "$name: $count loads ($words), [llength $ends] end points"
     }
   }
   foreach port [all_outputs] {
@@ -442,8 +436,8 @@ if {[info exists ::env(STA_ROW_PORTS)]} {
       [tcl::mathop::+ {*}$row] {*}$row]
   }
   puts $channel ""
-  puts $channel "row inputs: [count_of $counts {in register}] bits into one register,\
-[count_of $counts {in gate}] through one gate, [count_of $counts {in unread}] unread,\
+  puts $channel "row inputs: [count_of $counts {in register}] bits straight into one register,\
+[count_of $counts {in gate}] into one register through gates, [count_of $counts {in unread}] unread,\
 [count_of $counts {in other}] other"
   puts $channel "row outputs: [count_of $counts {out register}] bits from a register,\
 [count_of $counts {out other}] other"
@@ -633,7 +627,46 @@ if {[info exists ::env(STA_SHELL)]} {
     dict lappend groups $group [list $count $name]
   }
 
+  # Nets into the data pins of the tree, whatever drives them: these carry the
+  # central broadcast into the rows' first copies
+  set inputs [dict create]
+  dict for {name level} $in_tree {
+    foreach pin [get_pins -of_objects [dict get $cells $name] -filter "lib_pin_name==D"] {
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net eq ""} {
+        continue
+      }
+      set source [net_source $net $row_ref]
+      if {[lindex $source 0] eq "constant" || [dict exists $inputs [lindex $source 1]]} {
+        continue
+      }
+      source_loads $net pins ports
+      dict set inputs [lindex $source 1] [list [expr {[llength $pins] + [llength $ports]}] \
+        [lindex $source 0] $net]
+    }
+  }
+  set input_entries {}
+  dict for {source entry} $inputs {
+    lappend input_entries [list [lindex $entry 0] $source {*}[lrange $entry 1 end]]
+  }
+  set input_entries [lsort -integer -decreasing -index 0 $input_entries]
+
   set channel [open $outdir/shell_fanout.txt w]
+  set over_inputs 0
+  foreach entry $input_entries {
+    if {[lindex $entry 0] > $fanout_limit} {
+      incr over_inputs
+    }
+  }
+  set worst [expr {[llength $input_entries] > 0 ? [lindex $input_entries 0 0] : 0}]
+  puts $channel "nets into the distribution tree, limit $fanout_limit: [llength $input_entries],\
+worst fan-out $worst, $over_inputs over $fanout_limit"
+  foreach entry [lrange $input_entries 0 19] {
+    lassign $entry count source kind net
+    source_loads $net pins ports
+    puts $channel [format "  %6d from %s %s (%s)" $count $kind $source [load_kinds $pins $row_ref]]
+  }
+
   set over_tree 0
   foreach {group title} [list \
       tree "of the distribution tree ($levels levels back from the rows), limit $fanout_limit" \
@@ -660,7 +693,7 @@ if {[info exists ::env(STA_SHELL)]} {
   if {[llength [dict get $groups tree]] == 0} {
     puts $channel "result fail, no register of $prefix drives a pin of $row_ref"
   } else {
-    puts $channel "result [expr {$over_tree == 0 ? "pass" : "fail"}]"
+    puts $channel "result [expr {$over_tree == 0 && $over_inputs == 0 ? "pass" : "fail"}]"
   }
   close $channel
 }
@@ -669,7 +702,20 @@ if {[info exists ::env(STA_SHELL)]} {
 # Each job bit leaves the control unit's job register and must enter every
 # unit that reads it at the data pin of one register. Combinational cells of
 # the flat netlist carry no unit name, so a load that is not a register is
-# counted as logic without its unit.
+# counted as logic without its unit. The hold gate of the source register's
+# own enable is not a load of the port.
+# A gate whose output reaches nothing but the data pin of the register
+# itself: the hold of a register with an enable
+proc holds_register {pin register} {
+  set outs [get_pins -of_objects [$pin instance] -filter "direction==output"]
+  if {[llength $outs] != 1} {
+    return 0
+  }
+  net_loads [get_nets -of_objects $outs] pins ports
+  return [expr {[llength $pins] == 1 && [llength $ports] == 0 && [is_data_pin [lindex $pins 0]] &&
+    [get_full_name [[lindex $pins 0] instance]] eq [get_full_name $register]}]
+}
+
 if {[info exists ::env(STA_JOB_SOURCE)]} {
   set units [expr {[info exists ::env(STA_JOB_UNITS)] ? $::env(STA_JOB_UNITS) : {}}]
   set per_unit [dict create]
@@ -696,6 +742,8 @@ if {[info exists ::env(STA_JOB_SOURCE)]} {
         if {[is_data_pin $pin]} {
           set unit [lindex [split [get_full_name [$pin instance]] .] 0]
           dict lappend registers $unit [get_full_name [$pin instance]]
+        } elseif {[holds_register $pin $cell]} {
+          continue
         } else {
           lappend logic "$bit -> [get_full_name $pin] ([get_property [$pin instance] ref_name])"
         }

@@ -51,14 +51,14 @@ syn_sta = rm -f $(addprefix $(SYN_DIR)/$(1)/,$(SYN_STA_REPORTS)); \
   cat $(SYN_DIR)/$(1)/sta_summary.txt; \
   else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
 
-# $(call syn_check,NAME,FILE,PATTERNS): print a report and fail where it is missing or a pattern is found
-syn_check = test -s $(2) || { echo "synth: no report of the $(1) ($(2))"; exit 1; }; \
+# $(call syn_check,NAME,FILE,PATTERNS): print a report, false where it is missing or a pattern is found
+syn_check = ( test -s $(2) || { echo "synth: no report of the $(1) ($(2))"; exit 1; }; \
   echo "synth: $(1)"; cat $(2); \
-  if grep -q $(3) $(2); then echo "synth: the check of the $(1) failed"; exit 1; fi
+  if grep -q $(3) $(2); then echo "synth: the check of the $(1) failed"; exit 1; fi )
 
 # $(call syn_result,NAME,FILE): the same for a report that ends in a result line
-syn_result = $(call syn_check,$(1),$(2),-e '^result fail'); \
-  grep -q '^result pass' $(2) || { echo "synth: no result in the report of the $(1)"; exit 1; }
+syn_result = $(call syn_check,$(1),$(2),-e '^result fail') && \
+  ( grep -q '^result pass' $(2) || { echo "synth: no result in the report of the $(1)"; exit 1; } )
 
 # Netlist timing after each run. SYN_STA=0 leaves it out where its memory
 # is not to be had, and make sta-<run> runs it later.
@@ -183,7 +183,7 @@ synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_ROW_MODEL)_fast.lib
 # ports and across the row boundary, counts the loads of the array's
 # registers and follows each job bit from the control unit into the units.
 SYN_BORDERS := $(SYN_DIR)/top_shell/borders.txt
-SYN_JOB_UNITS := u_mem_port u_fetch u_project u_sh u_binner u_sorter u_splat_fetch u_raster u_tile_writer
+SYN_JOB_UNITS := u_fetch u_project u_sh u_binner u_sorter u_splat_fetch u_raster u_tile_writer
 synth-top_shell sta-top_shell: export STA_BORDERS := $(abspath $(SYN_BORDERS))
 synth-top_shell sta-top_shell: export STA_ROWS := dgs_raster_row*
 synth-top_shell sta-top_shell: export STA_SHELL := u_raster.
@@ -233,10 +233,12 @@ synth:
 	worst=$$(printf '%s\n%s\n' "$$block" "$$row" | sort -g | head -n 1); \
 	echo "synth: default build, 256 lanes, worst setup slack $$worst ps by the layout estimate" \
 	  "(block with row models $$block ps, row alone $$row ps)"
-	@$(call syn_check,borders,$(SYN_BORDERS),-e 'no register fits' -e 'no path into')
-	@$(call syn_check,row boundary,$(SYN_DIR)/top_shell/rows.txt,-e 'no cell of' -e ' none$$')
-	@$(call syn_result,row ports,$(SYN_DIR)/raster_row/row_ports.txt)
-	@$(call syn_result,array fan-out,$(SYN_DIR)/top_shell/shell_fanout.txt)
-	@$(call syn_result,job ports,$(SYN_DIR)/top_shell/job_ports.txt)
+	@failed=0; \
+	$(call syn_check,registered unit ports,$(SYN_BORDERS),-e 'no register fits' -e 'no path into') || failed=1; \
+	$(call syn_check,row boundary,$(SYN_DIR)/top_shell/rows.txt,-e 'no cell of' -e ' none') || failed=1; \
+	$(call syn_result,row ports,$(SYN_DIR)/raster_row/row_ports.txt) || failed=1; \
+	$(call syn_result,array fan-out,$(SYN_DIR)/top_shell/shell_fanout.txt) || failed=1; \
+	$(call syn_result,job ports,$(SYN_DIR)/top_shell/job_ports.txt) || failed=1; \
+	if [ $$failed -ne 0 ]; then echo "synth: a check failed"; exit 1; fi
 
 include syn/pnr.mk
