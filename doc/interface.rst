@@ -537,12 +537,15 @@ are the keys of pass two up to the stop, not the count of pass one. A job that
 never started has STAT_KEYS 0.
 
 PAIRS also counts splats that the blend array evaluates after a tile has
-terminated, because a splat reaches the termination check 39 clocks after the
-array takes it: 21 clocks of setup, the broadcast register and 17 lane stages
-to the transmittance update. The reduction of the lanes' done flags takes 3
-more clocks. A terminated tile therefore evaluates at most 1 + 40 x Lanes/256
-splats after the splat at which its last pixel terminated (41 with 256 lanes,
-21 with 128 and 11 with 64), and drops the rest of its list without
+terminated. The termination pulse comes 42 clocks after the array takes the
+terminating splat: 21 clocks of setup, 3 clocks of distribution (the
+broadcast copy, the row rebase and the row's input register), 16 lane stages
+to the lane's done flag, the row's done register and the controller's
+termination register. Rows sample their flags at the last phase of a slot, so
+with 128 and 64 lanes the pulse comes 43 and 45 clocks after the slot. A
+terminated tile therefore evaluates at most 1 + floor(41 x Lanes/256) splats
+after the splat at which its last pixel terminated (42 with 256 lanes, 21
+with 128 and 11 with 64), and drops the rest of its list without
 evaluating it. These splats leave the output unchanged.
 
 Memory formats
