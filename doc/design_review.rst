@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before any RTL was written by reviewers who had no part
 in it and who saw only the requirements and the plan. Each finding came with a
-failing case. A second review of the plan added five more cases (S1 to S5).
+failing case. A second review of the plan added five more cases (S1 to S5),
+and a review of the blend array's distribution tree added R16 to R20.
 The table keeps each finding, the fix, and the test or run that covers it. A
 test marked "open" does not exist yet or does not pass, and is also in the
 known-issues list (``doc/known_issues.rst``).
@@ -120,6 +121,50 @@ known-issues list (``doc/known_issues.rst``).
      - high
      - A tree of 15 two-input merge nodes with small FIFOs.
      - ``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``) and on a scratch tile of one run of up to 4 keys to depth 17 (``sorter_scratch_merge``). ``sorter_path`` joins the loader and the merger at runs of 2 groups, proved to depths 20 and 26 (tiles of one run with fewer than four keys reach their end), and its cover run reaches the end of a two-run tile at step 36.
+   * - R16
+     - On a scene where every tile terminates, each clock between the
+       terminating splat and the next tile is a lost issue slot, and the
+       tree adds about four such clocks per tile.
+     - medium
+     - The row flags go straight into the controller's termination
+       register, and the lane's polynomial takes two stages instead of
+       three, so the window grows by one clock only (1 + floor(41 x
+       Lanes/256) splats, 42 at 256 lanes).
+     - ``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (42, 21 and 11 splats). ``test-top-throughput`` gives an accept rate of 0.9358 against 0.90 and 190,777 job cycles against 198,296.
+   * - R17
+     - With a register on both sides of a row boundary, a pixel row takes
+       two clocks per row it crosses, and an isolated tile drains at 8
+       pixels per clock.
+     - low
+     - A row input goes straight into a register and a row output comes
+       straight from one, so a hop between rows is one register, and the
+       row needs no index.
+     - ``test-raster`` runs short tiles back to back at 256, 128 and 64 lanes and checks that each tile leaves on 16 consecutive clocks, with tiles 16, 18 and 20 clocks apart.
+   * - R18
+     - A memory error while tile t is half drained leaves t's upper pixel
+       rows in the rows, so the next job waits for banks that never free or
+       writes them into its first tile.
+     - medium
+     - A flush reaches every row on the same clock and clears its slot
+       control, done flag and shift enables, and the array is idle only when
+       every row and the output buffer are empty.
+     - ``test-top-abort-drain`` and ``test-top-error-drain`` stop a job while a tile is half drained (19 and 21 of 24 sweep points) and check the next job tile by tile. ``test-raster`` flushes while the tree holds splats and while a tile is half drained, and checks idle.
+   * - R19
+     - A tile whose last splat terminates it is followed at once by the next
+       tile, and the AND of the row flags, still high, terminates the new
+       tile. The same happens to a job's first tile after a terminated last
+       tile.
+     - medium
+     - Each row returns its flag with the tile sequence of its slot, and
+       the controller accepts a flag only for the current tile.
+     - ``test-raster`` runs terminated tiles followed at once by one-splat tiles, and a job after a terminated last tile, at each lane count. ``test-top-term-next`` and ``test-top-term-next-lanes64`` start jobs after jobs whose last tiles terminated.
+   * - R20
+     - With all three planes written, each tile needs at least 225 cycles of
+       write bursts against about 270 cycles of array time, so runs of
+       cheap tiles stall the array.
+     - medium
+     - None in this change, since the tile writer is unchanged.
+     - ``test-top-throughput`` also runs the measured scene with depth and transmittance written: accept rate 0.9358 and 190,809 job cycles, beside 0.9358 and 190,777 for colour alone.
    * - S1
      - A 45-degree needle with variances 90,000 and 0.5 px^2 has a conic of
        1.0000056, -0.9999944, 1.0000056. With 16-bit significands it becomes
