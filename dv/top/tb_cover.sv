@@ -180,10 +180,10 @@ module tb_cover;
   logic done_new;
   logic [3:0] done_slot;
 
-  assign ctl_term = tb_top.u_dut.u_raster.ctl_pipe[StTerm];
-  assign done_sample = tb_top.u_dut.u_raster.u_ctrl.sample2_q;
-  assign done_all = tb_top.u_dut.u_raster.u_ctrl.all_done_q;
-  assign done_seq = tb_top.u_dut.u_raster.u_ctrl.sample2_seq_q;
+  assign ctl_term = tb_top.u_dut.u_raster.g_row[0].u_row.ctl_q[StTerm];
+  assign done_sample = tb_top.u_dut.u_raster.u_ctrl.term_q;
+  assign done_all = 1'b1;  // the row flags already hold the slot sample
+  assign done_seq = tb_top.u_dut.u_raster.u_ctrl.term_seq_q;
   assign take_first = tb_top.u_dut.u_raster.u_ctrl.take_first;
   assign take_item = tb_top.u_dut.u_raster.u_ctrl.take_item;
   assign tile_start = tb_top.u_dut.u_raster.u_ctrl.start;
@@ -209,10 +209,13 @@ module tb_cover;
   end
 
   // index of the splat at the termination stage, counted where the done flags are sampled
+  logic term_sample_q;
+
   always_ff @(posedge clk) begin
-    term_item_q  <= ctl_term.item;
-    term_first_q <= ctl_term.first;
-    if (tb_top.u_dut.u_raster.u_ctrl.sample_q && term_item_q) begin
+    term_item_q   <= ctl_term.item;
+    term_first_q  <= ctl_term.first;
+    term_sample_q <= tb_top.u_dut.u_raster.g_row[0].u_row.slot_end;
+    if (term_sample_q && term_item_q) begin
       term_index <= term_first_q ? 1 : term_index + 1;
     end
   end
