@@ -22,9 +22,9 @@ Missed targets
   spatially coherent storage order, because meeting random order needs about
   8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
   The job estimates rest on the back-end rate of the measured scene.
-- Timing of the tile writer: the estimate misses by 85 ps with its RAM built
-  from macros (``make synth-tile_writer``), netlist setup passes with 112 ps
-  and hold fails by 20.7 ps at the beat buffer's macro pins. The latest paths
+- Timing of the tile writer: the estimate misses by 55 ps with its RAM built
+  from macros (``make synth-tile_writer``, commit 630184f), and hold fails by
+  20.7 ps at the beat buffer's macro pins in an earlier run. The latest paths
   are first stages of binary32 multipliers and adders fed from registers. The
   best figure with macros, before the adder, wrapper and transmittance
   changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
@@ -100,24 +100,11 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,944 s (32 minutes) on a clean clone of commit 54cb9b5
-  on this 8-core machine, alone on it, 1,926 s on c8c2124 and 1,963 s on
-  commit 2f36c99, above
-  the half hour aimed at. ``make coverage`` sets that time: it ends after
-  the proofs and the mutant rows.
-- ``.ci/run`` took 6,254 s (104 minutes) on two cores of this machine
-  (``taskset -c 0,1``, system PATH, empty HOME, commit 2f36c99), against the
-  limit of 90 minutes, with a layout run on the other six cores. The first
-  two-core run, of commit 4b11741, took 6,393 s. The run is bound by its
-  processor time, 12,340 s (11,917 s user and 423 s system), so two cores
-  cannot end it below about 103 minutes in any order. Of that time ``make
-  test`` took 4,368 s and ``make formal`` 1,346 s, and lint, elaboration,
-  the mutant rows and the coverage builds and runs the rest, about 6,600 s,
-  which were not timed one by one. Within the limit of 90 minutes the run
-  needs at least 1,540 s less. The CI limit of 120 minutes is met on two cores
-  with 16 minutes to spare. The next steps we see are the coverage runs of
-  the unit tests, which repeat the simulations of ``make test`` in a second
-  simulator, and the top-level Verilator build.
+- ``.ci/run`` took 1,336 s on 8 cores and 3,820 s on 2 cores (``taskset -c
+  0,1``) on clean clones of commit 42d9c7c with an empty HOME, each alone on
+  the machine. An earlier 104-minute figure came from a two-core run that
+  shared the machine with a layout. The figures of the final commit are in
+  the README.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the
@@ -150,13 +137,14 @@ Not built or not run
 Weaknesses
 ----------
 
-- A terminated tile still evaluates up to 1 + 40 x Lanes/256 splats after
-  the one that terminated its last pixel (41 at 256 lanes), as the interface
-  note states. The window is the 39-clock path from the array's intake to
-  the termination check and 3 clocks of done-flag reduction. It was not
-  shortened. The output is unchanged and only time is lost.
-  ``test-top-term-points`` checks the window through PERF_PAIRS of the whole
-  job, so its variant 0 is checked as a sum over three tiles.
+- A terminated tile still evaluates up to 1 + floor(41 x Lanes/256) splats
+  after the one that terminated its last pixel (42 at 256 lanes), as the
+  interface note states. The window is the 40-clock path from the array's
+  intake through setup and the distribution tree to the lane's done flag,
+  and the row's and the controller's done registers. The output is unchanged
+  and only time is lost. ``test-top-term-points`` checks the window through
+  PERF_PAIRS of the whole job, so its variant 0 is checked as a sum over
+  three tiles, and no variant of it fills the window (13 late pairs at most).
 
 - Netlist timing without buffering fails on nets that fan out to many macro
   pins (the sorter's prefetch ring address, the binner's write masks and
@@ -348,9 +336,9 @@ None.
 Mutants waived as equivalent
 ----------------------------
 
-One live row of the deliberate test bugs in ``dv/mutants/table.tsv`` survives
-its test and is waived, because no test can tell it from the design. It has
-a formal proof but has not been proved equivalent by an equivalence tool.
+Two live rows of the deliberate test bugs in ``dv/mutants/table.tsv``
+survive their tests and are waived, because no test can tell them from the
+design. Neither has been proved equivalent by an equivalence tool.
 
 - ``M34``: the sorter run writer's fault flag resets to 1 instead of 0. It
   only gates run reads and run beats, no band can arrive before the first job
@@ -361,11 +349,32 @@ a formal proof but has not been proved equivalent by an equivalence tool.
   reading of the flags' fanout give the argument, and no equivalence tool
   compared the two netlists.
 
+- ``M56``: a lane row's sum-drain shift enable resets to 1 instead of 0, so
+  the lanes' sum banks shift once in the first clock after reset. The banks
+  have no reset, the slot control is all zero in that clock, so no capture
+  meets the shift, and the output buffer writes only rows of a drain, which
+  starts only after a capture of every entry. The mutant's state after that
+  clock is one that the design can power up in, so a test cannot kill it.
+  An equivalence proof of the row fails at its chain output in that clock,
+  and with the lanes as black boxes it leaves the 16 shift inputs unproven.
+  No proof over the controller, the tree, the rows and the output buffer
+  together was attempted.
+
 The raster's tile-parity row ``M26`` was waived on the same ground. Its line
 has left the RTL, so the row now reports line-gone and is no longer listed.
 
 Mutants proved equivalent
 -------------------------
+
+``M53`` survives ``test-raster``, and ``make mutants`` passes it through its
+proof ``dv/mutants/equiv_M53.sh``. The mutant resets the array controller's
+capture hold register to 1. The hold registers are read only at slot phases
+other than 0 and load at every phase-0 clock, and the phase resets to 0. The
+script proves ``dgs_raster_ctrl`` and its mutant equal at 256, 128 and 64
+lanes with the equivalence passes of Yosys, with the mutated register left
+out of the pairing, so every output and every other register is compared.
+It is not an eqy proof.
+
 
 ``M35`` survives ``test-front``, and ``make mutants`` passes it through its
 proof ``dv/mutants/equiv_M35.sh``. The mutant widens the leaf test of the SH
