@@ -304,6 +304,21 @@ proc net_source {net row_ref} {
   return [list cell [get_full_name $cell]]
 }
 
+# Loads of all outputs of a register
+proc register_loads {cell pins_var ports_var} {
+  upvar $pins_var pins $ports_var ports
+  set pins {}
+  set ports {}
+  foreach out [get_pins -of_objects $cell -filter "direction==output"] {
+    set net [get_nets -quiet -of_objects $out]
+    if {$net ne ""} {
+      net_loads $net out_pins out_ports
+      lappend pins {*}$out_pins
+      lappend ports {*}$out_ports
+    }
+  }
+}
+
 # Loads of the source of a net, the cell before any buffers and inverters
 proc source_loads {net pins_var ports_var} {
   upvar $pins_var pins $ports_var ports
@@ -351,6 +366,20 @@ proc load_kinds {pins row_ref} {
   return [join $words ", "]
 }
 
+# Names of the first registers among load pins, for a report line
+proc register_names {pins count} {
+  set names {}
+  foreach pin $pins {
+    if {[is_data_pin $pin]} {
+      lappend names [get_full_name [$pin instance]]
+      if {[llength $names] == $count} {
+        break
+      }
+    }
+  }
+  return [join $names ", "]
+}
+
 proc port_base {name} {
   regsub {\[[0-9]+\]$} $name {} name
   return $name
@@ -366,6 +395,7 @@ set fanout_limit 16
 if {[info exists ::env(STA_ROW_PORTS)]} {
   set skip {clk_i rst_ni}
   set bases {}
+  set input_registers [dict create]
   set directions [dict create]
   set counts [dict create]
   set failing {}
@@ -394,6 +424,7 @@ if {[info exists ::env(STA_ROW_PORTS)]} {
     } elseif {[llength $ends] == 1 && ![get_property [lindex $ends 0] is_port] &&
               [is_data_pin [lindex $ends 0]]} {
       set kind [expr {$count == 1 && [is_data_pin [lindex $pins 0]] ? "register" : "gate"}]
+      dict set input_registers [get_full_name [[lindex $ends 0] instance]] [[lindex $ends 0] instance]
     }
     dict incr counts "$base $kind"
     dict incr counts "in $kind"
@@ -441,12 +472,33 @@ if {[info exists ::env(STA_ROW_PORTS)]} {
 [count_of $counts {in other}] other"
   puts $channel "row outputs: [count_of $counts {out register}] bits from a register,\
 [count_of $counts {out other}] other"
+
   foreach line [lrange $failing 0 49] {
     puts $channel "  $line"
   }
   if {[llength $failing] > 50} {
     puts $channel "  and [expr {[llength $failing] - 50}] more"
   }
+  # Loads of the input registers inside the row, listed but not held to a limit
+  set loads_of_inputs {}
+  dict for {name cell} $input_registers {
+    register_loads $cell pins ports
+    lappend loads_of_inputs [list [expr {[llength $pins] + [llength $ports]}] $name]
+  }
+  set loads_of_inputs [lsort -integer -decreasing -index 0 $loads_of_inputs]
+  set over 0
+  foreach entry $loads_of_inputs {
+    if {[lindex $entry 0] > $fanout_limit} {
+      incr over
+    }
+  }
+  puts $channel "input registers: [llength $loads_of_inputs], worst fan-out\
+[expr {[llength $loads_of_inputs] > 0 ? [lindex $loads_of_inputs 0 0] : 0}],\
+$over over $fanout_limit (listed, not checked)"
+  foreach entry [lrange $loads_of_inputs 0 9] {
+    puts $channel [format "  %6d %s" {*}$entry]
+  }
+
   set in_bits [expr {[count_of $counts {in register}] + [count_of $counts {in gate}]}]
   set pass [expr {$in_bits > 0 && [count_of $counts {in other}] == 0}]
   puts $channel "result [expr {$pass ? "pass" : "fail"}]"
@@ -547,20 +599,6 @@ if {[info exists ::env(STA_ROWS)]} {
 # broadcast stage). Registers that match STA_SHELL_APART (the setup's
 # arithmetic) and the others of the shell are listed with their fan-outs but
 # not held to the limit.
-proc register_loads {cell pins_var ports_var} {
-  upvar $pins_var pins $ports_var ports
-  set pins {}
-  set ports {}
-  foreach out [get_pins -of_objects $cell -filter "direction==output"] {
-    set net [get_nets -quiet -of_objects $out]
-    if {$net ne ""} {
-      net_loads $net out_pins out_ports
-      lappend pins {*}$out_pins
-      lappend ports {*}$out_ports
-    }
-  }
-}
-
 if {[info exists ::env(STA_SHELL)]} {
   set prefix $::env(STA_SHELL)
   set row_ref [expr {[info exists ::env(STA_ROWS)] ? $::env(STA_ROWS) : "-"}]
@@ -664,13 +702,14 @@ worst fan-out $worst, $over_inputs over $fanout_limit"
   foreach entry [lrange $input_entries 0 19] {
     lassign $entry count source kind net
     source_loads $net pins ports
-    puts $channel [format "  %6d from %s %s (%s)" $count $kind $source [load_kinds $pins $row_ref]]
+    puts $channel [format "  %6d from %s %s (%s; %s)" $count $kind $source \
+      [load_kinds $pins $row_ref] [register_names $pins 2]]
   }
 
   set over_tree 0
   foreach {group title} [list \
       tree "of the distribution tree ($levels levels back from the rows), limit $fanout_limit" \
-      apart "of the setup's arithmetic, not held to the limit" \
+      apart "of the setup's arithmetic and its operand k_sigma_q, not held to the limit" \
       other "of the shell's control and output, not held to the limit"] {
     set entries [lsort -integer -decreasing -index 0 [dict get $groups $group]]
     set over 0

@@ -187,7 +187,7 @@ SYN_JOB_UNITS := u_fetch u_project u_sh u_binner u_sorter u_splat_fetch u_raster
 synth-top_shell sta-top_shell: export STA_BORDERS := $(abspath $(SYN_BORDERS))
 synth-top_shell sta-top_shell: export STA_ROWS := dgs_raster_row*
 synth-top_shell sta-top_shell: export STA_SHELL := u_raster.
-synth-top_shell sta-top_shell: export STA_SHELL_APART := u_raster.u_setup.*
+synth-top_shell sta-top_shell: export STA_SHELL_APART := u_raster.u_setup.* u_raster.k_sigma_q*
 synth-top_shell sta-top_shell: export STA_JOB_SOURCE := u_ctrl.u_seq.job_q
 synth-top_shell sta-top_shell: export STA_JOB_UNITS := $(SYN_JOB_UNITS)
 
