@@ -1,11 +1,11 @@
 # Die of the blend array around its hardened rows (PRE_FLOORPLAN_TCL). The
 # rows stand in one column on the right, each PNR_ROW_GAP above the next
-# (syn/array_stack.tcl), and the shell's cells fill a column on their left
-# and a band above the top row, which also holds the RAM macros. The band
-# takes the lines of RAM macros with their halos and PNR_BAND_ROOM of cells,
-# and the left column takes the rest of the shell's cells at
-# CORE_UTILIZATION, but is never narrower than PNR_BAND_ROOM. The run's
-# utilization sizes this column only, so the die is given here in its place.
+# (syn/array_stack.tcl). The shell's cells at CORE_UTILIZATION fill a column
+# on their left, never narrower than PNR_BAND_ROOM, and a band above the top
+# row holds the lines of RAM macros with their halos and PNR_BAND_ROOM of
+# cells for the output buffer. The cell rows in the gaps between the rows and
+# in the band are not counted as the shell's room. The run's utilization
+# sizes the column only, so the die is given here in its place.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -40,14 +40,12 @@ if {$rows == 0} {
 }
 
 # SIZES
-# Each row has a gap below it. The cell rows in the gaps and in the band count
-# towards the shell's room, and the left column takes what they leave.
+# Each row has a gap below it
 set stack_height [expr {$rows * ($row_height + $gap)}]
 set ram_lines [expr {int(ceil($ram_width / ($row_width + $halo_x)))}]
 set band_height [expr {$band_room + $ram_lines * ($ram_height + 2 * $halo_y)}]
 set core_height [expr {$stack_height + $band_height}]
-set free_area [expr {$row_width * ($band_height + $rows * ($gap - 2 * $halo_y))}]
-set column_width [expr {max($band_room, ($cell_area / $utilization - $free_area) / $core_height)}]
+set column_width [expr {max($band_room, $cell_area / $utilization / $core_height)}]
 set core_width [expr {$column_width + $halo_x + $row_width}]
 
 set die_width [expr {$core_width + 2 * $margin}]
