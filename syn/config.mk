@@ -115,7 +115,6 @@ export CORE_ASPECT_RATIO = 0.0625
 export MAX_ROUTING_LAYER = M6
 export IO_CONSTRAINTS = $(SYN_HOME)/row_pins.tcl
 export PNR_CHAIN_PORTS ?= trans_chain_i:trans_chain_o sum_chain_i:sum_chain_o
-export PNR_ROW_LANES = 16
 endif
 
 # ARRAY OF ROWS
