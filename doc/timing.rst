@@ -5,8 +5,8 @@ We synthesize the block and each of its units at the slow corner of ASAP7 and
 time them against the 2,080 ps clock of ``syn/dgs_top.sdc``. The RAM wrappers
 build every array of more than 4,096 bits from the platform's RAM macros and
 keep smaller ones in flops. The default build is timed as the block around a
-timing model of the lane, written from the lane's own netlist, so the paths
-across the lane boundary are timed with the block. Synthesis figures are
+timing model of the lane row, written from the row's own netlist, so the
+paths across the row boundary are timed with the block. Synthesis figures are
 estimates before layout. Sign-off belongs to layout, which takes the same
 constraints.
 
@@ -21,10 +21,11 @@ commands are in ``tools/``.
   netlist at both corners (``make sta-<run>``). ``SYN_STA=0`` leaves the
   netlist timing out.
 - ``make synth`` times the default build at 256 lanes. It synthesizes the
-  lane (``synth-raster_lane``), writes its timing model
-  (``synth-raster_lane_model``), synthesizes the block around 256 cells of
+  lane row (``synth-raster_row``), writes its timing model
+  (``synth-raster_row_model``), synthesizes the block around 16 cells of
   that model (``synth-top_shell``) and prints the worst setup slack of the
-  two runs, the registered unit ports and the lane boundary.
+  two runs. It then prints the checks of the two netlists (see "Whole
+  block") and fails if any of them fails or left no report.
 - ``make pnr-<run>`` synthesizes the run, lays out its netlist as
   synthesized under the stock OpenROAD flow for ASAP7 through routing and
   the final report at both corners, and proves the routed netlist equal to
@@ -87,8 +88,11 @@ the block. The minimum delay stays at 50 ps.
      - Unit run
      - Register in the block
    * - ``job_i``
-     - every unit
+     - every unit that reads the job
      - ``job_q`` of the control unit's sequencer
+   * - ``job_o``
+     - control unit
+     - the job registers at the ports of the units (captured with no logic)
    * - ``rd_weight_i``, ``wr_weight_i``
      - memory port
      - weight registers of the control unit
@@ -162,16 +166,24 @@ Blend array
    :header: "Make target", "RTL commit", "Cells", "Registers", "Area", "Setup (ps)", "Hold (ps)", "Notes"
    :widths: 16, 8, 8, 8, 7, 6, 6, 41
 
-   ``synth-raster_lane``, 630184f, "26,305", "2,860", "3,541", +7, +8.2, "lane of the 256-lane build"
-   ``synth-raster_lane64``, 114ce44, "33,410", "4,879", "4,623", +11, +8.2, "lane of the 64-lane build; netlist setup -22.9 ps from ``alpha_cap_i`` (port) to ``pass_q``"
+   ``synth-raster_row``, d7e96e9, "363,521", "43,379", "50,376", -17, +0.8, "row of 16 lanes of the 256-lane build; lane 15's polynomial sum, ``t20_q`` to ``q_q``"
+   ``synth-raster_row64``, d7e96e9, "490,425", "75,683", "68,201", -34, +1.1, "row of the 64-lane build; lane 10's ``diff_q`` to ``lin_q``"
+   ``synth-raster_lane``, 630184f, "26,305", "2,860", "3,541", +7, +8.2, "lane of the 256-lane build, before the row"
+   ``synth-raster_lane64``, 114ce44, "33,410", "4,879", "4,623", +11, +8.2, "lane of the 64-lane build, before the row"
    ``synth-raster_setup``, , "33,677", "6,062", "4,645", +54, +8, "``u_d_p1`` delay line to ``u_p1w.part_hi_q``, multiplier stage 1"
-   ``synth-raster_shell``, , "134,971", "18,210", "28,224", +29, -22, "256 lanes as black boxes; ``u_setup.u_p1w`` to ``u_setup.u_c01h``, binary32 adder"
-   ``synth-raster64_shell``, , "154,279", "23,432", n/a, n/a, n/a, "64 lanes as black boxes, as synthesized for ``pnr-raster64``, which gives cells and registers only"
+   ``synth-raster_shell``, d7e96e9, "196,110", "40,370", "38,160", -30, -20.8, "16 rows as black boxes; ``u_setup.u_y0`` to ``u_setup.u_h``, multiplier stage 1"
+   ``synth-raster64_shell``, d7e96e9, "168,348", "27,931", "33,310", -29, -20.8, "4 rows as black boxes; ``u_setup.ctl_q`` through the pixel-group select to a feed's ``coef_b_q``"
 
-The lane recurrences were timed in ``synth-raster_lane`` from the output
+The row runs, both shells and the block runs keep registers that equal
+others (``SYN_KEEP_REGISTERS``). The feeds' copies and the job registers at
+the unit ports are equal on purpose, and synthesis would otherwise join each
+set into one register with all of their loads.
+
+The lane recurrences were timed in ``synth-raster_row`` from the output
 register of each operator back to its own first stage, with ideal clocks
-(``build/syn/raster_lane/loops.txt``). The transmittance loop has 510 ps of
-slack and the colour sums 517 ps.
+(``build/syn/raster_row/loops.txt``). The transmittance loop has 243 ps of
+slack and the colour sums 80 ps, and 320 ps and 70 ps in
+``synth-raster_row64``.
 
 Other units
 ~~~~~~~~~~~
@@ -207,59 +219,151 @@ alone, and inside ``synth-splat_fetch`` it meets timing. The clock stays at
 Whole block
 -----------
 
-The default build does not fit the machine as one flat run: its 256 lanes
-alone hold 256 x 26,305 cells. We synthesize one lane
-(``synth-raster_lane``) and write a timing model from its netlist
-(``synth-raster_lane_model``), one Liberty cell per corner with the lane's
+The default build does not fit the machine as one flat run: its 16 rows
+alone hold 16 x 363,521 cells. We synthesize one lane row
+(``synth-raster_row``) and write a timing model from its netlist
+(``synth-raster_row_model``), one Liberty cell per corner with the row's
 port arcs, setup and hold checks and pin loads. The block run
-(``synth-top_shell``) places that cell in all 256 places, so every path of
-the block, those across the lane boundary included, is timed in one run. The
+(``synth-top_shell``) places that cell in all 16 places, so every path of
+the block, those across the row boundary included, is timed in one run. The
 model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
-Inputs that the block ties to constants (``col_i``, ``row_i`` and some bits
-of ``ctl_i``) are free in the lane run, so the model times the paths behind
-them as if they switched.
 
-.. csv-table:: Default build at 256 lanes, RTL commit c4e12a8
+.. csv-table:: Default build at 256 lanes, ``make synth`` on commit a738973 (RTL commit d7e96e9)
    :header: "Figure", "Value", "Make target"
    :widths: 30, 40, 30
 
-   "Worst setup slack, estimate of layout", "+5 ps (block with lane models +5, lane alone +7)", "``synth-top_shell``, ``synth-raster_lane`` (``make synth`` prints the lesser)"
-   "Total negative setup slack, estimate of layout", "0 ps, no path fails", "``synth-top_shell``, ``synth-raster_lane``"
-   Cells, "2,230,218 and 256 lane cells", ``synth-top_shell``
-   "Cell area, macros included", "1,415,508 um2 (the block 508,955 and 256 x 3,541)", ``synth-top_shell``
+   "Worst setup slack, estimate of layout", "-22 ps (block with row models -22, row alone -17)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
+   Cells, "2,493,574 with 16 row cells and 823 macros, and 16 x 363,521 in the rows", "``synth-top_shell``, ``synth-raster_row``"
+   "Cell area, macros and rows included", "1,355,374 um2 (16 x 50,376 in the rows)", ``synth-top_shell``
    Area of macros, "188,828 um2", ``synth-top_shell``
-   Registers, "1,171,461 (the block 439,301 and 256 x 2,860)", "``synth-top_shell``, ``synth-raster_lane``"
+   Registers, "1,212,993 (the block 518,929 and 16 x 43,379)", "``synth-top_shell``, ``synth-raster_row``"
    Macros, "823 (507 ``fakeregfile_128x64``, 13 ``fakeregfile_64x64``, 295 ``fakeregfile_32x46``, 8 ``fakeram7_256x256``)", ``synth-top_shell``
-   "Worst hold slack on the netlist, fast corner, ideal clocks", "-21.9 ps (block), +8.2 ps (lane)", "``synth-top_shell``, ``synth-raster_lane``"
+   "Worst hold slack on the netlist, fast corner, ideal clocks", "-21.5 ps (block), +0.8 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
 
-The three runs of ``make synth`` were made one by one on 3 threads
-(``SYN_THREADS=3``), and its last step on their results. ``synth-top_shell``
-took 797 s of synthesis and 883 s with its netlist timing, with a peak of
-9.0 GB. The estimate reports the four latest paths of each kind, so the total
-negative slack is what it reports as failing, not a sum over all endpoints.
-Its latest path (+4.8 ps) runs inside the projection unit, from a sum of
-``u_project.u_cov`` into a multiplier's stage 1.
+``make synth SYN_THREADS=3`` took 5 min 7 s in one call, with a peak of
+9.5 GB in the block's netlist timing. ``synth-top_shell`` took 167 s of
+synthesis (318 s of CPU, a peak of 7.6 GB). The estimate misses the clock in
+both runs. The block's latest path runs inside the tile writer
+(``u_tile_writer.u_format.g_pix[13].trans_copy_q`` to the adder of
+``u_one_minus``), and the row's inside lane 15, from ``t20_q`` through the
+three-term polynomial sum to ``q_q`` (-17 ps, and -4 ps on the next bit).
+Neither lies on the row boundary. Both are to be fixed in the RTL, and the
+clock stays at 2,080 ps.
 
-Netlist timing of the block misses setup by 65,787 ps, because one inverter
-drives the shift input of all 256 lanes and the lane model's setup tables are
-read far outside their range. The netlist holds no buffer trees, so this
-figure is no measure of the design. Hold fails on the netlist by up to
-21.9 ps (-248,022 ps in all) where a register drives a macro pin with no
-logic between, which layout repairs with hold buffers.
+Netlist timing of the block misses setup by 5,091 ps, from the reset
+synchronizer (``u_rst_sync.sync_q``), whose net reaches its loads
+unbuffered. The netlist holds no buffer trees, which layout builds, so this
+figure is no measure of the design. Hold fails on the netlist by
+up to 21.5 ps where a register drives a macro pin with no logic between,
+which layout repairs with hold buffers.
 
-.. csv-table:: Paths at the lane boundary, netlist timing (``make synth-top_shell``)
-   :header: "Paths", "Worst slack (ps)", "Net at the lane pin"
+Row boundary
+~~~~~~~~~~~~
+
+Every net into a row comes from a register of its feed with at most an
+inverter between, and the rows hand the drain chain to each other directly.
+The netlist figures of these paths, which have no wires, therefore stand for
+the design up to the wire between two registers. Row 0's chain outputs go
+into the output buffer's join adders.
+
+.. csv-table:: Paths at the row boundary, netlist timing (``make synth``, commit a738973)
+   :header: "Paths", "Worst slack (ps)", "Net at the row pin"
    :widths: 30, 15, 55
 
-   "Into a lane, setup, slow corner", "-65,787", "fan-out 256, the shared shift input"
-   "Out of a lane, setup, slow corner", +135.3, "fan-out 1, a colour sum into an output join adder (``u_raster.u_out.g_col[1].g_ch[3].u_join``)"
-   "Into a lane, hold, fast corner", +28.2, fan-out 1
-   "Out of a lane, hold, fast corner", +23.6, "fan-out 1, ``trans_bank_o``"
+   "Into a row, setup, slow corner", "+1,803.2", "fan-out 1, ``flush_i`` from the feed's ``events_r_q``"
+   "Out of a row, setup, slow corner", +260.2, "fan-out 5, ``sum_chain_o`` of row 0 into the output join adders"
+   "Into a row, hold, fast corner", +8.2, "fan-out 1, ``alpha_cap_i``"
+   "Out of a row, hold, fast corner", +10.8, "fan-out 1, ``done_seq_o``"
 
-The paths out of the lanes drive few loads, so their netlist figures stand
-for the design. The paths into the lanes are broadcast, and only the
-estimate, which builds their trees, times them. The array's layout
-(``pnr-raster64``) shows that this estimate does not carry over to layout.
+The rows take 76,385 nets: 7,264 from registers of the feed, 69,120 from the
+row below (the drain chain) and one constant (the chain input of the last
+row). Every one of them but the constant has exactly one load, the row's own
+pin.
+
+Checks of the netlists
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` runs four checks in ``syn/sta.tcl`` on the netlists of its
+runs and fails if one fails or leaves no report. They count loads behind
+buffers and inverters, and leave out clock pins and the asynchronous set and
+clear pins of registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Netlist
+     - Rule
+     - Result on commit a738973
+   * - Registered unit ports (``borders.txt``)
+     - ``synth-top_shell``
+     - every port that takes 250 ps has a timed path in the block
+     - pass
+   * - Row ports (``row_ports.txt``)
+     - ``synth-raster_row``
+     - every input bit of the row reaches the data pin of exactly one
+       register, straight or through gates that reach no other end point, or
+       is unread
+     - fail, ``flush_i`` (below)
+   * - Array fan-out (``shell_fanout.txt``)
+     - ``synth-top_shell``
+     - every net into the distribution tree, and every register of it, has
+       at most 16 loads
+     - fail (below)
+   * - Job ports (``job_ports.txt``)
+     - ``synth-top_shell``
+     - every bit of the control unit's ``job_q`` reaches, in each unit, the
+       data pin of at most one register and no logic
+     - pass
+
+Row ports. Of the row's 5,062 input bits, 426 go straight into one register
+and 4,635 into one register through a select (the slot control, the drain
+shifts and the drain chain). ``flush_i`` reaches 28 registers: the row's
+``flush_q`` and, through gates, the first slot control stage and both drain
+shifts. All 4,625 output bits come straight from registers. The check cannot
+tell a select from other logic in front of the one register. It also lists
+the loads behind the row's input registers without a limit: ``shift_q``
+drives up to 2,197 pins (the shifters of all 16 lanes), and 363 of the 5,061
+input registers drive more than 16.
+
+Array fan-out. The distribution tree is taken from the netlist: the registers
+of the shell that drive a row pin (the feeds' row rebase stage), the
+registers behind their data pins (the feeds' broadcast copies), and the nets
+into both, whatever drives them (the central broadcast). All 16,464 of these
+registers and 7,850 nets are checked against 16 loads. It fails on three
+groups:
+
+- The array's flush (one gate, 1,050 loads) reaches the broadcast copy of
+  all 16 feeds and 1,034 other pins of the shell.
+- Each feed's flush copy (``events_b_q[27]``) drives 28 loads: its row
+  rebase stage is cleared through 27 gates.
+- 138 nets carry 17 loads: 132 bits of the splat select (``splat``) into
+  the 16 feeds' ``coef_b_q`` and ``held_q``, and 6 bits of slot control into
+  the 16 feeds' ``events_b_q`` and one register of the central slot control
+  or the output buffer.
+
+The check lists two groups without holding them to the limit, and says so in
+its report. The setup's registers (``u_raster.u_setup``) and the raster's
+job register ``k_sigma_q``, which feeds a multiplier of the setup, drive up
+to 91 loads, 290 of them more than 16, as operands of the floating-point
+operators. The shell's control and output buffer have 37 registers over 16,
+up to 4,112 loads at the write-valid stage of the output buffer's RAM and
+4,097 at a RAM wrapper's forward register. Neither group carries a
+distribution net to the rows.
+
+Job ports. Every unit that reads the job loads it at its port into a
+register of its own, and the control unit's ``job_q`` drives nothing else.
+Each of its 2,648 bits reaches up to 5 units, at one register in each. The
+hold gate of ``job_q``'s own enable is not counted as a load.
+
+.. csv-table:: Job bits that enter each unit at one register (``make synth``, commit a738973)
+   :header: "Unit", "Bits", "Unit", "Bits"
+   :widths: 25, 25, 25, 25
+
+   fetch, 65, sorter, 147
+   projection, "1,722", splat fetch, 89
+   SH, 770, blend array, 128
+   binner, 234, tile writer, 586
 
 Registered unit ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -273,39 +377,31 @@ cell to the capture register, with its setup time. The worst of 200 paths is
 taken for each port and unit. The netlist has no wires and no buffer trees,
 so the figures leave out the tree across the block that the 250 ps covers.
 
-.. csv-table:: Registered unit ports in the block, netlist timing (``make synth-top_shell``)
+.. csv-table:: Registered unit ports in the block, netlist timing (``make synth``, commit a738973)
    :header: "Port", "Unit", "Figure (ps)", "Fan-out of the net", "Worst path slack (ps)"
    :widths: 30, 22, 14, 16, 18
 
-   ``job_i``, "memory port, sorter, splat fetch", 121.9, 6, +378.9 or more
-   ``job_i``, binner, 133.3, 1, +463.5
-   ``job_i``, fetch, 342.7, 219, +459.2
-   ``job_i``, projection, "2,361.9", 259, "-1,043.2"
-   ``job_i``, SH, 230.3, 9, +287.6
-   ``job_i``, blend array, "2,239.9", 257 (``alpha_cap_i`` of every lane), "-2,225.4"
-   ``job_i``, tile writer, 111.3, 4, "+1,869.8"
-   "``rd_weight_i``, ``wr_weight_i``", memory port, "101.5, 97.2", "4, 5", "+897.2, +907.6"
-   "``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2)", memory port, "133.5, 125.9", "9, 9", "+651.4, +684.8"
-   ``term_seq_i``, "splat fetch, sorter", 160.1, 16, "-476.1, +734.7"
-   "``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``", memory port, 319.8, 46, "+1,448.6"
-   ``rd_beat_o`` (client 0), memory port, 336.6, 6, "+1,358.8"
-   ``perf_gather_o``, splat fetch, 105.9, 36, "+1,144.7"
+   ``job_i``, "fetch, SH, splat fetch", 88.7, 3, "+1,911.4"
+   ``job_i``, "projection, binner, sorter, tile writer", 95.7, 5, "+1,904.3"
+   ``job_i``, blend array, 92.2, 4, "+1,908.0"
+   "``rd_weight_i``, ``wr_weight_i``", memory port, "97.2, 97.1", "5, 5", "+881.0, +971.6"
+   "``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2)", memory port, "143.6, 91.4", "10, 7", "+611.3, +575.0"
+   ``term_seq_i``, "splat fetch, sorter", "174.6, 175.8", "17, 14", "+201.9, +861.6"
+   "``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``", memory port, 308.4, 45, "+1,415.9"
+   ``rd_beat_o`` (client 0), memory port, 328.1, 5, "+1,336.1"
+   ``perf_gather_o``, splat fetch, 140.1, 2, "+1,122.8"
 
 What the table shows:
 
-- Where the source register drives up to 16 loads, the register and its
-  inverter take 97 to 230 ps, which leaves 20 to 153 ps for the tree across
-  the block. The budget holds in the netlist for the memory port, the binner,
-  the sorter, splat fetch, SH and the tile writer.
-- Three fields of ``job_q`` each drive one unbuffered net to far more loads:
-  fetch (219), the projection unit (259) and the blend array (257, every
-  lane's ``alpha_cap_i``). The 250 ps is not confirmed for these ports, and
-  their negative slacks follow from the unbuffered net itself.
+- The job now enters every unit at a register of its own, so each bit of
+  ``job_q`` drives 3 to 5 loads and arrives in 89 to 96 ps, well inside
+  250 ps. The memory port reads no job field and has no such path.
+- Where the source register drives up to 17 loads, the register and its
+  inverter take 89 to 176 ps, which leaves 74 to 161 ps for the tree across
+  the block.
 - The figures of ``mem_err_*`` and ``rd_beat_o`` run through the capture
   enable, which comes from valid ports that keep 600 ps, so they are not
   figures of the data bits. We did not separate the data bits.
-- The -476.1 ps of ``term_seq_i`` into splat fetch lies beyond the port,
-  whose figure is 160.1 ps, and was not traced further.
 
 Macros
 ------
@@ -540,15 +636,14 @@ Gate-level simulation
 
 We simulate the synthesized netlist of the 64-lane, 1,024-entry build with SH
 degree 3, the smallest build that the tests cover and that still runs the
-smoke scene. ``make synth-top_gl`` joins the block around black-box lanes
-(``synth-top_gl_shell``) and the 64-lane lane (``synth-raster_lane64``), and
-a wrapper of ``dgs_top``'s shape (``dv/top/tb_gl_top.sv``) holds the netlist,
-so the top-level testbench runs on it unchanged. The simulator takes the
-platform's cell models with delays and timing checks off and the macro models
-of ``rtl/macros``. The netlist is of commit 114ce44, whose RTL last changed in
-commit 743eefe.
+smoke scene. ``make synth-top_gl`` joins the block around black-box rows
+(``synth-top_gl_shell``) and the row of the 64-lane build
+(``synth-raster_row64``), and a wrapper of ``dgs_top``'s shape
+(``dv/top/tb_gl_top.sv``) holds the netlist, so the top-level testbench runs
+on it unchanged. The simulator takes the platform's cell models with delays
+and timing checks off and the macro models of ``rtl/macros``.
 
-.. list-table::
+.. list-table:: ``make synth-top_gl``, commit d18d0c0 (RTL commit d7e96e9)
    :header-rows: 1
 
    * - Make target
@@ -557,27 +652,29 @@ commit 743eefe.
      - Area (um2)
      - Setup estimate (ps)
      - Netlist setup / hold (ps)
-   * - ``synth-top_gl_shell``, 64 lanes as black boxes
-     - 2,228,429
-     - 439,125
-     - 493,321
-     - +18
+   * - ``synth-top_gl_shell``, 4 rows as black boxes
+     - 2,494,918
+     - 506,458
+     - 530,016
+     - -131
      - not timed
-   * - ``synth-raster_lane64``
-     - 33,410
-     - 4,879
-     - 4,623
-     - +11
-     - -22.9 / +8.2 (``sta-raster_lane64``)
-   * - ``synth-top_gl``, the shell and 64 lanes
-     - 4,366,669
-     - 751,381
-     - 789,218
+   * - ``synth-raster_row64``
+     - 490,425
+     - 75,683
+     - 68,201
+     - -34
+     - +122.8 / +1.1 (``sta-raster_row64``)
+   * - ``synth-top_gl``, the shell and 4 rows
+     - 4,456,614
+     - 809,190
+     - 802,820
      -
      - not timed
 
-``make synth-top_gl SYN_STA=0 SYN_THREADS=3`` took 696 s. The netlist timing
-of the shell was left out for memory, and the joined netlist was not timed.
+``make synth-top_gl SYN_STA=0 SYN_THREADS=3`` took 4 min 48 s, with a peak
+of 7.4 GB. The netlist timing of the shell was left out for memory, and the
+joined netlist was not timed. The shell's estimate misses by 131 ps inside
+the setup, from the delay line ``u_d_pivot`` to ``j_c11_q``.
 
 .. list-table::
    :header-rows: 1
@@ -591,20 +688,30 @@ of the shell was left out for memory, and the joined netlist was not timed.
      - every bit of valid, ready and last of every channel of both ports, of
        both response codes and of the interrupt, at each of the 200 clocks
        after reset; one unknown bit fails the test
-     - pass, no control output unknown at the end of reset and 14 known
-       for the 200 clocks after it, 51 s, 5.5 GB
+     - pass on the row netlist of commit d18d0c0, no control output unknown
+       at the end of reset and 14 known for the 200 clocks after it, 19 s,
+       5.6 GB
    * - ``test-gl-smoke``
      - unknown values
      - ``test-top-smoke``'s scene and checks against the model
-     - pass, 100% of 32,768 RGBA8 channels within 1 LSB, job of 6,254
-       clocks, 6,890 clocks of memory traffic, 4 min 16 s, 6.7 GB
+     - does not build on commit d18d0c0 (below); on the lane netlist of
+       commit 114ce44 it passed, with 100% of 32,768 RGBA8 channels within
+       1 LSB, a job of 6,254 clocks and 6,890 clocks of memory traffic
 
-The same scene on the RTL of the same build, with the same seed and
-testbench (a run outside the make targets), also took 6,254 clocks for the
-job and 6,890 for the memory traffic. After reset 592 bits of the data
-outputs (read data, addresses and write data) are still unknown. The reset
-test counts them and does not fail on them, because the ports give them no
-meaning while valid is low. A start from random two-state values took over
+``test-gl-smoke`` stops at elaboration on the row netlist. The top-level
+testbench reads the blend array's ports by hierarchy
+(``u_dut.u_raster.pix_valid_o`` and others in ``dv/top/tb_top_array.svh``,
+since commit 2b71954), and the flat netlist has no ``u_raster``. The fault
+lies in the testbench, not in the netlist, and has not been fixed, so the
+row netlist has not run the smoke scene. On the lane netlist, the same scene
+on the RTL of the same build, with the same seed and testbench (a run
+outside the make targets), also took 6,254 clocks for the job and 6,890 for
+the memory traffic.
+
+After reset 592 bits of the data outputs (read data, addresses and write
+data) are still unknown, on the row netlist as on the lane netlist. The
+reset test counts them and does not fail on them, because the ports give
+them no meaning while valid is low. A start from random two-state values took over
 12 GB of memory before the scene was loaded and was stopped, so both runs
 start from unknown values.
 
@@ -613,8 +720,7 @@ Not run
 
 - ``synth-top`` and ``synth-raster64``, the flat runs of the default block
   and of the 64-lane array, which do not fit the memory of a shared machine.
-  ``make synth`` times the default block with the lane model instead, and it
-  was not run in one call.
+  ``make synth`` times the default block with the row model instead.
 - The unit synthesis runs with macros, but for those with a commit in the
   tables above.
 - A routed layout of the blend array around its lanes (``pnr-raster64``).
