@@ -86,35 +86,42 @@ module dgs_raster
 
   // SETUP
   setup_t setup;
-  ctl_t   setup_ctl;
+  ctl_t setup_ctl, setup_ctl_copy;
 
   dgs_raster_setup u_setup (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .flush_i  (flush),
-      .k_sigma_i(k_sigma_q),
-      .rec_i    (slot_rec),
-      .tx_i     (slot_tx),
-      .ty_i     (slot_ty),
-      .ctl_i    (slot_ctl),
-      .setup_o  (setup),
-      .ctl_o    (setup_ctl)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush),
+      .k_sigma_i (k_sigma_q),
+      .rec_i     (slot_rec),
+      .tx_i      (slot_tx),
+      .ty_i      (slot_ty),
+      .ctl_i     (slot_ctl),
+      .setup_o   (setup),
+      .ctl_o     (setup_ctl),
+      .ctl_copy_o(setup_ctl_copy)
   );
 
   // PIXEL GROUP REBASE
   // With fewer than 256 lanes, group g covers rows from g*Lanes/16 on. Shifting
   // the polynomial by whole rows is exact, so every build sees the same q.
-  setup_t held_q, splat;
+  setup_t splat;
   coef_t [Groups-1:0] group_coef;
   coef_t slot_coef;
 
-  always_ff @(posedge clk_i) begin
-    if (setup_ctl.phase == '0) begin
-      held_q <= setup;
-    end
-  end
+  if (Groups > 1) begin : g_hold
+    setup_t held_q;
 
-  assign splat = (setup_ctl.phase == '0) ? setup : held_q;
+    always_ff @(posedge clk_i) begin
+      if (setup_ctl_copy.phase == '0) begin
+        held_q <= setup;
+      end
+    end
+
+    assign splat = (setup_ctl_copy.phase == '0) ? setup : held_q;
+  end else begin : g_direct
+    assign splat = setup;
+  end
 
   for (genvar g = 0; g < Groups; g++) begin : g_rebase
     localparam qword_t Row0 = qword_t'(g * Rows);
@@ -127,7 +134,7 @@ module dgs_raster
     assign group_coef[g].c02 = splat.coef.c02;
   end
 
-  assign slot_coef = group_coef[(Groups>1)?GroupW'(setup_ctl.phase) : '0];
+  assign slot_coef = group_coef[(Groups>1)?GroupW'(setup_ctl_copy.phase) : '0];
 
   // SPLAT FIELDS PER STAGE
   // Each field is delayed by its stage here, and the tree adds the same clocks as
@@ -181,7 +188,7 @@ module dgs_raster
         ctl_q[s] <= '0;
       end
     end else begin
-      ctl_q[0] <= setup_ctl;
+      ctl_q[0] <= setup_ctl_copy;
       for (int unsigned s = 1; s < StAcc; s++) begin
         ctl_q[s] <= ctl_q[s-1];
       end

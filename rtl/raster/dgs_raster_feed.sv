@@ -115,11 +115,10 @@ module dgs_raster_feed
     fields_r_q   <= fields_b_q;
   end
 
+  // A flushed broadcast copy already holds no slot and no shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_r_q <= '0;
-    end else if (events_b_q.flush) begin
-      events_r_q <= events_flushed;
     end else begin
       events_r_q <= events_b_q;
     end

@@ -37,20 +37,21 @@ module dgs_raster_lane
   localparam qword_t Col = qword_t'(Column);
   localparam qword_t ColSq = qword_t'(Column * Column);
 
-  // COLUMN PRODUCTS
-  qword_t c00_q, t10_q, t20_q;
+  // COLUMN TERMS
+  // The constant and linear terms add in the product stage, so that the sum
+  // stage adds two words only.
+  qword_t base_q, t20_q;
 
   always_ff @(posedge clk_i) begin
-    c00_q <= coef_i.c00;
-    t10_q <= coef_i.c10 * Col;
-    t20_q <= coef_i.c20 * ColSq;
+    base_q <= coef_i.c00 + coef_i.c10 * Col;
+    t20_q  <= coef_i.c20 * ColSq;
   end
 
   // POLYNOMIAL SUM
   qword_t q_q;
 
   always_ff @(posedge clk_i) begin
-    q_q <= c00_q + t10_q + t20_q;
+    q_q <= base_q + t20_q;
   end
 
   // SUPPORT AND SCALE TO Y

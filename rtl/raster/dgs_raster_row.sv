@@ -77,12 +77,12 @@ module dgs_raster_row
       shift_trans_q <= 1'b0;
       shift_sum_q   <= 1'b0;
     end else begin
-      ctl_q[0] <= flush_i ? '0 : ctl_i;
+      ctl_q[0] <= ctl_i;
       for (int unsigned s = 1; s < Stages; s++) begin
         ctl_q[s] <= ctl_q[s-1];
       end
-      shift_trans_q <= shift_trans_i && !flush_i;
-      shift_sum_q   <= shift_sum_i && !flush_i;
+      shift_trans_q <= shift_trans_i;
+      shift_sum_q   <= shift_sum_i;
     end
   end
 
@@ -144,6 +144,9 @@ module dgs_raster_row
   // ASSERTIONS
   `DGS_ASSERT(FlushEmpties,
               flush_q |=> ((ctl_q == '0) && !done_o && !shift_trans_q && !shift_sum_q), clk_i,
+              rst_ni)
+  // The feed sends no slot and no shift with its flush, so flush_i ends at one register
+  `DGS_ASSERT(FlushAlone, flush_i |-> ((ctl_i == '0) && !shift_trans_i && !shift_sum_i), clk_i,
               rst_ni)
   `DGS_ASSERT(StageAfterInput, !flush_q && !flush_i |=> (ctl_q[0] == $past(ctl_i)), clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)

@@ -14,7 +14,8 @@ module dgs_raster_setup
     input  tile_coord_t ty_i,
     input  ctl_t        ctl_i,
     output setup_t      setup_o,
-    output ctl_t        ctl_o
+    output ctl_t        ctl_o,
+    output ctl_t        ctl_copy_o  // for the shell's own control pipeline
 );
 
   localparam int unsigned A = FpAddLat;
@@ -595,8 +596,25 @@ module dgs_raster_setup
 
   assign ctl_o = ctl_q[Latency-1];
 
+  // The last stage is doubled, so that the 16 broadcast copies take one
+  // register and the shell's own pipeline the other.
+  ctl_t ctl_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_copy_q <= '0;
+    end else if (flush_i) begin
+      ctl_copy_q <= '0;
+    end else begin
+      ctl_copy_q <= ctl_q[Latency-2];
+    end
+  end
+
+  assign ctl_copy_o = ctl_copy_q;
+
   // ASSERTIONS
   `DGS_ASSERT(LatencyAsStated, Latency == SetupLat, clk_i, rst_ni)
   `DGS_ASSERT(FlushEmpties, flush_i |=> (ctl_o == '0), clk_i, rst_ni)
+  `DGS_ASSERT(CopyEqual, ctl_copy_o == ctl_o, clk_i, rst_ni)
 
 endmodule
