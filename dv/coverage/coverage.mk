@@ -160,6 +160,8 @@ $(eval $(call cov_test,top-internal-more,top,83,$(COV_RANDOM) +TEST=internal +SC
 $(eval $(call cov_test,top-abort-error,top,81,$(COV_RANDOM) +TEST=abort_error))
 $(eval $(call cov_test,top-abort-start,top,82,$(COV_RANDOM) +TEST=abort_start))
 $(eval $(call cov_test,top-abort-load,top,84,$(COV_RANDOM) +TEST=abort_load))
+$(eval $(call cov_test,top-abort-drain,top,87,$(COV_RANDOM) +TEST=abort_drain))
+$(eval $(call cov_test,top-error-drain,top,88,$(COV_RANDOM) +TEST=error_drain))
 
 $(eval $(call cov_test,binner,binner,1,))
 $(eval $(call cov_test,binner-cover,binner_cover,1,))
