@@ -115,13 +115,6 @@ export CORE_ASPECT_RATIO = 0.0625
 export MAX_ROUTING_LAYER = M6
 export IO_CONSTRAINTS = $(SYN_HOME)/row_pins.tcl
 export PNR_CHAIN_PORTS ?= trans_chain_i:trans_chain_o sum_chain_i:sum_chain_o
-export PNR_ROW_LANES = 16
-# The row's input registers and slot control each drive all 16 lanes, and the
-# placer keeps them near the left edge, where their nets cost the same length.
-# With the lanes in order along the strip, the first run missed setup at WC
-# by 193.8 ps from them to lane 15. Placement and setup repair copy such
-# registers next to their far loads.
-export PNR_REGISTER_COPIES = any
 endif
 
 # ARRAY OF ROWS
