@@ -203,11 +203,12 @@ single register-to-register hop:
      - lane stage 0
 
 Each source register of the shell (the setup's output, the field delay lines,
-the job field register and the drain's shift) drives at most the 16 broadcast
-copies and a few loads inside the shell, such as the central slot control.
-The flush, formed from the job start and flush inputs, also clears the
-setup's and the central control pipelines. Every row sees every event on the
-same clock. The package names the depth ``TreeLat`` = 3.
+the job field register, the drain's shift and the flush register) drives the
+16 broadcast copies and nothing else. The setup doubles its last control
+stage, so that the central slot control and the pixel group select take the
+second copy, and each drain keeps a copy of its busy flag as the shift. Every
+row sees every event on the same clock. The package names the depth
+``TreeLat`` = 3.
 
 With fewer than 256 lanes, pixel group ``g`` of a slot covers the pixel rows
 from ``j0 = g*Rows``. The shell shifts the polynomial by ``j0`` rows ahead of
@@ -247,17 +248,21 @@ Flush
 ~~~~~
 
 A job start or flush clears the setup's control pipeline, the central copy
-and the broadcast copies at once. The broadcast copy carries the flush on, so
-the row rebase register is cleared one clock later and the row input one
-clock after that. The row registers the flush as well and, while its
-registered flush is high, clears its whole control pipeline, its done flag
-and its shift enables. The row thus sees the flush ``TreeLat`` clocks after
-the shell, exactly as it sees every slot, so the slots that it still
-evaluates in those clocks are the ones that the shell had issued before the
-flush, and none issued before the flush is left afterwards. Their captures
-load banks that no drain reads, because the output buffer has cleared its
-tiles due. The job start hold of 8 clocks outlasts the 5 clocks until the
-cleared flags have passed the controller's termination register.
+and the output buffer at once. The feeds take it two clocks later, through
+the shell's flush register and a copy in each feed, so that no flush net
+drives more than a few loads. A feed's copy clears only the slot flags that
+the rows act on (live, item, marker, capture) and the shifts at the
+broadcast copy, and marks the flush there. The row rebase register carries
+it on, and the row registers it as well and, while its registered flush is
+high, clears its whole control pipeline, its done flag and its shift
+enables. The row thus sees the flush ``TreeLat`` + 2 clocks after the shell.
+The slots that it still evaluates in those clocks are the ones that the
+shell had issued before the flush, and none of them is left afterwards.
+Their captures load banks that no drain reads, because the output buffer has
+cleared its tiles due, and their done flags meet a controller that the flush
+has left with no active tile. The job start hold of 8
+clocks outlasts the 7 clocks until the cleared flags have passed the
+controller's termination register.
 
 Lane rows
 ---------

@@ -43,8 +43,20 @@ module dgs_raster
     t_term_q    <= job_i.t_term;
   end
 
-  logic flush;
+  // FLUSH
+  // The setup, the shell's own pipeline and the output buffer clear at once.
+  // The feeds take a register of it and keep a copy each, so that the flush
+  // reaches the rows through registers of at most 16 loads.
+  logic flush, flush_tree_q;
   assign flush = job_flush_i || job_start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_tree_q <= 1'b0;
+    end else begin
+      flush_tree_q <= flush;
+    end
+  end
 
   // SEQUENCER
   rec2d_t slot_rec;
@@ -222,7 +234,7 @@ module dgs_raster
     ) u_feed (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .flush_i      (flush),
+        .flush_i      (flush_tree_q),
         .coef_i       (slot_coef),
         .k2_i         (k2_q),
         .shift_i      (shift_q),
@@ -311,7 +323,9 @@ module dgs_raster
 
 `ifndef SYNTHESIS
   // Recent flushes, terminations and drain shifts, for the checks below
-  logic [FeedLat-1:0] flush_past_q, shift_trans_past_q, shift_sum_past_q;
+  // The feeds clear two clocks after the shell, so a flush is kept for FeedLat + 2 clocks
+  logic [FeedLat+1:0] flush_past_q;
+  logic [FeedLat-1:0] shift_trans_past_q, shift_sum_past_q;
   logic [1:0] term_stream_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -321,7 +335,7 @@ module dgs_raster
       shift_sum_past_q   <= '0;
       term_stream_q      <= '0;
     end else begin
-      flush_past_q       <= FeedLat'({flush_past_q, flush});
+      flush_past_q       <= (FeedLat + 2)'({flush_past_q, flush});
       shift_trans_past_q <= FeedLat'({shift_trans_past_q, shift_trans});
       shift_sum_past_q   <= FeedLat'({shift_sum_past_q, shift_sum});
       term_stream_q      <= {term_valid_o && term_seq_o[0], term_valid_o && !term_seq_o[0]};
@@ -341,10 +355,10 @@ module dgs_raster
 
   // Every row takes the slot of the central copy and the same drain shifts.
   for (genvar r = 0; r < Rows; r++) begin : g_row_checks
-    `DGS_ASSERT(RowCtlCentral, !flush_past_q[0] |-> (feed_ctl[r] == ctl_q[FeedLat-1]), clk_i,
+    `DGS_ASSERT(RowCtlCentral, (flush_past_q == '0) |-> (feed_ctl[r] == ctl_q[FeedLat-1]), clk_i,
                 rst_ni)
     `DGS_ASSERT(RowShiftCentral,
-                !flush_past_q[FeedLat-1] |->
+                (flush_past_q == '0) |->
                 ((feed_shift_trans[r] == shift_trans_past_q[FeedLat-1]) &&
                  (feed_shift_sum[r] == shift_sum_past_q[FeedLat-1])),
                 clk_i, rst_ni)

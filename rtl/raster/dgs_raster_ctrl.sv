@@ -64,7 +64,8 @@ module dgs_raster_ctrl
   // JOB START HOLD
   // The support level is a product of job fields and settles a few clocks after
   // start. The hold also outlasts the rows' flush, which clears their done flags
-  // TreeLat + 1 clocks after the start, and the termination register behind them.
+  // TreeLat + 3 clocks after the start (the shell's flush register and the
+  // feed's copy come first), and the termination register behind them.
   logic [3:0] hold_q;
   logic reset_marker_q;
   logic armed_q;
@@ -365,7 +366,7 @@ module dgs_raster_ctrl
   `DGS_ASSERT(TermOnce, term_now |=> !term_now, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(FinishWithoutSpace, finish && !out_space_i, clk_i, rst_ni)
   `DGS_ASSERT(EndsSpaced, finish |=> !finish [* EndSpacing - 1], clk_i, rst_ni)
-  `DGS_ASSERT(HoldCoversTree, HoldClocks > TreeLat + 2, clk_i, rst_ni)
+  `DGS_ASSERT(HoldCoversTree, HoldClocks > TreeLat + 4, clk_i, rst_ni)
   `DGS_ASSERT(QuietCoversPipeline, QuietClocks > SetupLat + TreeLat + Stages, clk_i, rst_ni)
   // A tile can only be done after it has taken a splat, so a flag of another tile never counts.
   `DGS_ASSERT_NEVER(TermWithoutSplat, term_now && (count_q == '0), clk_i, rst_ni)

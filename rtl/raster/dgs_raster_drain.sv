@@ -75,7 +75,22 @@ module dgs_raster_drain
     end
   end
 
-  assign shift_o = busy_q;
+  // The rows' feeds take a copy of the busy flag, so that its register drives them alone
+  logic shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q <= 1'b0;
+    end else if (flush_i) begin
+      shift_q <= 1'b0;
+    end else if (start_o) begin
+      shift_q <= 1'b1;
+    end else if (busy_q && (row_q == 4'd15)) begin
+      shift_q <= 1'b0;
+    end
+  end
+
+  assign shift_o = shift_q;
   assign busy_o  = busy_q;
   assign due_o   = due_q;
   assign slot_o  = slot_q;
@@ -124,6 +139,7 @@ module dgs_raster_drain
   assign unused_ctl = ^ctl_i;
 
   // ASSERTIONS
+  `DGS_ASSERT(ShiftCopy, shift_q == busy_q, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(Overrun, start_o && busy_q && (row_q != 4'd15), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(CaptureIntoDrain,
                     ctl_i.marker && ctl_i.capture && (due_q != '0) && busy_q && (row_q != 4'd15),

@@ -9,7 +9,7 @@ module dgs_raster_feed
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  logic                      flush_i,
+    input  logic                      flush_i,        // from the shell's flush register
     input  coef_t                     coef_i,         // pixel group rebased
     input  qword_t                    k2_i,
     input  logic      [   ShiftW-1:0] shift_i,
@@ -61,7 +61,6 @@ module dgs_raster_feed
   } events_t;
 
   fields_t fields_in;
-  events_t events_flushed;  // what a flush leaves behind
 
   assign fields_in = '{
           k2: k2_i,
@@ -74,7 +73,19 @@ module dgs_raster_feed
           t_term: t_term_i
       };
 
-  assign events_flushed = '{flush: 1'b1, ctl: '0, shift_trans: 1'b0, shift_sum: 1'b0};
+  // FLUSH COPY
+  // Each feed keeps its own copy of the shell's flush register, and a flush
+  // clears only the slot flags that the rows act on, so that no flush net
+  // drives more than a few loads.
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
 
   // BROADCAST COPY
   coef_t   coef_b_q;
@@ -86,18 +97,26 @@ module dgs_raster_feed
     fields_b_q <= fields_in;
   end
 
+  events_t events_in;
+
+  always_comb begin
+    events_in = '{
+        flush: flush_q,
+        ctl: ctl_i,
+        shift_trans: shift_trans_i && !flush_q,
+        shift_sum: shift_sum_i && !flush_q
+    };
+    events_in.ctl.live = ctl_i.live && !flush_q;
+    events_in.ctl.item = ctl_i.item && !flush_q;
+    events_in.ctl.marker = ctl_i.marker && !flush_q;
+    events_in.ctl.capture = ctl_i.capture && !flush_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_b_q <= '0;
-    end else if (flush_i) begin
-      events_b_q <= events_flushed;
     end else begin
-      events_b_q <= '{
-          flush: 1'b0,
-          ctl: ctl_i,
-          shift_trans: shift_trans_i,
-          shift_sum: shift_sum_i
-      };
+      events_b_q <= events_in;
     end
   end
 
@@ -140,9 +159,10 @@ module dgs_raster_feed
 
   // ASSERTIONS
   `DGS_ASSERT(RowInTile, Row < TileDim, clk_i, rst_ni)
-  `DGS_ASSERT(FlushEmpties,
-              flush_i |=> ##1 (flush_o && (ctl_o == '0) && !shift_trans_o && !shift_sum_o), clk_i,
-              rst_ni)
-  `DGS_ASSERT(EventsInOrder, !$past(flush_i) |=> (ctl_o == $past(ctl_i, FeedLat)), clk_i, rst_ni)
+  `DGS_ASSERT(
+      FlushEmpties,
+      flush_i |=> ##2 (flush_o && !ctl_o.live && !ctl_o.item && !ctl_o.marker && !ctl_o.capture && !shift_trans_o && !shift_sum_o),
+      clk_i, rst_ni)
+  `DGS_ASSERT(EventsInOrder, !$past(flush_q) |=> (ctl_o == $past(ctl_i, FeedLat)), clk_i, rst_ni)
 
 endmodule

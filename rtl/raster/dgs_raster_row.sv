@@ -145,9 +145,11 @@ module dgs_raster_row
   `DGS_ASSERT(FlushEmpties,
               flush_q |=> ((ctl_q == '0) && !done_o && !shift_trans_q && !shift_sum_q), clk_i,
               rst_ni)
-  // The feed sends no slot and no shift with its flush, so flush_i ends at one register
-  `DGS_ASSERT(FlushAlone, flush_i |-> ((ctl_i == '0) && !shift_trans_i && !shift_sum_i), clk_i,
-              rst_ni)
+  // The feed sends no live slot and no shift with its flush, so flush_i ends at one register
+  `DGS_ASSERT(
+      FlushAlone,
+      flush_i |-> (!ctl_i.live && !ctl_i.item && !ctl_i.marker && !ctl_i.capture && !shift_trans_i && !shift_sum_i),
+      clk_i, rst_ni)
   `DGS_ASSERT(StageAfterInput, !flush_q && !flush_i |=> (ctl_q[0] == $past(ctl_i)), clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
 
