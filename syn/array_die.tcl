@@ -18,8 +18,7 @@ set utilization [expr {$::env(CORE_UTILIZATION) / 100.0}]
 # CONTENTS
 set rows 0
 set cell_area 0.0
-set ram_height 0.0
-set ram_width 0.0
+set rams [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set width [expr {double([$master getWidth]) / $dbu}]
@@ -29,8 +28,7 @@ foreach inst [$block getInsts] {
     set row_width $width
     set row_height $height
   } elseif {[$master isBlock]} {
-    set ram_height [expr {max($ram_height, $height)}]
-    set ram_width [expr {$ram_width + $width + 2 * $halo_x}]
+    dict lappend rams [regsub -all {\\?\[[0-9]+\\?\]} [$inst getName] ""] [list $width $height]
   } else {
     set cell_area [expr {$cell_area + $width * $height}]
   }
@@ -41,9 +39,15 @@ if {$rows == 0} {
 
 # SIZES
 # Each row has a gap below it
+# Each RAM takes lines of its own over the rows (syn/array_stack.tcl)
 set stack_height [expr {$rows * ($row_height + $gap)}]
-set ram_lines [expr {int(ceil($ram_width / ($row_width + $halo_x)))}]
-set band_height [expr {$band_room + $ram_lines * ($ram_height + 2 * $halo_y)}]
+set band_height $band_room
+dict for {key sizes} $rams {
+  lassign [lindex $sizes 0] width height
+  set per_line [expr {max(1, int($row_width / ($width + 2 * $halo_x)))}]
+  set lines [expr {([llength $sizes] + $per_line - 1) / $per_line}]
+  set band_height [expr {$band_height + $lines * ($height + 2 * $halo_y)}]
+}
 set core_height [expr {$stack_height + $band_height}]
 set column_width [expr {max($band_room, $cell_area / $utilization / $core_height)}]
 set core_width [expr {$column_width + $halo_x + $row_width}]

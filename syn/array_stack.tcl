@@ -3,8 +3,7 @@
 # output buffer (see syn/array_die.tcl). The drain chain then runs straight
 # up from each row into the one above and from row 0 into the band. Each row
 # has PNR_ROW_GAP of cell rows below it, where the ties of the bottom row's
-# chain input and the hold cells between rows find room. The RAM macros
-# stand in lines along the top of the band, in the order of their names.
+# chain input and the hold cells between rows find room.
 
 proc track_step {block layer_name axis} {
   set layer [[ord::get_db_tech] findLayer $layer_name]
@@ -75,36 +74,48 @@ if {$band_bottom > [$core yMax] || $row_x < [$core xMin]} {
 }
 
 # RAM MACROS
-set rams {}
+# Each RAM (the macros whose names differ only in their indices) takes lines
+# of its own at the top of the band, its macros spread evenly over the width
+# of the rows in the order of their indices, so that each column of the
+# output buffer finds its macros above the lanes that feed it.
+set groups [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock] && [$master getName] ne $::env(PNR_ARRAY_MACRO)} {
-    lappend rams [list [$inst getName] $inst]
+    set key [regsub -all {\\?\[[0-9]+\\?\]} [$inst getName] ""]
+    dict lappend groups $key [list [$inst getName] $inst]
   }
 }
 set halo_x [expr {round($halo_x * $dbu)}]
 set halo_y [expr {round($halo_y * $dbu)}]
-set x [expr {[$core xMin] + $halo_x}]
 set line_top [expr {[$core yMax] - $halo_y}]
-set line_height 0
-foreach entry [lsort -index 0 $rams] {
-  set inst [lindex $entry 1]
-  set width [[$inst getMaster] getWidth]
-  set height [[$inst getMaster] getHeight]
-  if {$x + $width + $halo_x > [$core xMax]} {
-    set x [expr {[$core xMin] + $halo_x}]
-    set line_top [expr {$line_top - $line_height - 2 * $halo_y}]
-    set line_height 0
+set line_right [$core xMax]
+set rams 0
+foreach key [lsort [dict keys $groups]] {
+  set members [lsort -dictionary -index 0 [dict get $groups $key]]
+  set master [[lindex $members 0 1] getMaster]
+  set width [$master getWidth]
+  set height [$master getHeight]
+  set per_line [expr {max(1, ($line_right - $row_x) / ($width + 2 * $halo_x))}]
+  set pitch [expr {($line_right - $row_x) / min($per_line, [llength $members])}]
+  set slot 0
+  foreach entry $members {
+    if {$slot == $per_line} {
+      set slot 0
+      set line_top [expr {$line_top - $height - 2 * $halo_y}]
+    }
+    set inst [lindex $entry 1]
+    $inst setOrient R0
+    $inst setLocation [expr {$row_x + $slot * $pitch + ($pitch - $width) / 2}] [expr {$line_top - $height}]
+    $inst setPlacementStatus LOCKED
+    incr slot
+    incr rams
   }
-  set line_height [expr {max($line_height, $height)}]
-  $inst setOrient R0
-  $inst setLocation $x [expr {$line_top - $height}]
-  $inst setPlacementStatus LOCKED
-  set x [expr {$x + $width + 2 * $halo_x}]
+  set line_top [expr {$line_top - $height - 2 * $halo_y}]
 }
-if {[llength $rams] > 0 && $line_top - $line_height - $halo_y < $band_bottom + $halo_y} {
+if {$line_top < $band_bottom} {
   error "array_stack: the RAM macros do not fit in the band"
 }
 
-puts [format "array_stack: %d rows at x %.3f um, row 0 top at %.3f um, %d RAM macros" \
-  $count [expr {double($row_x) / $dbu}] [expr {double($band_bottom) / $dbu}] [llength $rams]]
+puts [format "array_stack: %d rows at x %.3f um, row 0 top at %.3f um, %d RAM macros in %d lines" \
+  $count [expr {double($row_x) / $dbu}] [expr {double($band_bottom) / $dbu}] $rams [dict size $groups]]
