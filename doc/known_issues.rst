@@ -137,14 +137,15 @@ Not built or not run
 Weaknesses
 ----------
 
-- A terminated tile still evaluates up to 1 + floor(41 x Lanes/256) splats
-  after the one that terminated its last pixel (42 at 256 lanes), as the
-  interface note states. The window is the 40-clock path from the array's
-  intake through setup and the distribution tree to the lane's done flag,
-  and the row's and the controller's done registers. The output is unchanged
-  and only time is lost. ``test-top-term-points`` checks the window through
-  PERF_PAIRS of the whole job, so its variant 0 is checked as a sum over
-  three tiles, and no variant of it fills the window (13 late pairs at most).
+- A terminated tile still evaluates up to 1 + floor(42 x Lanes/256) splats
+  after the one that terminated its last pixel (43 at 256 lanes), as the
+  interface note states. The window is the 41-clock path from the array's
+  intake through setup, the distribution tree and the lane's input register
+  to the lane's done flag, and the row's and the controller's done
+  registers. The output is unchanged and only time is lost.
+  ``test-top-term-points`` checks the window through PERF_PAIRS of the whole
+  job, so its variant 0 is checked as a sum over three tiles, and no variant
+  of it fills the window (13 late pairs at most).
 
 - Netlist timing without buffering fails on nets that fan out to many macro
   pins (the sorter's prefetch ring address, the binner's write masks and

@@ -230,10 +230,11 @@ setup for the later groups. Its valid is low in the other phases, because the
 stream head then shows the next token or, with the stream empty, an undefined
 payload that an unwritten queue word can make look like a valid record.
 
-The shell delays the splat fields centrally by their stage (``StQ`` for the
-support level, shift and range flag, ``StM`` for the opacity, ``StW`` for the
-colour and depth), and the tree adds its three clocks to them as to the
-coefficients. The job fields that the array uses (``k_sigma``, ``alpha_cap``,
+The shell delays the splat fields centrally to a clock ahead of their stage
+(``StQ`` for the support level, shift and range flag, ``StM`` for the
+opacity, ``StW`` for the colour and depth), the tree adds its three clocks to
+them as to the coefficients, and the lane's input register adds the last
+one. The job fields that the array uses (``k_sigma``, ``alpha_cap``,
 ``alpha_min``, ``t_term``) are taken into a register at the port on every
 clock, and only that register is read. The control unit holds the job from a
 clock before the start pulse, so the register has the new job in the pulse's
@@ -287,13 +288,13 @@ comes straight from one.
      - ``row_coef_t``, one clock before stage 0
    * - ``k2_i``, ``shift_i``, ``in_range_i``
      - 44, 6, 1
-     - one clock before stage ``StQ``
+     - two clocks before stage ``StQ``
    * - ``opacity_i``
      - 19
-     - one clock before stage ``StM``
+     - two clocks before stage ``StM``
    * - ``color_i``
      - 4 x 32
-     - one clock before stage ``StW``
+     - two clocks before stage ``StW``
    * - ``ctl_i``
      - ``ctl_t``
      - slot control, one clock before stage 0
@@ -320,8 +321,11 @@ Lane datapath
 -------------
 
 The lane takes the row's three coefficients and multiplies only by its column
-constants ``i`` and ``i^2``. Stage numbers count clocks from the row's input
-register.
+constants ``i`` and ``i^2``. Every lane input passes a register of the lane
+first (stage 1 for the coefficients), so that a register of the row drives
+the 16 lanes across the strip and no logic. The lane copies each stage of
+the slot control that it reads from the row's stage before it, and registers
+the drain shifts. Stage numbers count clocks from the row's input register.
 
 .. list-table::
    :header-rows: 1
@@ -329,30 +333,32 @@ register.
    * - Stage
      - Work
    * - 1
-     - ``c00``, ``c10*i`` and ``c20*i^2``
-   * - 2 (``StQ``)
+     - lane input register
+   * - 2
+     - ``c00 + c10*i`` and ``c20*i^2``
+   * - 3 (``StQ``)
      - ``Q = c00 + c10*i + c20*i^2`` (44 bits, exact)
-   * - 3
-     - support ``Q <= k2``, and ``y`` by a right shift of ``{Q, 16'b0}`` by ``22-K``, 6 integer and 22 fraction bits, saturating at 64
    * - 4
+     - support ``Q <= k2``, and ``y`` by a right shift of ``{Q, 16'b0}`` by ``22-K``, 6 integer and 22 fraction bits, saturating at 64
+   * - 5
      - table lookup by ``y[21:17]`` and the square of the offset's top 14 bits
-   * - 5, 6 (``StM``)
+   * - 6, 7 (``StM``)
      - ``m = c0 - c1*d + c2*d^2``, 26 fraction bits, held at 0.5 or above
-   * - 7, 8
+   * - 8, 9
      - ``opacity*m`` (12 x 26 bits), rounded to binary32 with exponent ``opacity_exp - floor(y)``
-   * - 9 (``StAlpha``)
+   * - 10 (``StAlpha``)
      - ``alpha = min(cap, alpha)``, pass when supported and not below the minimum alpha
-   * - 10-11
+   * - 11-12
      - ``f = 1 - alpha`` (1 when the splat does not pass)
-   * - 12-13
+   * - 13-14
      - ``P(n) = f(n-1)*f(n)``
-   * - 14-15 (``StT``)
+   * - 15-16 (``StT``)
      - ``T(n+1) = T(n-1)*P(n)``
-   * - 16 (``StTerm``)
+   * - 17 (``StTerm``)
      - termination test ``T(n+1) < t_term``, done flag, ``T(n)`` for the weight
-   * - 17-20
+   * - 18-21
      - ``w = alpha*T(n)``, then ``w*red``, ``w*green``, ``w*blue``, ``w*z``
-   * - 21-22 (``StAcc``)
+   * - 22-23 (``StAcc``)
      - even or odd sum by splat index parity
 
 Caps, floors and the termination threshold are compared as integer bit
@@ -403,7 +409,7 @@ tile of one job never terminates the first tile of the next. The controller
 asserts that every row returns the same tag and that a tile is never
 terminated before it has taken a splat.
 
-The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 42
+The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 43
 clocks:
 
 .. list-table::
@@ -415,17 +421,17 @@ clocks:
      - setup
    * - 3
      - broadcast copy, row rebase, row input (lane stage 0)
-   * - 16
-     - lane stages to the lane's done register (``StTerm``)
+   * - 17
+     - the lane's input register and lane stages to the lane's done register (``StTerm``)
    * - 1
      - row done register
    * - 1
      - controller termination register, pulse in the same clock
 
 With ``G = 256/Lanes`` pixel groups the row samples at the slot's last phase,
-so the pulse is at ``t + 41 + G``. The controller takes a splat at every slot
+so the pulse is at ``t + 42 + G``. The controller takes a splat at every slot
 boundary ``t + k*G`` up to and including the pulse's clock, so a terminated
-tile evaluates at most ``1 + floor(41 * Lanes/256)`` splats after the
+tile evaluates at most ``1 + floor(42 * Lanes/256)`` splats after the
 terminating one:
 
 .. list-table::
@@ -435,21 +441,21 @@ terminating one:
      - Pulse after the terminating slot
      - Splats evaluated after the terminating splat
    * - 256
-     - 42 clocks
-     - 42
-   * - 128
      - 43 clocks
-     - 21
+     - 43
+   * - 128
+     - 44 clocks
+     - 22
    * - 64
-     - 45 clocks
+     - 46 clocks
      - 11
 
 These splats count as evaluated pairs and leave the output unchanged. Before
 the tree the pulse came 41 clocks after the slot (21 of setup, a broadcast
 register, 17 lane stages and two steps of done reduction), which gave 41, 21
-and 11 splats. The tree puts two more registers in front of the lanes, and
-the lane's polynomial takes one stage fewer, so the window grows by one clock
-and only the 256-lane figure changes.
+and 11 splats. The tree puts two more registers in front of the row and the
+lane's own input register one more, and the lane's polynomial takes one stage
+fewer, so the window grows by two clocks.
 
 The splat fetch clears a tile's stream in the clock after its termination. At
 128 and 64 lanes the pulse now falls in a clock without a slot, so a token
@@ -459,9 +465,9 @@ that.
 Output buffer
 -------------
 
-When the boundary marker passes stage 15 (``StT``) each lane copies the
+When the boundary marker passes stage 16 (``StT``) each lane copies the
 transmittance of its pixel group into its output bank, and when it passes
-stage 22 (``StAcc``) the even and odd sums. A capture takes priority over a
+stage 23 (``StAcc``) the even and odd sums. A capture takes priority over a
 shift. Entry ``g`` of the lane in column ``c`` of row ``r`` holds the pixel
 at column ``c`` of pixel row ``r + g*Rows``. On a shift entry ``g`` takes
 entry ``g + 1`` of the same lane, and the last entry takes entry 0 of the same
@@ -684,7 +690,7 @@ Known limits
   the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
   ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
   dilation bound 15 rows from the pivot.
-- Termination is seen 42 clocks after the completing splat's slot at 256
+- Termination is seen 43 clocks after the completing splat's slot at 256
   lanes, and the splats taken meanwhile count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles

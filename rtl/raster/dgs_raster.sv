@@ -149,8 +149,9 @@ module dgs_raster
   assign slot_coef = group_coef[(Groups>1)?GroupW'(setup_ctl_copy.phase) : '0];
 
   // SPLAT FIELDS PER STAGE
-  // Each field is delayed by its stage here, and the tree adds the same clocks as
-  // to the coefficients.
+  // Each field is delayed here to a clock ahead of its stage, and the tree adds
+  // the same clocks as to the coefficients. The lane's own input register
+  // makes up the last clock.
   qword_t k2_q;
   logic [ShiftW-1:0] shift_q;
   logic in_range_q;
@@ -159,7 +160,7 @@ module dgs_raster
 
   dgs_delay #(
       .Width(QW + ShiftW + 1),
-      .Depth(StQ)
+      .Depth(StQ - 1)
   ) u_d_level (
       .clk_i(clk_i),
       .d_i  ({splat.k2, splat.shift, splat.in_range}),
@@ -168,7 +169,7 @@ module dgs_raster
 
   dgs_delay #(
       .Width(UFloat19W),
-      .Depth(StM)
+      .Depth(StM - 1)
   ) u_d_opacity (
       .clk_i(clk_i),
       .d_i  (splat.opacity),
@@ -177,7 +178,7 @@ module dgs_raster
 
   dgs_delay #(
       .Width(128),
-      .Depth(StW)
+      .Depth(StW - 1)
   ) u_d_color (
       .clk_i(clk_i),
       .d_i  ({splat.depth, splat.blue, splat.green, splat.red}),
@@ -186,8 +187,9 @@ module dgs_raster
 
   // CENTRAL SLOT CONTROL
   // The rows run TreeLat clocks behind the setup output. Entry s-1 holds the
-  // slot that the rows see at stage s TreeLat clocks later, so an event that
-  // must reach the rows at stage s is raised from it.
+  // slot that the rows see at stage s TreeLat clocks later. A drain shift
+  // passes the lane's input register as well, so the drain starts from entry
+  // s-2 to reach the lanes in the clock after their capture at stage s.
   ctl_t ctl_q[StAcc];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,8 +300,8 @@ module dgs_raster
       .flush_i       (flush),
       .capture_i     (capture),
       .capture_tile_i(capture_tile),
-      .ctl_trans_i   (ctl_q[StT-1]),
-      .ctl_acc_i     (ctl_q[StAcc-1]),
+      .ctl_trans_i   (ctl_q[StT-2]),
+      .ctl_acc_i     (ctl_q[StAcc-2]),
       .trans_row_i   (trans_chain[0]),
       .sum_row_i     (sum_chain[0]),
       .shift_trans_o (shift_trans),

@@ -13,11 +13,11 @@ module dgs_raster_lane
     input  logic                      rst_ni,
     input  ctl_t      [   Stages-1:0] ctl_i,
     input  row_coef_t                 coef_i,         // stage 0
-    input  qword_t                    k2_i,           // stage StQ
-    input  logic      [   ShiftW-1:0] shift_i,        // stage StQ
-    input  logic                      in_range_i,     // stage StQ
-    input  logic      [UFloat19W-1:0] opacity_i,      // stage StM
-    input  fp32_t     [          3:0] color_i,        // stage StW, red, green, blue, depth
+    input  qword_t                    k2_i,           // stage StQ - 1
+    input  logic      [   ShiftW-1:0] shift_i,        // stage StQ - 1
+    input  logic                      in_range_i,     // stage StQ - 1
+    input  logic      [UFloat19W-1:0] opacity_i,      // stage StM - 1
+    input  fp32_t     [          3:0] color_i,        // stage StW - 1, red, green, blue, depth
     input  fp32_t                     alpha_cap_i,
     input  fp32_t                     alpha_min_i,
     input  fp32_t                     t_term_i,
@@ -37,14 +37,57 @@ module dgs_raster_lane
   localparam qword_t Col = qword_t'(Column);
   localparam qword_t ColSq = qword_t'(Column * Column);
 
+  // LANE INPUT REGISTERS
+  // Every input is registered once more in the lane, so that a register of
+  // the row drives the 16 lanes and no logic. The row sends the splat fields
+  // and the job fields a clock ahead of their stage, and each stage of the
+  // slot control is copied from the row's stage before it.
+  row_coef_t coef_q;  // stage 1
+  qword_t k2_q;
+  logic [ShiftW-1:0] level_shift_q;
+  logic in_range_q;
+  logic [UFloat19W-1:0] opacity_q;
+  fp32_t [3:0] color_q;
+  fp32_t alpha_cap_q, alpha_min_q, t_term_q;
+  logic shift_trans_q, shift_sum_q;
+  ctl_t ctl_l[1:Stages-1];  // entry s equals the row's stage s
+
+  always_ff @(posedge clk_i) begin
+    coef_q        <= coef_i;
+    k2_q          <= k2_i;
+    level_shift_q <= shift_i;
+    in_range_q    <= in_range_i;
+    opacity_q     <= opacity_i;
+    color_q       <= color_i;
+    alpha_cap_q   <= alpha_cap_i;
+    alpha_min_q   <= alpha_min_i;
+    t_term_q      <= t_term_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned st = 1; st < Stages; st++) begin
+        ctl_l[st] <= '0;
+      end
+      shift_trans_q <= 1'b0;
+      shift_sum_q   <= 1'b0;
+    end else begin
+      for (int unsigned st = 1; st < Stages; st++) begin
+        ctl_l[st] <= ctl_i[st-1];
+      end
+      shift_trans_q <= shift_trans_i;
+      shift_sum_q   <= shift_sum_i;
+    end
+  end
+
   // COLUMN TERMS
   // The constant and linear terms add in the product stage, so that the sum
   // stage adds two words only.
   qword_t base_q, t20_q;
 
   always_ff @(posedge clk_i) begin
-    base_q <= coef_i.c00 + coef_i.c10 * Col;
-    t20_q  <= coef_i.c20 * ColSq;
+    base_q <= coef_q.c00 + coef_q.c10 * Col;
+    t20_q  <= coef_q.c20 * ColSq;
   end
 
   // POLYNOMIAL SUM
@@ -62,10 +105,10 @@ module dgs_raster_lane
   logic y_sat_q;
 
   assign q_ext = q_q[QW-1] ? '0 : {q_q[QW-2:0], 16'b0};
-  assign q_shifted = q_ext >> shift_i;
+  assign q_shifted = q_ext >> level_shift_q;
 
   always_ff @(posedge clk_i) begin
-    support_q <= ctl_i[StQ].item && in_range_i && (q_q <= k2_i);
+    support_q <= ctl_l[StQ].item && in_range_q && (q_q <= k2_q);
     y_q       <= q_shifted[YW-1:0];
     y_sat_q   <= |q_shifted[ExtW-1:YW];
   end
@@ -151,9 +194,9 @@ module dgs_raster_lane
   logic support_ap_q, sat_ap_q;
 
   always_ff @(posedge clk_i) begin
-    ap_q         <= {1'b1, opacity_i[10:0]} * m_q;
-    opa_exp_q    <= opacity_i[18:11];
-    opa_zero_q   <= opacity_i[18:11] == 8'd0;
+    ap_q         <= {1'b1, opacity_q[10:0]} * m_q;
+    opa_exp_q    <= opacity_q[18:11];
+    opa_zero_q   <= opacity_q[18:11] == 8'd0;
     n_ap_q       <= n_m_q;
     support_ap_q <= support_m_q;
     sat_ap_q     <= sat_m_q;
@@ -202,11 +245,11 @@ module dgs_raster_lane
   logic  pass_q;
   fp32_t alpha_capped;
 
-  assign alpha_capped = (alpha_raw_q > alpha_cap_i) ? alpha_cap_i : alpha_raw_q;
+  assign alpha_capped = (alpha_raw_q > alpha_cap_q) ? alpha_cap_q : alpha_raw_q;
 
   always_ff @(posedge clk_i) begin
     alpha_q <= alpha_capped;
-    pass_q  <= support_raw_q && !(alpha_capped < alpha_min_i);
+    pass_q  <= support_raw_q && !(alpha_capped < alpha_min_q);
   end
 
   // ONE MINUS ALPHA
@@ -235,17 +278,17 @@ module dgs_raster_lane
   fp32_t f_prev_q[Entries];
   logic [GroupW-1:0] group_f, group_p, group_t, group_x, group_acc;
 
-  assign group_f = (Groups > 1) ? GroupW'(ctl_i[StF].phase) : '0;
-  assign group_p = (Groups > 1) ? GroupW'(ctl_i[StP].phase) : '0;
-  assign group_t = (Groups > 1) ? GroupW'(ctl_i[StT].phase) : '0;
-  assign group_x = (Groups > 1) ? GroupW'(ctl_i[StX].phase) : '0;
-  assign group_acc = (Groups > 1) ? GroupW'(ctl_i[StAcc].phase) : '0;
+  assign group_f = (Groups > 1) ? GroupW'(ctl_l[StF].phase) : '0;
+  assign group_p = (Groups > 1) ? GroupW'(ctl_l[StP].phase) : '0;
+  assign group_t = (Groups > 1) ? GroupW'(ctl_l[StT].phase) : '0;
+  assign group_x = (Groups > 1) ? GroupW'(ctl_l[StX].phase) : '0;
+  assign group_acc = (Groups > 1) ? GroupW'(ctl_l[StAcc].phase) : '0;
 
   assign f_cur = pass_f ? f_raw : FpOne;
-  assign f_prev = ctl_i[StF].first ? FpOne : f_prev_q[group_f];
+  assign f_prev = ctl_l[StF].first ? FpOne : f_prev_q[group_f];
 
   always_ff @(posedge clk_i) begin
-    if (ctl_i[StF].item) begin
+    if (ctl_l[StF].item) begin
       f_prev_q[group_f] <= f_cur;
     end
   end
@@ -265,16 +308,16 @@ module dgs_raster_lane
   fp32_t trans_in, trans_next;
   logic forward_t;
 
-  assign forward_t = ctl_i[StT].item && (ctl_i[StT].phase == ctl_i[StP].phase) &&
-      (ctl_i[StT].parity == ctl_i[StP].parity);
+  assign forward_t = ctl_l[StT].item && (ctl_l[StT].phase == ctl_l[StP].phase) &&
+      (ctl_l[StT].parity == ctl_l[StP].parity);
 
   always_comb begin
-    if (ctl_i[StP].first || ctl_i[StP].second) begin
+    if (ctl_l[StP].first || ctl_l[StP].second) begin
       trans_in = FpOne;
     end else if (forward_t) begin
       trans_in = trans_next;
     end else begin
-      trans_in = chain_q[group_p][ctl_i[StP].parity];
+      trans_in = chain_q[group_p][ctl_l[StP].parity];
     end
   end
 
@@ -287,8 +330,8 @@ module dgs_raster_lane
   );
 
   always_ff @(posedge clk_i) begin
-    if (ctl_i[StT].item) begin
-      chain_q[group_t][ctl_i[StT].parity] <= trans_next;
+    if (ctl_l[StT].item) begin
+      chain_q[group_t][ctl_l[StT].parity] <= trans_next;
     end
   end
 
@@ -320,10 +363,10 @@ module dgs_raster_lane
       .q_o  (alpha_t)
   );
 
-  assign done_before = ctl_i[StT].marker ? 1'b0 : done_q[group_t];
-  assign trans_before = ctl_i[StT].marker ? FpOne : trans_q[group_t];
-  assign term = ctl_i[StT].item && pass_t && !done_before && (trans_next < t_term_i);
-  assign blend = ctl_i[StT].item && pass_t && !done_before && !term;
+  assign done_before = ctl_l[StT].marker ? 1'b0 : done_q[group_t];
+  assign trans_before = ctl_l[StT].marker ? FpOne : trans_q[group_t];
+  assign term = ctl_l[StT].item && pass_t && !done_before && (trans_next < t_term_q);
+  assign blend = ctl_l[StT].item && pass_t && !done_before && !term;
   assign done_after = done_before || term;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,7 +378,7 @@ module dgs_raster_lane
   end
 
   always_ff @(posedge clk_i) begin
-    if (ctl_i[StT].item && !done_after) begin
+    if (ctl_l[StT].item && !done_after) begin
       trans_q[group_t] <= trans_next;
     end else begin
       trans_q[group_t] <= trans_before;
@@ -365,7 +408,7 @@ module dgs_raster_lane
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (weight),
-        .b_i   (color_i[c]),
+        .b_i   (color_q[c]),
         .y_o   (contrib[c])
     );
   end
@@ -386,17 +429,17 @@ module dgs_raster_lane
   acc_pair_t acc_old;
   logic forward_acc;
 
-  assign forward_acc = ctl_i[StAcc].item && (ctl_i[StAcc].phase == ctl_i[StX].phase) &&
-      (ctl_i[StAcc].parity == ctl_i[StX].parity);
+  assign forward_acc = ctl_l[StAcc].item && (ctl_l[StAcc].phase == ctl_l[StX].phase) &&
+      (ctl_l[StAcc].parity == ctl_l[StX].parity);
 
   for (genvar c = 0; c < 4; c++) begin : g_acc
     always_comb begin
-      if (ctl_i[StX].first || ctl_i[StX].second) begin
+      if (ctl_l[StX].first || ctl_l[StX].second) begin
         acc_in[c] = '0;
       end else if (forward_acc) begin
         acc_in[c] = acc_next[c];
       end else begin
-        acc_in[c] = acc_q[group_x][ctl_i[StX].parity][c];
+        acc_in[c] = acc_q[group_x][ctl_l[StX].parity][c];
       end
     end
 
@@ -417,9 +460,9 @@ module dgs_raster_lane
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < 4; c++) begin
       for (int unsigned p = 0; p < 2; p++) begin
-        if (ctl_i[StAcc].item && (ctl_i[StAcc].parity == p[0])) begin
+        if (ctl_l[StAcc].item && (ctl_l[StAcc].parity == p[0])) begin
           acc_q[group_acc][p][c] <= acc_next[c];
-        end else if (ctl_i[StAcc].marker) begin
+        end else if (ctl_l[StAcc].marker) begin
           acc_q[group_acc][p][c] <= '0;
         end
       end
@@ -434,8 +477,8 @@ module dgs_raster_lane
   acc_pair_t sum_bank_q[Groups];
   logic capture_t, capture_acc;
 
-  assign capture_t   = ctl_i[StT].marker && ctl_i[StT].capture;
-  assign capture_acc = ctl_i[StAcc].marker && ctl_i[StAcc].capture;
+  assign capture_t   = ctl_l[StT].marker && ctl_l[StT].capture;
+  assign capture_acc = ctl_l[StAcc].marker && ctl_l[StAcc].capture;
 
   for (genvar g = 0; g < Groups; g++) begin : g_bank
     fp32_t bank_trans_in;
@@ -452,12 +495,12 @@ module dgs_raster_lane
     always_ff @(posedge clk_i) begin
       if (capture_t && (32'(group_t) == g)) begin
         trans_bank_q[g] <= trans_q[group_t];
-      end else if (shift_trans_i) begin
+      end else if (shift_trans_q) begin
         trans_bank_q[g] <= bank_trans_in;
       end
       if (capture_acc && (32'(group_acc) == g)) begin
         sum_bank_q[g] <= acc_old;
-      end else if (shift_sum_i) begin
+      end else if (shift_sum_q) begin
         sum_bank_q[g] <= bank_sum_in;
       end
     end
@@ -470,8 +513,8 @@ module dgs_raster_lane
   assign unused_low = ^{diff_sq[13:0], lin_full[17:0], quad_full[15:0]};
 
   // ASSERTIONS
-  `DGS_ASSERT(FirstIsEven, ctl_i[StAcc].first |-> !ctl_i[StAcc].parity, clk_i, rst_ni)
-  `DGS_ASSERT(ItemLive, ctl_i[StT].item |-> ctl_i[StT].live, clk_i, rst_ni)
+  `DGS_ASSERT(FirstIsEven, ctl_l[StAcc].first |-> !ctl_l[StAcc].parity, clk_i, rst_ni)
+  `DGS_ASSERT(ItemLive, ctl_l[StT].item |-> ctl_l[StT].live, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
 
 endmodule

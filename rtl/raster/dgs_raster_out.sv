@@ -12,8 +12,8 @@ module dgs_raster_out
     input  logic                    flush_i,
     input  logic                    capture_i,       // a tile ends and takes a place
     input  tile_t                   capture_tile_i,
-    input  ctl_t                    ctl_trans_i,     // slot that the rows see at stage StT
-    input  ctl_t                    ctl_acc_i,       // slot that the rows see at stage StAcc
+    input  ctl_t                    ctl_trans_i,     // slot that the rows see at stage StT - 1
+    input  ctl_t                    ctl_acc_i,       // slot that the rows see at stage StAcc - 1
     input  fp32_t     [TileDim-1:0] trans_row_i,     // row 0's end of the transmittance chain
     input  acc_pair_t [TileDim-1:0] sum_row_i,       // row 0's end of the sum chain
     output logic                    shift_trans_o,
@@ -75,7 +75,7 @@ module dgs_raster_out
   dgs_raster_drain #(
       .Lanes  (Lanes),
       .Width  (32 * TileDim),
-      .Latency(TreeLat)
+      .Latency(TreeLat + 1)
   ) u_trans (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -116,7 +116,7 @@ module dgs_raster_out
   dgs_raster_drain #(
       .Lanes  (Lanes),
       .Width  (128 * TileDim),
-      .Latency(TreeLat + FpAddLat)
+      .Latency(TreeLat + 1 + FpAddLat)
   ) u_sum (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

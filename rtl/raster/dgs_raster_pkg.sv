@@ -72,10 +72,10 @@ package dgs_raster_pkg;
   localparam int unsigned TreeLat = FeedLat + 1;  // setup output to lane stage 0
   localparam int unsigned SetupLat = 21;
 
-  // LANE STAGES, counted in clocks from the row's coefficient register: column
-  // products, q, support and y, table, products, mantissa, alpha product, alpha
-  // rounding, cap and floor
-  localparam int unsigned StQ = 2;
+  // LANE STAGES, counted in clocks from the row's coefficient register: the
+  // lane's input register, column products, q, support and y, table, products,
+  // mantissa, alpha product, alpha rounding, cap and floor
+  localparam int unsigned StQ = 3;
   localparam int unsigned StM = StQ + 4;
   localparam int unsigned StAlpha = StM + 3;
   localparam int unsigned StF = StAlpha + FpAddLat;

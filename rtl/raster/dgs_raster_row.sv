@@ -11,11 +11,11 @@ module dgs_raster_row
     input  logic                      rst_ni,
     input  logic                      flush_i,
     input  row_coef_t                 coef_i,         // one clock before stage 0
-    input  qword_t                    k2_i,           // one clock before stage StQ
+    input  qword_t                    k2_i,           // two clocks before stage StQ
     input  logic      [   ShiftW-1:0] shift_i,
     input  logic                      in_range_i,
-    input  logic      [UFloat19W-1:0] opacity_i,      // one clock before stage StM
-    input  fp32_t     [          3:0] color_i,        // one clock before stage StW
+    input  logic      [UFloat19W-1:0] opacity_i,      // two clocks before stage StM
+    input  fp32_t     [          3:0] color_i,        // two clocks before stage StW
     input  ctl_t                      ctl_i,          // one clock before stage 0
     input  fp32_t                     alpha_cap_i,
     input  fp32_t                     alpha_min_i,
