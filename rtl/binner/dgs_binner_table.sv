@@ -128,7 +128,16 @@ module dgs_binner_table
   end
 
   assign req_valid_o = sending_q && !bursting_q && (beats_left_q != '0) && !stop_i;
-  assign req_o.addr = half_base_i + (addr_t'(group_q) << 8) + (addr_t'(beat_next_q) << 6);
+  // The group's base address is a register, so that the request address adds
+  // only the beat offset. A group's first request comes two clocks after its
+  // group count and the half base settle at the earliest.
+  addr_t group_base_q;
+
+  always_ff @(posedge clk_i) begin
+    group_base_q <= half_base_i + (addr_t'(group_q) << 8);
+  end
+
+  assign req_o.addr = group_base_q + (addr_t'(beat_next_q) << 6);
   assign req_o.len = BurstLenW'(burst_len - 1'b1);
   assign beat_valid_o = bursting_q;
   always_comb begin
@@ -205,6 +214,9 @@ module dgs_binner_table
 
   assign done_o = !walking_q && !sending_q && all_in && !start_i && (tag_valid_q == '0);
 
+  `DGS_ASSERT(req_group_base,
+              req_valid_o |-> (group_base_q == half_base_i + (addr_t'(group_q) << 8)), clk_i,
+              rst_ni)
   `DGS_ASSERT(req_hold, (req_valid_o && !req_ready_i) |=> ((req_valid_o && $stable(req_o)
                         ) || stop_i || $past(clear_i)), clk_i, rst_ni)
   `DGS_ASSERT(beat_hold, (beat_valid_o && !beat_ready_i) |=> ((beat_valid_o && $stable(beat_o)
