@@ -259,13 +259,15 @@ module dgs_sh
   end
 
   // PRODUCTS, masked past the job's degree
+  // The mask is a register of the job's degree, which holds for the whole job,
+  // so that the first adders of the tree see no decode in front of them.
   logic [NumBasis-1:0] basis_used;
   fp32_t [2:0][NumBasis-1:0] product;
   fp32_t [2:0][TreeLevels:0][NumLeaves-1:0] node;
 
-  always_comb begin
+  always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumBasis; k++) begin
-      basis_used[k] = k < ((int'(job_q.sh_degree) + 1) * (int'(job_q.sh_degree) + 1));
+      basis_used[k] <= k < ((int'(job_q.sh_degree) + 1) * (int'(job_q.sh_degree) + 1));
     end
   end
 
