@@ -481,12 +481,12 @@ the stock flow lays out on one shared machine (the block around black-box
 lanes alone is about 2 million cells), so ``make pnr`` lays out the units
 below from ``syn/config.mk`` and ``syn/dgs_top.sdc``. ``PNR_RUNS`` holds
 fetch, the control unit, the memory port, splat fetch, SH, the projection,
-the tile writer, the binner and the sorter at their default sizes, one lane
-of the 256-lane build (``raster_lane``), the sorter at 1,024 entries
+the tile writer, the binner and the sorter at their default sizes, the lane
+row of the 256-lane build (``raster_row``), the sorter at 1,024 entries
 (``sorter1024``, the smallest build that the tests run) and the binner's
-coverage block (``binner_cover``). The lane of the 64-lane build and the
-array around it are laid out outside ``make pnr`` (``pnr-raster_lane64``,
-``pnr-raster64``), because the array has no routed run yet. The sorter is
+coverage block (``binner_cover``). The array around hardened rows
+(``pnr-raster``) is laid out outside ``make pnr``, because it has no run
+that meets timing yet. The sorter is
 laid out at its largest and smallest tested sizes, not at 2,048 entries.
 
 Each run's settings are one line in ``syn/config.mk``: core utilization,
@@ -564,6 +564,8 @@ proof takes it as any value of the netlist.
    ``pnr-sorter``, 743eefe, "251,232", "66,929.9", 52, "+9.6, 0", +33.5, "+487.5, 0", +2.4, "0, 0", "proved, x as any value", "1,035 + 157"
    ``pnr-binner``, 114ce44, "851,849", "212,760.2", 341, "+96.8, 0", +25.6, "+545.7, 0", +6.6, "0, 0", "proved, x as any value", "2,197 + 555"
    ``pnr-raster64``, , "154,279 and 64 lanes", n/a, 64 lanes, "missed, best -2,771.5, -18,908,822", "+6.0", not reached, not reached, not routed, not run, n/a
+   ``pnr-raster_row``, d7e96e9, "428,216", "56,442.1", 0, "+20.7, 0", +4.5, "+783.5, 0", +3.7, "0, 0", proved, 483 + 138
+   ``pnr-raster``, d230419, "349,627 and 16 rows", "1,891,721.7", "16 rows, 40", "-397.5, -262,363.1", +8.8, "+339.3, 0", -1.4, "0, 0", "proved, x as any value", 552 + 68
 
 The commit is that of the RTL laid out, or of the tree for
 ``pnr-raster_lane64`` and ``pnr-binner``, whose RTL is that of commits
@@ -630,6 +632,103 @@ decides: every lane input is one net from one register to every lane, and the
 lane spends most of the clock between its input pins and its first
 registers. The lanes also block M1 to M6, so nearly every signal between
 lanes runs in the channels. Routing on M8 and M9 was not tried.
+
+Lane row and array of rows
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The array is now laid out around hardened rows. ``pnr-raster_row`` lays out
+the row of the default build (``synth-raster_row``) as a strip of 16 lanes
+side by side, one lane high, at 45% utilization (1,340.3 by 85.6 um),
+routed up to M6. ``syn/row_pins.tcl`` puts the drain chain's inputs on the
+bottom edge and each chain output straight above the input of the same
+index on the top edge, so that in the stack it meets the row above. The
+row's other ports (coefficients, fields, slot control, shifts, flush, done
+flag and tag, clock and reset) sit on the left edge. Its port delays count
+from its own clock tree, which reaches its registers 755 to 771 ps after
+the edge. ``make pnr-raster_row-abstract`` writes the LEF view and the
+timing model per corner that the array run takes (78 s on 4 threads).
+
+``pnr-raster`` lays out ``synth-raster_shell`` around 16 copies of that
+abstract, through the stock flow's macro mechanism, and its equivalence
+check proves the array around black-box rows. ``syn/array_die.tcl`` sizes
+the die and ``syn/array_stack.tcl`` stacks the rows in pixel-row order on
+the right of the core, row 0 at the top, each 10 um above the next. The
+output buffer and its RAM macros take a band above row 0, one line per RAM
+spread over the rows' width, and the rest of the shell a column on the left
+(about 41 um) next to the rows' inputs. The die is about 1,392 by 1,631 um.
+The grid of ``tools/pdn_array.tcl`` drops M7 straps onto the rows' M6
+straps. Placement runs without timing rounds, as in ``pnr-raster64``, and
+the port delays count from the clock tree.
+
+The row can place its chain pins in one stretch of each long edge
+(``PNR_ROW_LANES=1``, the default) or in one stretch per lane
+(``PNR_ROW_LANES=16``). These runs were made, on 4 threads:
+
+- Row, one stretch per lane, tree of commit f06c892 (RTL d7e96e9): missed
+  setup at WC by 193.8 ps (TNS -101,199.4 ps), from ``ctl_q`` to the sums
+  of lane 15. The lanes lay in order along the strip, but the row's input
+  registers and slot control, which drive all 16 lanes, stayed near the
+  left edge, where their nets cost the same length.
+- Row, one stretch, tree of commit b07759d (RTL d7e96e9): meets setup and
+  hold at both corners, the row of the table. The lanes mix over the middle
+  of the strip, which shortens those nets, but each lane's chain pins spread
+  over 135 to 826 um of the edge, over 400 um for 13 of the 16 lanes.
+- Array 1, tree of commit b07759d with the rows of that run, RAM macros
+  packed at the band's left end: global routing stopped with congestion
+  (265,220 tracks over, up to 428% of capacity at (577, 1528) um in the band
+  above row 0, where 5,880 nets crossed an edge of 3,463 tracks). After the
+  clock tree, setup at WC was -1,937.4 ps (TNS -496,235.8 ps, 1,390 ends) in
+  the output buffer's joins, whose logic stretched from 250 to 1,170 um
+  across the band between a lane's spread chain pins and the RAM macros.
+  The run has no routed design, no final report and no equivalence check.
+- Row, one stretch per lane, with a request to copy registers next to far
+  loads, tree of commit 2a2ab9d (RTL d230419): no register was copied, and
+  setup at WC missed by 256.3 ps (TNS -199,464.0 ps, 417,494 cells), from
+  ``opacity_q`` to lane 3. It is proved equal to its RTL.
+- Array 2, tree of commit 2a2ab9d with the rows of that run and the two
+  floorplan scripts of commit b1b9a11 (the RAM lines), the row of the table:
+  global routing ended with no overflow, and the array routes every net
+  with no DRC violation and is proved equal to its RTL, but misses setup at
+  WC by 397.5 ps (TNS -262,363.1 ps) and hold at BC by 1.4 ps.
+
+The worst WC paths of array 2 lie in the shell, not in the output buffer:
+
+- ``done_o`` of row 0 to the controller's termination register
+  ``u_ctrl.term_q`` (-397.5 ps). The row's model gives 1,566 ps from its
+  clock pin to ``done_o``, its own tree included, and the AND of the 16
+  row flags then crosses the stack in the same clock.
+- The row rebase in the feeds (``g_row[4].u_feed.coef_b_q`` to
+  ``coef_r_q``, -317.3 ps), a ripple of full adders over the 44-bit words.
+- ``job_start_i`` (port) to the feed of row 15 (-297.0 ps).
+
+``syn/pnr_report.py`` printed for the two runs of the table::
+
+    pnr-raster_row
+      cells 428216, area 56442.1 um2, macros 0
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 20.7 ps, worst hold 4.5 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 783.5 ps, worst hold 3.7 ps
+      unrouted nets 0, DRC 0, equivalence proved
+      time: layout 483 s, equivalence 138 s, peak memory 5.4 GB (5_2_route)
+      pass
+
+    pnr-raster
+      cells 349627, area 1891721.7 um2, macros 56
+      WC: WNS -397.5 ps, TNS -262363.1 ps, worst setup -397.5 ps, worst hold 8.8 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 339.3 ps, worst hold -1.4 ps
+      unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
+      time: layout 552 s, equivalence 68 s, peak memory 5.1 GB (5_2_route)
+      FAIL: setup at WC, hold at BC
+
+The array thus needs the chain pins in one stretch per lane, and the row
+then needs its shared registers near each group of lanes. Commit 267a206
+registers every lane input in the lane, so that the row's registers drive
+wires alone, which is aimed at the row's misses. Neither run has been made
+on it. The next runs are ``make PNR_ROW_LANES=16 pnr-raster_row`` and
+``make pnr-raster`` on that RTL. The shell's paths above are in its RTL: a
+register stage in the AND of the row flags, and a rebase that closes in a
+clock in layout. ``pnr-raster64`` now lays out the 64-lane array around rows
+of the 64-lane build (``pnr-raster_row64``) with the same scripts, and has
+not been run since. Its row in the table is that of the array around lanes.
 
 Gate-level simulation
 ---------------------
@@ -723,7 +822,9 @@ Not run
   ``make synth`` times the default block with the row model instead.
 - The unit synthesis runs with macros, but for those with a commit in the
   tables above.
-- A routed layout of the blend array around its lanes (``pnr-raster64``).
+- A layout of the blend array around its rows (``pnr-raster``) that meets
+  timing. Its best run misses setup at WC by 397.5 ps and hold at BC by
+  1.4 ps.
 - Layout of the sorter at 2,048 entries.
 - ``make pnr`` as one call on one commit. Its runs were made one by one on
   the commits of the layout table.

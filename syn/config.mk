@@ -120,8 +120,8 @@ export PNR_CHAIN_PORTS ?= trans_chain_i:trans_chain_o sum_chain_i:sum_chain_o
 # which each drive all 16 lanes, stay near the left edge, where their nets
 # cost the same length, and the row missed setup at WC by 193.8 and 256.3 ps
 # to its far lanes. With one for all the lanes mix, the row meets timing, and
-# the array's output buffer, which gathers each lane's bits from 400 to
-# 800 um of the edge, did not route. doc/timing.rst gives the runs.
+# the array's output buffer, which gathers each lane's bits from up to 830 um
+# of the edge, did not route. doc/timing.rst gives the runs.
 export PNR_ROW_LANES ?= 1
 endif
 
