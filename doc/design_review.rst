@@ -128,10 +128,11 @@ known-issues list (``doc/known_issues.rst``).
      - medium
      - The row flags go straight into the controller's termination
        register, and the lane's polynomial takes two stages instead of
-       three, so the tree of three registers and the lane's input register
-       lengthen the window by two clocks (1 + floor(42 x Lanes/256) splats,
-       43 at 256 lanes).
-     - ``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (43, 22 and 11 splats). ``test-top-throughput`` gives an accept rate of 0.9358 against 0.90 and 190,777 job cycles against 198,296.
+       three. The tree of four registers and the lane's input register
+       lengthen the window by three clocks (1 + floor(43 x Lanes/256)
+       splats, 44 at 256 lanes), because the row rebase and every lane input
+       needed a register of their own to close in layout.
+     - ``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (44, 22 and 11 splats). ``test-top-throughput`` gives an accept rate of 0.9358 against 0.90 and 190,777 job cycles against 198,296.
    * - R17
      - With a register on both sides of a row boundary, a pixel row takes
        two clocks per row it crosses, and an isolated tile drains at 8

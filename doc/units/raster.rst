@@ -33,7 +33,7 @@ Structure
    * - ``dgs_raster_scale``
      - splat scale, conversion to lane words, range test
    * - ``dgs_raster_feed``
-     - one row's broadcast copy and row rebase
+     - one row's broadcast copy and two-stage row rebase
    * - ``dgs_raster_row``
      - 16 lanes with their input registers, slot control pipeline, done flag and drain link
    * - ``dgs_raster_lane``
@@ -197,8 +197,11 @@ single register-to-register hop:
      - six coefficients of the slot's pixel group, splat fields already delayed to their stage, slot control, job fields, drain shifts, flush
    * - 2
      - row rebase (``dgs_raster_feed``)
-     - three coefficients of the row, everything else passed on
+     - ``c00 + r*c01``, ``r*r*c02`` and ``c10 + r*c11``, everything else passed on
    * - 3
+     - row rebase (``dgs_raster_feed``)
+     - three coefficients of the row, everything else passed on
+   * - 4
      - row input (``dgs_raster_row``)
      - lane stage 0
 
@@ -208,7 +211,9 @@ the job field register, the drain's shift and the flush register) drives the
 stage, so that the central slot control and the pixel group select take the
 second copy, and each drain keeps a copy of its busy flag as the shift. Every
 row sees every event on the same clock. The package names the depth
-``TreeLat`` = 3.
+``TreeLat`` = 4. The row rebase takes two registers because its constant term
+sums five shifted words, which a 44-bit carry chain after them did not close
+in the array's layout.
 
 With fewer than 256 lanes, pixel group ``g`` of a slot covers the pixel rows
 from ``j0 = g*Rows``. The shell shifts the polynomial by ``j0`` rows ahead of
@@ -261,8 +266,8 @@ The slots that it still evaluates in those clocks are the ones that the
 shell had issued before the flush, and none of them is left afterwards.
 Their captures load banks that no drain reads, because the output buffer has
 cleared its tiles due, and their done flags meet a controller that the flush
-has left with no active tile. The job start hold of 8
-clocks outlasts the 7 clocks until the cleared flags have passed the
+has left with no active tile. The job start hold of 10
+clocks outlasts the 8 clocks until the cleared flags have passed the
 controller's termination register.
 
 Lane rows
@@ -409,7 +414,7 @@ tile of one job never terminates the first tile of the next. The controller
 asserts that every row returns the same tag and that a tile is never
 terminated before it has taken a splat.
 
-The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 43
+The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 44
 clocks:
 
 .. list-table::
@@ -419,8 +424,8 @@ clocks:
      - Step
    * - 21
      - setup
-   * - 3
-     - broadcast copy, row rebase, row input (lane stage 0)
+   * - 4
+     - broadcast copy, two row rebase registers, row input (lane stage 0)
    * - 17
      - the lane's input register and lane stages to the lane's done register (``StTerm``)
    * - 1
@@ -429,9 +434,9 @@ clocks:
      - controller termination register, pulse in the same clock
 
 With ``G = 256/Lanes`` pixel groups the row samples at the slot's last phase,
-so the pulse is at ``t + 42 + G``. The controller takes a splat at every slot
+so the pulse is at ``t + 43 + G``. The controller takes a splat at every slot
 boundary ``t + k*G`` up to and including the pulse's clock, so a terminated
-tile evaluates at most ``1 + floor(42 * Lanes/256)`` splats after the
+tile evaluates at most ``1 + floor(43 * Lanes/256)`` splats after the
 terminating one:
 
 .. list-table::
@@ -441,21 +446,21 @@ terminating one:
      - Pulse after the terminating slot
      - Splats evaluated after the terminating splat
    * - 256
-     - 43 clocks
-     - 43
-   * - 128
      - 44 clocks
+     - 44
+   * - 128
+     - 45 clocks
      - 22
    * - 64
-     - 46 clocks
+     - 47 clocks
      - 11
 
 These splats count as evaluated pairs and leave the output unchanged. Before
 the tree the pulse came 41 clocks after the slot (21 of setup, a broadcast
 register, 17 lane stages and two steps of done reduction), which gave 41, 21
-and 11 splats. The tree puts two more registers in front of the row and the
+and 11 splats. The tree puts three more registers in front of the row and the
 lane's own input register one more, and the lane's polynomial takes one stage
-fewer, so the window grows by two clocks.
+fewer, so the window grows by three clocks.
 
 The splat fetch clears a tile's stream in the clock after its termination. At
 128 and 64 lanes the pulse now falls in a clock without a slot, so a token
@@ -485,11 +490,12 @@ After the last pixel group is captured, each chain is shifted once per clock
 for 16 clocks by its own ``dgs_raster_drain``, which counts the tiles due,
 the row and the tile place, and writes the rows into its RAM. The drain
 starts from the central slot control, and its shift reaches the rows through
-the tree, so the row that a shift brings to row 0's output arrives ``TreeLat``
-clocks after the shift command. Each transmittance row goes straight from row
+the tree and the lane's shift register, so the row that a shift brings to row
+0's output arrives ``TreeLat`` + 1 clocks after the shift command. Each transmittance row goes straight from row
 0's banks into a RAM whose word is one row, and each sum row goes through 64
 binary32 adders, which join the even and odd chains, into a second RAM. The
-write latencies from the shift command are 3 and 5 clocks. The join is the
+write latencies from the shift command are 5 and 7 clocks, ``TreeLat`` and
+the lane's shift register, and for the sums the join. The join is the
 same single add per channel as before, so the output is bit-identical for 64,
 128 and 256 lanes. Both RAMs are ``dgs_ram_1r1w`` wrappers with ``OutTiles``
 = 8 tile places of 16 rows.
@@ -535,9 +541,9 @@ The controller ends a tile only when it can guarantee both drains:
 Tiles of any length, empty ones included, therefore follow each other at one
 tile per 16 clocks at 256 lanes (18 at 128 and 20 at 64 lanes), which is the
 rate at which the writer takes the rows of RGBA8 colour. At 256 lanes a tile
-end reaches the rows' ``StAcc`` 46 clocks later, its sums are in the RAM 19
+end reaches the rows' ``StAcc`` 48 clocks later, its sums are in the RAM 21
 clocks after that, and its last row is read 16 clocks later if the writer
-never waits. A place is thus held for 81 clocks, and eight places cover that
+never waits. A place is thus held for 85 clocks, and eight places cover that
 at one tile per 16 clocks with two tiles to spare for a writer that waits. A
 writer that takes fewer rows per clock fills the places and then holds the
 tile ends back. On the measured scene the tiles are long enough that the
@@ -690,7 +696,7 @@ Known limits
   the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
   ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
   dilation bound 15 rows from the pivot.
-- Termination is seen 43 clocks after the completing splat's slot at 256
+- Termination is seen 44 clocks after the completing splat's slot at 256
   lanes, and the splats taken meanwhile count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles

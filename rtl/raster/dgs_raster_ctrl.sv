@@ -40,7 +40,7 @@ module dgs_raster_ctrl
 );
 
   localparam int unsigned PhaseW = 2;
-  localparam int unsigned HoldClocks = 8;
+  localparam int unsigned HoldClocks = 10;
   localparam int unsigned QuietClocks = 80;
   // A tile's 16 rows leave the lanes' shift chains one per clock after the
   // last group is captured, so tile ends are at least this far apart.

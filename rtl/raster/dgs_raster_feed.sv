@@ -122,24 +122,40 @@ module dgs_raster_feed
 
   // ROW REBASE
   // Shifting the polynomial down by whole rows is exact in wrapping arithmetic,
-  // so every row and every build evaluates the same q.
+  // so every row and every build evaluates the same q. The constant term sums
+  // five shifted words, so it is split over two registers.
+  typedef struct packed {
+    qword_t c00;   // c00 + c01*r
+    qword_t c02r;  // c02*r^2
+    qword_t c10;
+    qword_t c20;
+  } partial_t;
+
+  partial_t  part_q;
   row_coef_t coef_r_q;
-  fields_t   fields_r_q;
-  events_t   events_r_q;
+  fields_t fields_p_q, fields_r_q;
+  events_t events_p_q, events_r_q;
 
   always_ff @(posedge clk_i) begin
-    coef_r_q.c00 <= coef_b_q.c00 + coef_b_q.c01 * RowOff + coef_b_q.c02 * RowSq;
-    coef_r_q.c10 <= coef_b_q.c10 + coef_b_q.c11 * RowOff;
-    coef_r_q.c20 <= coef_b_q.c20;
-    fields_r_q   <= fields_b_q;
+    part_q.c00   <= coef_b_q.c00 + coef_b_q.c01 * RowOff;
+    part_q.c02r  <= coef_b_q.c02 * RowSq;
+    part_q.c10   <= coef_b_q.c10 + coef_b_q.c11 * RowOff;
+    part_q.c20   <= coef_b_q.c20;
+    fields_p_q   <= fields_b_q;
+    coef_r_q.c00 <= part_q.c00 + part_q.c02r;
+    coef_r_q.c10 <= part_q.c10;
+    coef_r_q.c20 <= part_q.c20;
+    fields_r_q   <= fields_p_q;
   end
 
   // A flushed broadcast copy already holds no slot and no shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      events_p_q <= '0;
       events_r_q <= '0;
     end else begin
-      events_r_q <= events_b_q;
+      events_p_q <= events_b_q;
+      events_r_q <= events_p_q;
     end
   end
 
@@ -161,8 +177,9 @@ module dgs_raster_feed
   `DGS_ASSERT(RowInTile, Row < TileDim, clk_i, rst_ni)
   `DGS_ASSERT(
       FlushEmpties,
-      flush_i |=> ##2 (flush_o && !ctl_o.live && !ctl_o.item && !ctl_o.marker && !ctl_o.capture && !shift_trans_o && !shift_sum_o),
+      flush_i |=> ##FeedLat(flush_o && !ctl_o.live && !ctl_o.item && !ctl_o.marker && !ctl_o.capture && !shift_trans_o && !shift_sum_o),
       clk_i, rst_ni)
-  `DGS_ASSERT(EventsInOrder, !$past(flush_q) |=> (ctl_o == $past(ctl_i, FeedLat)), clk_i, rst_ni)
+  `DGS_ASSERT(EventsInOrder, !$past(flush_q, FeedLat - 1) |=> (ctl_o == $past(ctl_i, FeedLat)),
+              clk_i, rst_ni)
 
 endmodule
