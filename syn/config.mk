@@ -115,14 +115,15 @@ export CORE_ASPECT_RATIO = 0.0625
 export MAX_ROUTING_LAYER = M6
 export IO_CONSTRAINTS = $(SYN_HOME)/row_pins.tcl
 export PNR_CHAIN_PORTS ?= trans_chain_i:trans_chain_o sum_chain_i:sum_chain_o
-# Stretches of the chain edges, one per lane or one for all. With one per
-# lane the array routes, but the row's input registers and slot control,
-# which each drive all 16 lanes, stay near the left edge, where their nets
-# cost the same length, and the row missed setup at WC by 193.8 and 256.3 ps
-# to its far lanes. With one for all the lanes mix, the row meets timing, and
-# the array's output buffer, which gathers each lane's bits from up to 830 um
-# of the edge, did not route. doc/timing.rst gives the runs.
-export PNR_ROW_LANES ?= 1
+# Stretches of the chain edges, one per lane or one for all. With one for
+# all the lanes mix, and the array's output buffer, which gathers each lane's
+# bits from up to 830 um of the edge, did not route. With one per lane the
+# array routes, and the row's input registers and slot control, which drive
+# all 16 lanes from near the left edge, missed setup at WC by 193.8 and
+# 256.3 ps to the far lanes until every lane input took a register of its
+# own in the lane. doc/timing.rst gives the runs.
+export PNR_ROW_LANES ?= 16
+export ROW_PORTS_NEAR = 1
 endif
 
 # ARRAY OF ROWS

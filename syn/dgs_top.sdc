@@ -102,6 +102,25 @@ foreach pattern $registered_outputs {
   }
 }
 
+# LANE ROW IN THE ARRAY
+# In the array a row's shell inputs come from the feeds' registers beside the
+# stack and its done flags go through the controller's AND to a register
+# across the stack, so the row run that sets ROW_PORTS_NEAR (syn/config.mk)
+# keeps the registers behind these ports within reg_max of the pins and
+# leaves the rest of the clock to the array. The drain chain between
+# neighbouring rows keeps the default budget.
+if {[info exists ::env(ROW_PORTS_NEAR)] && $::env(ROW_PORTS_NEAR) == 1} {
+  set near_max [expr {$clock_period - $reg_max}]
+  set chain_ports [get_ports -quiet {trans_chain_* sum_chain_*}]
+  set near_inputs [delete_from_list $data_inputs $chain_ports]
+  set near_outputs [get_ports -quiet {done_o done_seq_o*}]
+  if {[llength $near_inputs] == 0 || [llength $near_outputs] == 0} {
+    error "ROW_PORTS_NEAR: the run has no row ports"
+  }
+  set_input_delay -clock clk -max $near_max {*}$port_reference $near_inputs
+  set_output_delay -clock clk -max $near_max {*}$port_reference $near_outputs
+}
+
 # The reset input goes straight to the synchronizer's asynchronous pins
 set_input_delay -clock clk -max $io_max [get_ports rst_ni]
 set_input_delay -clock clk -min $io_min [get_ports rst_ni]
