@@ -128,13 +128,16 @@ module dgs_binner_table
   end
 
   assign req_valid_o = sending_q && !bursting_q && (beats_left_q != '0) && !stop_i;
-  // The group's base address is a register, so that the request address adds
-  // only the beat offset. A group's first request comes two clocks after its
-  // group count and the half base settle at the earliest.
-  addr_t group_base_q;
+  // The group's base address is a register, taken from a copy of the half
+  // base, so that the request address adds only the beat offset and the
+  // adder sees none of the half base's other loads. A group's first request
+  // comes at least three clocks after its group count and the half base
+  // settle.
+  addr_t half_base_q, group_base_q;
 
   always_ff @(posedge clk_i) begin
-    group_base_q <= half_base_i + (addr_t'(group_q) << 8);
+    half_base_q  <= half_base_i;
+    group_base_q <= half_base_q + (addr_t'(group_q) << 8);
   end
 
   assign req_o.addr = group_base_q + (addr_t'(beat_next_q) << 6);
