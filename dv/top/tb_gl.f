@@ -1,3 +1,4 @@
++define+DGS_GATE_LEVEL
 +define+DGS_LANES=64
 +define+DGS_SORT_ENTRIES=1024
 +incdir+../../rtl/common

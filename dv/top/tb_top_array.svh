@@ -9,10 +9,18 @@ dgs_pkg::pix_row_t pix_row;
 logic raster_flush;
 logic raster_start;
 
+`ifdef DGS_GATE_LEVEL
+// The flat netlist has no blend array instance, so its port is not watched there
+assign pix_take = 1'b0;
+assign pix_row = '0;
+assign raster_flush = 1'b0;
+assign raster_start = 1'b0;
+`else
 assign pix_take = u_dut.u_raster.pix_valid_o && u_dut.u_raster.pix_ready_i;
 assign pix_row = u_dut.u_raster.pix_o;
 assign raster_flush = u_dut.u_raster.job_flush_i;
 assign raster_start = u_dut.u_raster.job_start_i;
+`endif
 
 int drain_rows = 0;
 logic [15:0] drain_mask = '0;
