@@ -5,7 +5,7 @@ PNR_THREADS ?= 3
 # Any synthesis run of syn/syn.mk with settings in syn/config.mk can be laid
 # out as pnr-<run>. make pnr takes the units below, and doc/timing.rst
 # ("Layout") says why the others are left out.
-PNR_RUNS := fetch ctrl mem_port splat_fetch raster_row sh project sorter1024 \
+PNR_RUNS := fetch ctrl mem_port splat_fetch raster_row raster sh project sorter1024 \
   tile_writer binner_cover binner sorter
 
 # $(call pnr_results,RUN): results folder of the flow
