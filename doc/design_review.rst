@@ -99,7 +99,7 @@ known-issues list (``doc/known_issues.rst``).
      - high
      - Two tiles in flight with two merger streams, two lookup ports and a
        run-ahead cap.
-     - ``test-top-throughput`` gives an accept rate of 0.935 against at least 0.90 and 190,399 job cycles against 197,742, after each stream got its own tag store copy, the current tile's stream the lead, eight ways per set and a run-ahead of 320. ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is.
+     - ``test-top-throughput`` gives an accept rate of 0.937 against at least 0.90 and 191,581 job cycles against 199,407 (commit 51a3875), after each stream got its own tag store copy, the current tile's stream the lead, eight ways per set and a run-ahead of 320. ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is.
    * - R13
      - A cache model gave 0.82 misses per evaluated pair against 0.5, and the
        back end needed 1.38 read beats per clock.
@@ -107,7 +107,7 @@ known-issues list (``doc/known_issues.rst``).
      - Run-ahead cap, strip height from the reuse analysis, and the gather
        target read against the keys with the ratio to evaluated pairs also
        reported.
-     - ``test-top-throughput``: gather bytes 1,902,464 against 3,610,992 for the keys and 1,996,560 for 16 bytes per evaluated pair.
+     - ``test-top-throughput``: gather bytes 1,906,688 against 3,610,992 for the keys and 2,018,768 for 16 bytes per evaluated pair (commit 51a3875).
    * - R14
      - At 1440 x 1440 and 512K Gaussians every band re-reads its records and
        the combining buffer makes short bursts, about 30 Hz per eye.
@@ -132,7 +132,7 @@ known-issues list (``doc/known_issues.rst``).
        lengthen the window by three clocks (1 + floor(43 x Lanes/256)
        splats, 44 at 256 lanes), because the row rebase and every lane input
        needed a register of their own to close in layout.
-     - ``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (44, 22 and 11 splats). ``test-top-throughput`` gives an accept rate of 0.9358 against 0.90 and 190,777 job cycles against 198,296.
+     - ``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (44, 22 and 11 splats). ``test-top-throughput`` gives an accept rate of 0.9371 against 0.90 and 191,581 job cycles against 199,407 (commit 51a3875).
    * - R17
      - With a register on both sides of a row boundary, a pixel row takes
        two clocks per row it crosses, and an isolated tile drains at 8
@@ -166,7 +166,7 @@ known-issues list (``doc/known_issues.rst``).
        cheap tiles stall the array.
      - medium
      - None in this change, since the tile writer is unchanged.
-     - ``test-top-throughput`` also runs the measured scene with depth and transmittance written: accept rate 0.9358 and 190,809 job cycles, beside 0.9358 and 190,777 for colour alone.
+     - ``test-top-throughput`` also runs the measured scene with depth and transmittance written: accept rate 0.9371 and 191,613 job cycles, beside 0.9371 and 191,581 for colour alone (commit 51a3875).
    * - S1
      - A 45-degree needle with variances 90,000 and 0.5 px^2 has a conic of
        1.0000056, -0.9999944, 1.0000056. With 16-bit significands it becomes

@@ -34,54 +34,45 @@ Missed targets
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
   run so far.
 
-- Layout of the blend array around its lanes (154,279 cells at 64 lanes,
-  its smallest build, with the lane's layout as 64 hardened blocks, ``make
-  pnr-raster64``) has no routed design, no final report and no equivalence
-  check, after five runs. The best figure is that of the fifth run after
-  the clock tree, on estimated wires: setup at WC -2,771.5 ps (TNS
-  -18,908,822 ps, 31,460 ends), hold closed with 8,778 buffers. Its global
-  routing began 10,965,246 tracks over capacity and was stopped at
-  5,434,030 after eleven rounds. 25,634 of 30,465 failing ends (a timer run
-  outside the make targets) are lane inputs fed by nets that the array
-  broadcasts from one register to every lane, and the lane's timing model
-  asks up to 1,414 ps of setup at its inputs for its own paths from the
-  pins. The fix lies in the RTL (registers at the lane inputs and per group
-  of lanes), which lengthens the array's pipeline and the termination window
-  of the interface note, and was not made. The earlier runs stopped in the
-  power grid (mended), twice in global placement with lanes 4 um apart, and
-  after the clock tree with port delays from the ideal edge (see
-  ``doc/timing.rst``, "Layout results"). So no path across the lane boundary
-  has a timing figure from a routed layout.
+- Layout of the default blend array around 16 hardened lane rows (``make
+  pnr-raster``, tree of commit a3564b4, RTL 51a3875): every net routes with
+  no DRC violation and the array is proved equal to its RTL, but setup at WC
+  misses by 255.5 ps (TNS -207,893.3 ps) and hold at BC by 20.7 ps, after
+  three attempts (-397.5 ps and -1.4 ps in the second, no routed design in
+  the first). The worst paths are inside the setup (``rebase1_q`` to
+  ``half10_q``) and from the ``job_flush_i`` port into the setup's and the
+  shell's control pipelines, and the hold misses are at the row inputs. The
+  row itself (``make pnr-raster_row``) meets setup and hold at both corners.
+  The next steps are a register on the job start and flush inputs, a
+  compact place for the setup beside the stack, and a hold margin at the
+  row inputs (``doc/timing.rst``, "Lane row and array of rows").
 
 Not built or not run
 --------------------
 
-- The default build is synthesized as the block around 256 timing-model
-  cells of the lane and the lane alone (``make synth``: +5 ps by the
-  synthesis estimate on RTL c4e12a8), not as one netlist, which needs about
-  28 GB. The lane model leaves the tied lane inputs (``col_i``, ``row_i``
-  and some bits of ``ctl_i``) free. Setup into the lanes is judged by the
-  estimate only, because their broadcast inputs have no buffer tree in the
-  netlist. The block's netlist timing fails setup (-65,787 ps) and hold
-  (-21.9 ps) on those unbuffered broadcast nets and unrepaired hold, so only
-  the estimate and the layout runs count. The array's layout at 64 lanes
-  (above) misses setup at those lane inputs by up to 2,771.5 ps after the
-  clock tree, so the estimate's +5 ps does not carry over to layout across
-  the lane boundary. ``make synth`` was run as its three steps one by one,
-  not in one call.
+- The default build is synthesized as the block around 16 timing-model
+  cells of the lane row and the row alone (``make synth`` on commit 5abb6fc),
+  not as one netlist. The row meets the clock by the synthesis estimate
+  (+5 ps), and the block misses it by 69 ps inside SH, from a RAM wrapper's
+  forward register through its read select into a multiplier's first stage.
+  The block's latest path moved between units from run to run (tile writer,
+  binner, SH) while the array changed, and the three found on the way were
+  mended in the RTL. Netlist timing of the block fails on unbuffered nets
+  (the reset synchronizer's, -33,490 ps), so only the estimate and the
+  layout runs count there. Every unit's RTL has changed since its layout run
+  (each unit now registers the job at its port), and none of the unit runs
+  but the lane row was made again on the final RTL.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units, and the array around its
-  lanes has no routed layout (see "Missed targets").
+  rows misses timing (see "Missed targets").
 - The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
-  pass on a netlist of the 64-lane, 1,024-entry build (commit 114ce44, whose
-  RTL last changed in 743eefe) joined from two synthesis runs, not on the
-  default build. Both start from unknown
+  were not run on a netlist of the final RTL. On a netlist of the 64-lane,
+  1,024-entry build with the row (RTL d7e96e9) ``make test-gl-reset-x``
+  passed, and ``make test-gl-smoke`` did not build, because the testbench
+  file ``dv/top/tb_top_array.svh`` reads the blend array's ports by
+  hierarchy, which the flat netlist does not have. Both start from unknown
   values, because a start from random two-state values took over 12 GB of
-  memory and was stopped. The joined netlist was not timed, and the netlist
-  timing of its shell was skipped (``SYN_STA=0``) for memory. The lane of the
-  64-lane build (``make sta-raster_lane64``) misses setup on its netlist by
-  22.9 ps from ``alpha_cap_i`` with the 600 ps port budget. The synthesis
-  estimates, with buffers, pass (+18 ps and +11 ps).
+  memory and was stopped.
 - Formal proofs of terminations, the spill unit and the merge passes, and
   of the read side's grant bound while eligibility changes. The scratch path
   has one joined proof (``sorter_path``) from the loader's input to the
@@ -190,17 +181,13 @@ Weaknesses
 - The SDC marks as registered only the unit ports listed in
   ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
   Ports that we did not trace to a register keep the pessimistic budget.
-  ``make synth-top_shell`` (``borders.txt``) confirms the 250 ps for the
-  memory port, binner, sorter, splat fetch, SH and tile writer (97 to 230 ps
-  from the source register), but not for three fields of the job register
-  that each drive one unbuffered net: to fetch (219 loads, 343 ps), to the
-  projection (259 loads, 2,362 ps) and to every lane's ``alpha_cap_i`` (257
-  loads, 2,240 ps). In the array's layout (``pnr-raster64``, fifth run,
-  after the clock tree) that net to the 64 lanes took 2,489 ps through a
-  chain of 30 buffers. The output figures of
-  ``mem_err_*`` and ``rd_beat_o`` include the capture enable, and their data
-  bits were not separated. ``term_seq_i`` into splat fetch has -476 ps in
-  the block's netlist, beyond its port figure, and was not traced.
+  ``make synth`` (``borders.txt``, commit 5abb6fc) confirms the 250 ps for
+  the job ports of every unit (89 to 96 ps, one register in each unit), the
+  memory port, the sorter and SH. ``term_seq_i`` into splat fetch arrives in
+  188 ps but misses by 256.1 ps behind the port on the netlist, which has no
+  buffer trees, after +201.9 ps and -476 ps in earlier runs, and was not
+  traced. The output figures of ``mem_err_*`` and ``rd_beat_o`` include the
+  capture enable, and their data bits were not separated.
 - If the repair after routing undoes its last round, the DRC report of the
   run describes the undone round, not the design that was kept. In the
   binner's run the last round was kept.
@@ -285,6 +272,20 @@ Weaknesses
 - The bind modules of the formal properties in ``dv/unit/sorter`` and
   ``dv/unit/mem`` hold three to five modules per file, so that each unit's
   file list takes one more line.
+- The array's flush (job start or flush) clears the setup's and the shell's
+  own control pipelines and the output buffer from one gate, which drives
+  several hundred loads inside the shell; only the feeds take it through a
+  register and a copy each. ``make synth`` lists it among the shell's
+  registers and nets not held to the limit of 16 loads. Inside a row the
+  registered flush clears the control pipeline from one register (505
+  pins).
+- Every lane registers its inputs once more, so that a register of the row
+  drives wires only, which adds 7,144 registers to a row (``make
+  synth-raster_row``, 49,819 against 42,675) and about 114,000 to the
+  default array.
+- ``M49`` of the mutant table stands on the same line as ``M04`` with the
+  same fault, because the draw found ``M04`` under its old line number.
+  Both are killed by ``test-raster``.
 - The second output bank is 73,728 bits of registers spread over the lanes,
   at most 1,152 bits per lane, outside the RAM wrappers.
 - With 128 and 64 lanes a run of short tiles takes 18 and 20 clocks per tile

@@ -166,12 +166,12 @@ Blend array
    :header: "Make target", "RTL commit", "Cells", "Registers", "Area", "Setup (ps)", "Hold (ps)", "Notes"
    :widths: 16, 8, 8, 8, 7, 6, 6, 41
 
-   ``synth-raster_row``, d7e96e9, "363,521", "43,379", "50,376", -17, +0.8, "row of 16 lanes of the 256-lane build; lane 15's polynomial sum, ``t20_q`` to ``q_q``"
-   ``synth-raster_row64``, d7e96e9, "490,425", "75,683", "68,201", -34, +1.1, "row of the 64-lane build; lane 10's ``diff_q`` to ``lin_q``"
+   ``synth-raster_row``, 5abb6fc, "376,868", "49,819", "52,548", +5, +8.2, "row of 16 lanes of the 256-lane build, every lane input registered in the lane"
+   ``synth-raster_row64``, d7e96e9, "490,425", "75,683", "68,201", -34, +1.1, "row of the 64-lane build before the lane input registers, not run again; lane 10's ``diff_q`` to ``lin_q``"
    ``synth-raster_lane``, 630184f, "26,305", "2,860", "3,541", +7, +8.2, "lane of the 256-lane build, before the row"
    ``synth-raster_lane64``, 114ce44, "33,410", "4,879", "4,623", +11, +8.2, "lane of the 64-lane build, before the row"
    ``synth-raster_setup``, , "33,677", "6,062", "4,645", +54, +8, "``u_d_p1`` delay line to ``u_p1w.part_hi_q``, multiplier stage 1"
-   ``synth-raster_shell``, d7e96e9, "196,110", "40,370", "38,160", -30, -20.8, "16 rows as black boxes; ``u_setup.u_y0`` to ``u_setup.u_h``, multiplier stage 1"
+   ``synth-raster_shell``, d7e96e9, "196,110", "40,370", "38,160", -30, -20.8, "16 rows as black boxes, before the two-stage row rebase, not run again; ``u_setup.u_y0`` to ``u_setup.u_h``, multiplier stage 1"
    ``synth-raster64_shell``, d7e96e9, "168,348", "27,931", "33,310", -29, -20.8, "4 rows as black boxes; ``u_setup.ctl_q`` through the pixel-group select to a feed's ``coef_b_q``"
 
 The row runs, both shells and the block runs keep registers that equal
@@ -228,27 +228,28 @@ port arcs, setup and hold checks and pin loads. The block run
 the block, those across the row boundary included, is timed in one run. The
 model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
 
-.. csv-table:: Default build at 256 lanes, ``make synth`` on commit a738973 (RTL commit d7e96e9)
+.. csv-table:: Default build at 256 lanes, ``make synth`` on commit 5abb6fc
    :header: "Figure", "Value", "Make target"
    :widths: 30, 40, 30
 
-   "Worst setup slack, estimate of layout", "-22 ps (block with row models -22, row alone -17)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
-   Cells, "2,493,574 with 16 row cells and 823 macros, and 16 x 363,521 in the rows", "``synth-top_shell``, ``synth-raster_row``"
-   "Cell area, macros and rows included", "1,355,374 um2 (16 x 50,376 in the rows)", ``synth-top_shell``
-   Area of macros, "188,828 um2", ``synth-top_shell``
-   Registers, "1,212,993 (the block 518,929 and 16 x 43,379)", "``synth-top_shell``, ``synth-raster_row``"
-   Macros, "823 (507 ``fakeregfile_128x64``, 13 ``fakeregfile_64x64``, 295 ``fakeregfile_32x46``, 8 ``fakeram7_256x256``)", ``synth-top_shell``
-   "Worst hold slack on the netlist, fast corner, ideal clocks", "-21.5 ps (block), +0.8 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
+   "Worst setup slack, estimate of layout", "-69 ps (block with row models -69, row alone +5)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
+   Cells, "2,519,173 with 16 row cells, and 16 x 376,868 in the rows", "``synth-top_shell``, ``synth-raster_row``"
+   "Cell area, macros and rows included", "1,392,603 um2 (16 x 52,548 in the rows)", ``synth-top_shell``
+   Registers, "1,323,690 (the block 526,586 and 16 x 49,819)", "``synth-top_shell``, ``synth-raster_row``"
+   "Worst hold slack on the netlist, fast corner, ideal clocks", "-21.5 ps (block), +8.2 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
 
-``make synth SYN_THREADS=3`` took 5 min 7 s in one call, with a peak of
-9.5 GB in the block's netlist timing. ``synth-top_shell`` took 167 s of
-synthesis (318 s of CPU, a peak of 7.6 GB). The estimate misses the clock in
-both runs. The block's latest path runs inside the tile writer
-(``u_tile_writer.u_format.g_pix[13].trans_copy_q`` to the adder of
-``u_one_minus``), and the row's inside lane 15, from ``t20_q`` through the
-three-term polynomial sum to ``q_q`` (-17 ps, and -4 ps on the next bit).
-Neither lies on the row boundary. Both are to be fixed in the RTL, and the
-clock stays at 2,080 ps.
+``make synth SYN_THREADS=3`` took 5 min 38 s in one call. The row meets the
+clock in the estimate. The block misses it by 69 ps, inside SH, from a RAM
+wrapper's forward register (``u_sh.g_basis.u_coef_ram``) through its read
+select into the first stage of a multiplier. The block's latest path moved
+between units from one run to the next while the array changed: -22 ps in
+the tile writer (commit a738973), -138 ps from the binner's table address
+into the memory port (commit 4d999fc), -31 ps from the SH degree mask into
+its adder tree (commit 267a206) and -110 ps from the binner's half base into
+the table's new group base register. The last three were mended in the RTL
+(the table's group base register and its own copy of the half base, and
+the SH degree mask register). None of these paths lies on the row boundary.
+The miss is listed in the known issues, and the clock stays at 2,080 ps.
 
 Netlist timing of the block misses setup by 5,091 ps, from the reset
 synchronizer (``u_rst_sync.sync_q``), whose net reaches its loads
@@ -266,12 +267,12 @@ The netlist figures of these paths, which have no wires, therefore stand for
 the design up to the wire between two registers. Row 0's chain outputs go
 into the output buffer's join adders.
 
-.. csv-table:: Paths at the row boundary, netlist timing (``make synth``, commit a738973)
+.. csv-table:: Paths at the row boundary, netlist timing (``make synth``, commit 5abb6fc)
    :header: "Paths", "Worst slack (ps)", "Net at the row pin"
    :widths: 30, 15, 55
 
-   "Into a row, setup, slow corner", "+1,803.2", "fan-out 1, ``flush_i`` from the feed's ``events_r_q``"
-   "Out of a row, setup, slow corner", +260.2, "fan-out 5, ``sum_chain_o`` of row 0 into the output join adders"
+   "Into a row, setup, slow corner", "+1,862.9", "fan-out 1, ``sum_chain_i`` from the row below"
+   "Out of a row, setup, slow corner", +179.8, "fan-out 5, ``sum_chain_o`` of row 0 into the output join adders"
    "Into a row, hold, fast corner", +8.2, "fan-out 1, ``alpha_cap_i``"
    "Out of a row, hold, fast corner", +10.8, "fan-out 1, ``done_seq_o``"
 
@@ -294,7 +295,7 @@ clear pins of registers.
    * - Check
      - Netlist
      - Rule
-     - Result on commit a738973
+     - Result on commit 5abb6fc
    * - Registered unit ports (``borders.txt``)
      - ``synth-top_shell``
      - every port that takes 250 ps has a timed path in the block
@@ -304,59 +305,52 @@ clear pins of registers.
      - every input bit of the row reaches the data pin of exactly one
        register, straight or through gates that reach no other end point, or
        is unread
-     - fail, ``flush_i`` (below)
+     - pass
    * - Array fan-out (``shell_fanout.txt``)
      - ``synth-top_shell``
      - every net into the distribution tree, and every register of it, has
        at most 16 loads
-     - fail (below)
+     - pass
    * - Job ports (``job_ports.txt``)
      - ``synth-top_shell``
      - every bit of the control unit's ``job_q`` reaches, in each unit, the
        data pin of at most one register and no logic
      - pass
 
-Row ports. Of the row's 5,062 input bits, 426 go straight into one register
+Row ports. Of the row's 5,062 input bits, 427 go straight into one register
 and 4,635 into one register through a select (the slot control, the drain
-shifts and the drain chain). ``flush_i`` reaches 28 registers: the row's
-``flush_q`` and, through gates, the first slot control stage and both drain
-shifts. All 4,625 output bits come straight from registers. The check cannot
-tell a select from other logic in front of the one register. It also lists
-the loads behind the row's input registers without a limit: ``shift_q``
-drives up to 2,197 pins (the shifters of all 16 lanes), and 363 of the 5,061
-input registers drive more than 16.
+shifts and the drain chain), and ``flush_i`` reaches only the row's
+``flush_q``. All 4,625 output bits come straight from registers. The check
+cannot tell a select from other logic in front of the one register. It also
+lists the loads behind the row's input registers without a limit: each
+drives its 16 lanes' input registers, and only ``flush_q``, which clears the
+row's own control pipeline, drives more (505 pins).
 
 Array fan-out. The distribution tree is taken from the netlist: the registers
-of the shell that drive a row pin (the feeds' row rebase stage), the
-registers behind their data pins (the feeds' broadcast copies), and the nets
-into both, whatever drives them (the central broadcast). All 16,464 of these
-registers and 7,850 nets are checked against 16 loads. It fails on three
-groups:
-
-- The array's flush (one gate, 1,050 loads) reaches the broadcast copy of
-  all 16 feeds and 1,034 other pins of the shell.
-- Each feed's flush copy (``events_b_q[27]``) drives 28 loads: its row
-  rebase stage is cleared through 27 gates.
-- 138 nets carry 17 loads: 132 bits of the splat select (``splat``) into
-  the 16 feeds' ``coef_b_q`` and ``held_q``, and 6 bits of slot control into
-  the 16 feeds' ``events_b_q`` and one register of the central slot control
-  or the output buffer.
+of the shell that drive a row pin (the feeds' last row rebase stage), the
+registers behind their data pins, and the nets into both, whatever drives
+them (the central broadcast). All 15,232 of these registers and 15,166 nets
+have at most 16 loads (7 and 5 at the worst). On commit a738973 the check
+failed on the array's flush (one gate of 1,050 loads), on the feeds' flush
+copies (28 loads) and on 138 nets of 17 loads, which the flush register and
+per-feed copies, the setup's doubled last control stage and the drains' own
+shift registers mended.
 
 The check lists two groups without holding them to the limit, and says so in
 its report. The setup's registers (``u_raster.u_setup``) and the raster's
 job register ``k_sigma_q``, which feeds a multiplier of the setup, drive up
-to 91 loads, 290 of them more than 16, as operands of the floating-point
-operators. The shell's control and output buffer have 37 registers over 16,
-up to 4,112 loads at the write-valid stage of the output buffer's RAM and
-4,097 at a RAM wrapper's forward register. Neither group carries a
-distribution net to the rows.
+to 91 loads, 288 of them more than 16, as operands of the floating-point
+operators. The shell's control and output buffer have 40 registers over 16,
+up to 4,112 loads at the write-valid stage of the output buffer's RAM, among
+them the job start and flush gate that clears the setup's and the shell's
+control pipelines. Neither group carries a distribution net to the rows.
 
 Job ports. Every unit that reads the job loads it at its port into a
 register of its own, and the control unit's ``job_q`` drives nothing else.
 Each of its 2,648 bits reaches up to 5 units, at one register in each. The
 hold gate of ``job_q``'s own enable is not counted as a load.
 
-.. csv-table:: Job bits that enter each unit at one register (``make synth``, commit a738973)
+.. csv-table:: Job bits that enter each unit at one register (``make synth``, commit 5abb6fc)
    :header: "Unit", "Bits", "Unit", "Bits"
    :widths: 25, 25, 25, 25
 
@@ -377,28 +371,32 @@ cell to the capture register, with its setup time. The worst of 200 paths is
 taken for each port and unit. The netlist has no wires and no buffer trees,
 so the figures leave out the tree across the block that the 250 ps covers.
 
-.. csv-table:: Registered unit ports in the block, netlist timing (``make synth``, commit a738973)
+.. csv-table:: Registered unit ports in the block, netlist timing (``make synth``, commit 5abb6fc)
    :header: "Port", "Unit", "Figure (ps)", "Fan-out of the net", "Worst path slack (ps)"
    :widths: 30, 22, 14, 16, 18
 
-   ``job_i``, "fetch, SH, splat fetch", 88.7, 3, "+1,911.4"
+   ``job_i``, "fetch, SH, splat fetch", "88.7, 91.3, 88.7", "3, 4, 3", "+1,911.5, +1,908.9, +1,911.5"
    ``job_i``, "projection, binner, sorter, tile writer", 95.7, 5, "+1,904.3"
    ``job_i``, blend array, 92.2, 4, "+1,908.0"
-   "``rd_weight_i``, ``wr_weight_i``", memory port, "97.2, 97.1", "5, 5", "+881.0, +971.6"
-   "``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2)", memory port, "143.6, 91.4", "10, 7", "+611.3, +575.0"
-   ``term_seq_i``, "splat fetch, sorter", "174.6, 175.8", "17, 14", "+201.9, +861.6"
-   "``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``", memory port, 308.4, 45, "+1,415.9"
-   ``rd_beat_o`` (client 0), memory port, 328.1, 5, "+1,336.1"
-   ``perf_gather_o``, splat fetch, 140.1, 2, "+1,122.8"
+   "``rd_weight_i``, ``wr_weight_i``", memory port, "102.4, 101.6", "5, 5", "+818.7, +952.9"
+   "``rd_req_i`` (clients 0 and 2)", memory port, "139.4, 100.0", "12, 8", "+642.7, +616.9"
+   ``term_seq_i``, "splat fetch, sorter", "187.9, 189.6", "19, 19", "-256.1, +779.3"
+   "``mem_err_o``", memory port, 308.4, 45, "+1,415.5"
+   ``rd_beat_o`` (client 0), memory port, 329.5, 3, "+1,325.0"
+   ``perf_gather_o``, splat fetch, 189.4, 5, "+1,124.8"
 
 What the table shows:
 
 - The job now enters every unit at a register of its own, so each bit of
   ``job_q`` drives 3 to 5 loads and arrives in 89 to 96 ps, well inside
   250 ps. The memory port reads no job field and has no such path.
-- Where the source register drives up to 17 loads, the register and its
-  inverter take 89 to 176 ps, which leaves 74 to 161 ps for the tree across
+- Where the source register drives up to 19 loads, the register and its
+  inverter take 89 to 190 ps, which leaves 60 to 161 ps for the tree across
   the block.
+- ``term_seq_i`` into splat fetch arrives in 187.9 ps, but the path behind
+  it inside splat fetch misses by 256.1 ps on this netlist, which has no
+  buffer trees. It gave +201.9 ps on commit a738973 and -476 ps in an
+  earlier run, and was not traced.
 - The figures of ``mem_err_*`` and ``rd_beat_o`` run through the capture
   enable, which comes from valid ports that keep 600 ps, so they are not
   figures of the data bits. We did not separate the data bits.
@@ -483,10 +481,9 @@ below from ``syn/config.mk`` and ``syn/dgs_top.sdc``. ``PNR_RUNS`` holds
 fetch, the control unit, the memory port, splat fetch, SH, the projection,
 the tile writer, the binner and the sorter at their default sizes, the lane
 row of the 256-lane build (``raster_row``), the sorter at 1,024 entries
-(``sorter1024``, the smallest build that the tests run) and the binner's
-coverage block (``binner_cover``). The array around hardened rows
-(``pnr-raster``) is laid out outside ``make pnr``, because it has no run
-that meets timing yet. The sorter is
+(``sorter1024``, the smallest build that the tests run), the binner's
+coverage block (``binner_cover``) and the default array around 16 hardened
+rows (``raster``, after the row, whose abstract it takes). The sorter is
 laid out at its largest and smallest tested sizes, not at 2,048 entries.
 
 Each run's settings are one line in ``syn/config.mk``: core utilization,
@@ -564,8 +561,8 @@ proof takes it as any value of the netlist.
    ``pnr-sorter``, 743eefe, "251,232", "66,929.9", 52, "+9.6, 0", +33.5, "+487.5, 0", +2.4, "0, 0", "proved, x as any value", "1,035 + 157"
    ``pnr-binner``, 114ce44, "851,849", "212,760.2", 341, "+96.8, 0", +25.6, "+545.7, 0", +6.6, "0, 0", "proved, x as any value", "2,197 + 555"
    ``pnr-raster64``, , "154,279 and 64 lanes", n/a, 64 lanes, "missed, best -2,771.5, -18,908,822", "+6.0", not reached, not reached, not routed, not run, n/a
-   ``pnr-raster_row``, d7e96e9, "428,216", "56,442.1", 0, "+20.7, 0", +4.5, "+783.5, 0", +3.7, "0, 0", proved, 483 + 138
-   ``pnr-raster``, d230419, "349,627 and 16 rows", "1,891,721.7", "16 rows, 40", "-397.5, -262,363.1", +8.8, "+339.3, 0", -1.4, "0, 0", "proved, x as any value", 552 + 68
+   ``pnr-raster_row``, 51a3875, "410,470", "55,516.0", 0, "+50.8, 0", +15.7, "+121.5, 0", +6.1, "0, 0", proved, 454 + 131
+   ``pnr-raster``, 51a3875, "433,874 and 16 rows", "1,976,495.2", "16 rows, 40", "-255.5, -207,893.3", +22.9, "+498.0, 0", -20.7, "0, 0", "proved, x as any value", 479 + 59
 
 The commit is that of the RTL laid out, or of the tree for
 ``pnr-raster_lane64`` and ``pnr-binner``, whose RTL is that of commits
@@ -661,8 +658,9 @@ straps. Placement runs without timing rounds, as in ``pnr-raster64``, and
 the port delays count from the clock tree.
 
 The row can place its chain pins in one stretch of each long edge
-(``PNR_ROW_LANES=1``, the default) or in one stretch per lane
-(``PNR_ROW_LANES=16``). These runs were made, on 4 threads:
+(``PNR_ROW_LANES=1``) or in one stretch per lane (``PNR_ROW_LANES=16``, the
+default). The run of the table is the last below. These runs were made, on
+4 threads unless noted:
 
 - Row, one stretch per lane, tree of commit f06c892 (RTL d7e96e9): missed
   setup at WC by 193.8 ps (TNS -101,199.4 ps), from ``ctl_q`` to the sums
@@ -690,45 +688,60 @@ The row can place its chain pins in one stretch of each long edge
   global routing ended with no overflow, and the array routes every net
   with no DRC violation and is proved equal to its RTL, but misses setup at
   WC by 397.5 ps (TNS -262,363.1 ps) and hold at BC by 1.4 ps.
+- Row, one stretch per lane, with every lane input registered in the lane,
+  the two-stage row rebase and the row's shell and done ports held within
+  250 ps of their pins (``ROW_PORTS_NEAR``), tree of commit a3564b4 (RTL
+  51a3875), 5 threads: meets setup and hold at both corners, the row of the
+  table. Its first equivalence check ran out of its budget while the disk
+  was full, and ``make eq-raster_row`` on the same results proved it in
+  131 s.
 
-The worst WC paths of array 2 lie in the shell, not in the output buffer:
+The worst WC paths of array 2 lay in the shell: ``done_o`` of row 0 to the
+controller's termination register (-397.5 ps, the row's model giving
+1,566 ps from its clock pin to ``done_o``), the row rebase in the feeds
+(-317.3 ps, a ripple of full adders over the 44-bit words) and
+``job_start_i`` to the feed of row 15 (-297.0 ps). The RTL then took the
+flush to the feeds through a register, split the row rebase over two
+registers and registered every lane input in the lane, and the row run holds
+its shell and done ports within 250 ps of their pins.
 
-- ``done_o`` of row 0 to the controller's termination register
-  ``u_ctrl.term_q`` (-397.5 ps). The row's model gives 1,566 ps from its
-  clock pin to ``done_o``, its own tree included, and the AND of the 16
-  row flags then crosses the stack in the same clock.
-- The row rebase in the feeds (``g_row[4].u_feed.coef_b_q`` to
-  ``coef_r_q``, -317.3 ps), a ripple of full adders over the 44-bit words.
-- ``job_start_i`` (port) to the feed of row 15 (-297.0 ps).
+- Array 3, tree of commit a3564b4 (RTL 51a3875) with the row of the table,
+  5 threads, the array row of the table: it routes every net with no DRC
+  violation and is proved equal to its RTL, but misses setup at WC by
+  255.5 ps (TNS -207,893.3 ps) and hold at BC by 20.7 ps. After the clock
+  tree the repair had reached -23.7 ps. The worst WC path runs inside the
+  setup, from ``rebase1_q`` to ``half10_q`` (a multiply and subtract of one
+  stage, +54 ps when the setup is synthesized alone), followed by the
+  ``job_flush_i`` port into the setup's and the shell's control pipelines
+  (-233.7 ps), whose gate drives several hundred loads. The BC hold misses
+  are at the row inputs, from the feeds' last registers
+  (``fields_r_q``, ``coef_r_q``).
 
 ``syn/pnr_report.py`` printed for the two runs of the table::
 
     pnr-raster_row
-      cells 428216, area 56442.1 um2, macros 0
-      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 20.7 ps, worst hold 4.5 ps
-      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 783.5 ps, worst hold 3.7 ps
+      cells 410470, area 55516.0 um2, macros 0
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 50.8 ps, worst hold 15.7 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 121.5 ps, worst hold 6.1 ps
       unrouted nets 0, DRC 0, equivalence proved
-      time: layout 483 s, equivalence 138 s, peak memory 5.4 GB (5_2_route)
+      time: layout 454 s, equivalence 131 s, peak memory 5.3 GB (5_2_route)
       pass
 
     pnr-raster
-      cells 349627, area 1891721.7 um2, macros 56
-      WC: WNS -397.5 ps, TNS -262363.1 ps, worst setup -397.5 ps, worst hold 8.8 ps
-      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 339.3 ps, worst hold -1.4 ps
+      cells 433874, area 1976495.2 um2, macros 56
+      WC: WNS -255.5 ps, TNS -207893.3 ps, worst setup -255.5 ps, worst hold 22.9 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 498.0 ps, worst hold -20.7 ps
       unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
-      time: layout 552 s, equivalence 68 s, peak memory 5.1 GB (5_2_route)
+      time: layout 479 s, equivalence 59 s, peak memory 5.6 GB (5_2_route)
       FAIL: setup at WC, hold at BC
 
-The array thus needs the chain pins in one stretch per lane, and the row
-then needs its shared registers near each group of lanes. Commit 267a206
-registers every lane input in the lane, so that the row's registers drive
-wires alone, which is aimed at the row's misses. Neither run has been made
-on it. The next runs are ``make PNR_ROW_LANES=16 pnr-raster_row`` and
-``make pnr-raster`` on that RTL. The shell's paths above are in its RTL: a
-register stage in the AND of the row flags, and a rebase that closes in a
-clock in layout. ``pnr-raster64`` now lays out the 64-lane array around rows
-of the 64-lane build (``pnr-raster_row64``) with the same scripts, and has
-not been run since. Its row in the table is that of the array around lanes.
+The next steps we see are in the shell: a register on the job start and
+flush inputs in front of the setup's and the shell's control pipelines,
+the setup kept compact rather than spread along the 41 um column beside the
+stack, and a hold margin at the row inputs. ``pnr-raster64`` lays out the
+64-lane array around rows of the 64-lane build (``pnr-raster_row64``) with
+the same scripts, and has not been run. Its row in the table is that of the
+array around lanes.
 
 Gate-level simulation
 ---------------------

@@ -548,8 +548,8 @@ at one tile per 16 clocks with two tiles to spare for a writer that waits. A
 writer that takes fewer rows per clock fills the places and then holds the
 tile ends back. On the measured scene the tiles are long enough that the
 hand-off does not set the pace: ``make test-top-throughput`` gave an accept
-rate of 0.936 and 190,777 job cycles with the tree, against 0.90 and a budget
-of 198,296 cycles.
+rate of 0.937 and 191,581 job cycles with the tree (commit 51a3875), against
+0.90 and a budget of 199,407 cycles.
 
 We keep the second bank as registers in the lanes and hold only the tiles
 that wait for the writer in RAM wrappers, for these reasons:

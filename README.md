@@ -43,11 +43,12 @@ target in ASAP7.
 ## Status
 
 This is not a release. Every feature is built and runs at the top level in
-`make test`, and `.ci/run` passes on a clean clone. The blend array around
-its lanes has no routed layout that meets timing, so the block does not pass
-`make pnr`. The array is being rebuilt as a tree of registers (see the known
-issues). Every other layout run routes and meets setup and hold at both
-corners, but `make pnr` has not been run as one call on one commit.
+`make test`, and `.ci/run` passes on a clean clone. The blend array is built
+as a tree of registers with a 16-lane row as its unit. The row's layout
+meets setup and hold at both corners, but the array around 16 hardened rows
+does not yet meet timing (see Layout), so the block does not pass `make
+pnr`. Every unit's RTL has changed since its own layout run, and `make pnr`
+has not been run as one call on one commit.
 
 ## Features
 
@@ -99,22 +100,24 @@ the rest.
 | RGBA8 channels within 1 LSB of the float64 model, measured scene | 100.0%, worst 1 LSB | `test-top-throughput` | 99.9%, none beyond 4 LSB |
 | FP16 channels within 2 ulps | 100.0% | `test-top-fp16-out` | 99.9% |
 | Output across lane counts, band splits and sort entries, and under random memory timing | bit-identical | `test-top-lanes-identical`, `-bands-identical`, `-long-identical`, `-random-mem` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.935 | `test-top-throughput` | at least 0.90 |
-| Job cycles, measured scene | 190,399 against 197,742 | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,902,464 against 3,610,992 | `test-top-throughput` | at most keys x 32 / 2 |
+| Blend accept rate while a tile has work, measured scene | 0.937 (commit 51a3875) | `test-top-throughput` | at least 0.90 |
+| Job cycles, measured scene | 191,581 against 199,407 (commit 51a3875) | `test-top-throughput` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,906,688 against 3,610,992 (commit 51a3875) | `test-top-throughput` | at most keys x 32 / 2 |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Line and branch coverage, cover points | 99.8%, 99.2%, 67 of 68 points (commit 54cb9b5) | `coverage` | 90% each, and the plan's cover points |
-| Setup slack, default build, synthesis estimate | +5 ps (RTL commit c4e12a8) | `synth` | 480 MHz (2,080 ps) |
+| Setup slack, default build, synthesis estimate | -69 ps in SH, row +5 ps (commit 5abb6fc) | `synth` | 480 MHz (2,080 ps) |
 
 ## Layout
 
 `make pnr` lays the block out unit by unit, because it is far past the size
-of one layout run. Slacks are in picoseconds at the slow (WC) and fast (BC)
-corners. Every finished run routes every net with no DRC violation and is
-proved equal to its RTL. The commit is that of the RTL laid out, or of the
-tree for `pnr-raster_lane64` and `pnr-binner`. The control unit's sequencer
-has changed since its run (commit 9e8bee8). `doc/timing.rst` gives the areas,
-times and settings.
+of one layout run, and the blend array as 16 hardened lane rows around its
+shell. Slacks are in picoseconds at the slow (WC) and fast (BC) corners.
+Every finished run routes every net with no DRC violation and is proved
+equal to its RTL. The commit is that of the RTL laid out, or of the tree for
+`pnr-raster_lane64` and `pnr-binner`. Every unit's RTL has changed since its
+run, because each unit now registers the job at its port, and only the lane
+row and the array were laid out on the final RTL. `doc/timing.rst` gives the
+areas, times and settings.
 
 | Run | Commit | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|
@@ -129,9 +132,10 @@ times and settings.
 | `pnr-binner` | 114ce44 | +96.8 / +25.6 | +545.7 / +6.6 | met |
 | `pnr-sorter` | 743eefe | +9.6 / +33.5 | +487.5 / +2.4 | met |
 | `pnr-sorter1024` | 743eefe | +187.8 / +25.0 | +555.4 / +6.1 | met |
-| `pnr-raster_lane` | 743eefe | +67.8 / +39.5 | +764.9 / +6.9 | met |
+| `pnr-raster_row`, lane row | 51a3875 | +50.8 / +15.7 | +121.5 / +6.1 | met |
+| `pnr-raster`, array of 16 rows | 51a3875 | -255.5 / +22.9 | +498.0 / -20.7 | missed, routed and proved |
+| `pnr-raster_lane`, lane before the row | 743eefe | +67.8 / +39.5 | +764.9 / +6.9 | met, outside `make pnr` |
 | `pnr-raster_lane64` | 865efe3 | +26.5 / +37.1 | +740.5 / +0.4 | met, outside `make pnr` |
-| `pnr-raster64`, 64-lane array | | best -2,771.5 / +6.0 after the clock tree | not reached | missed, not routed |
 
 ## Known issues
 
