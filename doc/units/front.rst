@@ -67,8 +67,9 @@ with two views is one Gaussian-view per clock.
 Projection
 ----------
 
-At the start pulse projection copies the job fields it uses into registers
-of its own: the view matrices, focal lengths and principal points of both
+Projection takes the job fields it uses into registers of its own on every
+clock, which hold the new job in the start pulse's clock because the
+control unit holds the job from the clock before: the view matrices, focal lengths and principal points of both
 views, the cull planes and their enables, the viewport, DILATION, K_SIGMA,
 NEAR, ALPHA_MIN and GUARD. Every path from a job field into an operator
 therefore starts at a register inside the unit, not at ``job_i``.
