@@ -91,11 +91,11 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,336 s on 8 cores and 3,820 s on 2 cores (``taskset -c
-  0,1``) on clean clones of commit 42d9c7c with an empty HOME, each alone on
-  the machine. An earlier 104-minute figure came from a two-core run that
-  shared the machine with a layout. The figures of the final commit are in
-  the README.
+- ``.ci/run`` took 1,267 s on 8 cores on a clean clone of commit 0b0653c
+  with an empty HOME, alone on the machine, within the half hour aimed at.
+  On 2 cores it was measured only on commit 42d9c7c (3,820 s, ``taskset -c
+  0,1``), not on the final commit, which adds five top-level tests and two
+  coverage runs.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the
