@@ -31,11 +31,12 @@ module dgs_raster_drain
 );
 
   localparam int unsigned PhaseLast = Groups - 1;
-  localparam int unsigned Rows = Lanes / TileDim;
+  localparam int unsigned GroupBits = $clog2(Groups);  // 0, 1 or 2
 
-  // Drained row n of a tile is pixel group n mod Groups of lane row n / Groups
+  // Drained row n of a tile is pixel group n mod Groups of lane row n / Groups,
+  // which is n rotated right by the group bits
   function automatic logic [3:0] pixel_row(input logic [3:0] n);
-    return 4'((32'(n) % Groups) * Rows + 32'(n) / Groups);
+    return 4'({n, n} >> GroupBits);
   endfunction
 
   // DRAIN CONTROL
