@@ -53,7 +53,9 @@ Not built or not run
 - The default build is synthesized as the block around 16 timing-model
   cells of the lane row and the row alone (``make synth`` on commit 5abb6fc),
   not as one netlist. The row meets the clock by the synthesis estimate
-  (+5 ps), and the block misses it by 69 ps inside SH, from a RAM wrapper's
+  (+5 ps), the row of the 64-lane build misses it by 15 ps (``make
+  synth-raster_row64``, commit 7cd23ca, at a lane's pixel group select in
+  front of an accumulator), and the block misses it by 69 ps inside SH, from a RAM wrapper's
   forward register through its read select into a multiplier's first stage.
   The block's latest path moved between units from run to run (tile writer,
   binner, SH) while the array changed, and the three found on the way were
@@ -65,14 +67,14 @@ Not built or not run
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units, and the array around its
   rows misses timing (see "Missed targets").
-- The gate-level runs (``make test-gl-smoke`` and ``make test-gl-reset-x``)
-  were not run on a netlist of the final RTL. On a netlist of the 64-lane,
-  1,024-entry build with the row (RTL d7e96e9) ``make test-gl-reset-x``
-  passed, and ``make test-gl-smoke`` did not build, because the testbench
-  file ``dv/top/tb_top_array.svh`` reads the blend array's ports by
-  hierarchy, which the flat netlist does not have. Both start from unknown
-  values, because a start from random two-state values took over 12 GB of
-  memory and was stopped.
+- The gate-level runs pass on a netlist of the 64-lane, 1,024-entry build
+  of commit caf3b3b joined from two synthesis runs (``make synth-top_gl``),
+  not on the default build: ``make test-gl-smoke`` renders the smoke scene
+  with 100% of RGBA8 channels within 1 LSB in 6,045 cycles, and ``make
+  test-gl-reset-x`` leaves reset with no control output unknown. Both start
+  from unknown values, because a start from random two-state values took
+  over 12 GB of memory and was stopped. The joined netlist was not timed
+  (``SYN_STA=0``).
 - Formal proofs of terminations, the spill unit and the merge passes, and
   of the read side's grant bound while eligibility changes. The scratch path
   has one joined proof (``sorter_path``) from the loader's input to the

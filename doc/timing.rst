@@ -167,7 +167,7 @@ Blend array
    :widths: 16, 8, 8, 8, 7, 6, 6, 41
 
    ``synth-raster_row``, 5abb6fc, "376,868", "49,819", "52,548", +5, +8.2, "row of 16 lanes of the 256-lane build, every lane input registered in the lane"
-   ``synth-raster_row64``, d7e96e9, "490,425", "75,683", "68,201", -34, +1.1, "row of the 64-lane build before the lane input registers, not run again; lane 10's ``diff_q`` to ``lin_q``"
+   ``synth-raster_row64``, 7cd23ca, "506,327", "82,155", "70,407", -15, +8.2, "row of the 64-lane build; the netlist meets setup by 83 ps with ideal clocks; a lane's copy of the slot control through the group select into an accumulator's first stage"
    ``synth-raster_lane``, 630184f, "26,305", "2,860", "3,541", +7, +8.2, "lane of the 256-lane build, before the row"
    ``synth-raster_lane64``, 114ce44, "33,410", "4,879", "4,623", +11, +8.2, "lane of the 64-lane build, before the row"
    ``synth-raster_setup``, , "33,677", "6,062", "4,645", +54, +8, "``u_d_p1`` delay line to ``u_p1w.part_hi_q``, multiplier stage 1"
@@ -800,25 +800,21 @@ the setup, from the delay line ``u_d_pivot`` to ``j_c11_q``.
      - every bit of valid, ready and last of every channel of both ports, of
        both response codes and of the interrupt, at each of the 200 clocks
        after reset; one unknown bit fails the test
-     - pass on the row netlist of commit d18d0c0, no control output unknown
-       at the end of reset and 14 known for the 200 clocks after it, 19 s,
-       5.6 GB
+     - pass on the row netlist of commit caf3b3b (and of d18d0c0), no
+       control output unknown at the end of reset and 14 known for the 200
+       clocks after it
    * - ``test-gl-smoke``
      - unknown values
      - ``test-top-smoke``'s scene and checks against the model
-     - does not build on commit d18d0c0 (below); on the lane netlist of
-       commit 114ce44 it passed, with 100% of 32,768 RGBA8 channels within
-       1 LSB, a job of 6,254 clocks and 6,890 clocks of memory traffic
+     - pass on the row netlist of commit caf3b3b, with 100% of 32,768 RGBA8
+       channels within 1 LSB and a job of 6,045 clocks
 
-``test-gl-smoke`` stops at elaboration on the row netlist. The top-level
-testbench reads the blend array's ports by hierarchy
-(``u_dut.u_raster.pix_valid_o`` and others in ``dv/top/tb_top_array.svh``,
-since commit 2b71954), and the flat netlist has no ``u_raster``. The fault
-lies in the testbench, not in the netlist, and has not been fixed, so the
-row netlist has not run the smoke scene. On the lane netlist, the same scene
-on the RTL of the same build, with the same seed and testbench (a run
-outside the make targets), also took 6,254 clocks for the job and 6,890 for
-the memory traffic.
+The gate-level build leaves the blend array's port unwatched
+(``DGS_GATE_LEVEL`` in ``dv/top/tb_gl.f``), because the flat netlist has no
+``u_raster`` for the testbench's hierarchical reads. The table above gives
+the synthesis of commit d18d0c0; ``make synth-top_gl SYN_STA=0`` was run
+again on commit caf3b3b for the runs of this table and took 124 s for the
+shell.
 
 After reset 592 bits of the data outputs (read data, addresses and write
 data) are still unknown, on the row netlist as on the lane netlist. The
@@ -836,8 +832,9 @@ Not run
 - The unit synthesis runs with macros, but for those with a commit in the
   tables above.
 - A layout of the blend array around its rows (``pnr-raster``) that meets
-  timing. Its best run misses setup at WC by 397.5 ps and hold at BC by
-  1.4 ps.
+  timing. Its latest run misses setup at WC by 255.5 ps and hold at BC by
+  20.7 ps.
 - Layout of the sorter at 2,048 entries.
 - ``make pnr`` as one call on one commit. Its runs were made one by one on
-  the commits of the layout table.
+  the commits of the layout table, and every unit's RTL has changed since
+  its run.
