@@ -93,7 +93,7 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,267 s on 8 cores on a clean clone of commit 0b0653c
+- ``.ci/run`` took 1,235 s on 8 cores on a clean clone of commit 6bbf81e
   with an empty HOME, alone on the machine, within the half hour aimed at.
   On 2 cores it was measured only on commit 42d9c7c (3,820 s, ``taskset -c
   0,1``), not on the final commit, which adds five top-level tests and two

@@ -82,8 +82,8 @@ The test command is `make test`. `.ci/run` installs its packages and the
 Python environment (`make venv`), runs `make lint`, `make test` and `make
 elab`, then `make formal` beside `make mutants`, with `make coverage` in the
 background at a lower priority. Every job count follows `nproc` and the
-memory. On a clean clone of commit 0b0653c with an empty HOME, alone on the
-machine, it passed in 1,267 s on 8 cores (aim 30 minutes): 91 tests, 29
+memory. On a clean clone of commit 6bbf81e with an empty HOME, alone on the
+machine, it passed in 1,235 s on 8 cores (aim 30 minutes): 91 tests, 29
 proofs, 45 of 59 mutant rows killed and the rest line-gone, not building,
 proved equivalent or waived as the known issues list. On 2 cores it was
 last measured on commit 42d9c7c (3,820 s with `taskset -c 0,1`, against the
@@ -107,7 +107,7 @@ the rest.
 | Job cycles, measured scene | 191,581 against 199,407 (commit 51a3875) | `test-top-throughput` | 1.2 x (pairs + projections) |
 | Record-gather bytes, measured scene | 1,906,688 against 3,610,992 (commit 51a3875) | `test-top-throughput` | at most keys x 32 / 2 |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
-| Line and branch coverage, cover points | 99.8%, 99.0%, 72 of 73 points (commit 0b0653c) | `coverage` | 90% each, and the plan's cover points |
+| Line and branch coverage, cover points | 99.8%, 99.0%, 72 of 73 points (commit 6bbf81e) | `coverage` | 90% each, and the plan's cover points |
 | Setup slack, default build, synthesis estimate | -69 ps in SH, row +5 ps (commit 5abb6fc) | `synth` | 480 MHz (2,080 ps) |
 
 ## Layout
