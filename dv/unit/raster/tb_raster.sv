@@ -708,25 +708,7 @@ module tb_raster;
     first_pix = dut_pix;
     restart();
     repeat ($urandom_range(600, 100)) @(posedge clk);
-    started  = 1'b0;
-    collect  = 1'b0;
-    flushing = 1'b1;
-    splat_valid <= '0;
-    job_flush   <= 1'b1;
-    cycles = 0;
-    do begin
-      @(posedge clk);
-      cycles++;
-    end while (idle != '1 && cycles < 2000);
-    if (idle != '1) begin
-      $error("not idle %0d cycles into a flush", cycles);
-      errors++;
-    end
-    forget_tiles();
-    quiet = 1'b1;
-    flushing = 1'b0;
-    job_flush <= 1'b0;
-    @(posedge clk);
+    flush_until_idle("rerun", cycles);
     restart();
     cycles = 0;
     do begin
@@ -852,13 +834,8 @@ module tb_raster;
     wait_idle(label);
   endtask
 
-  // Raise job_flush until every build is idle
-  task automatic flush(input string label);
-    int unsigned cycles;
-    for (int d = 0; d < Builds; d++) begin
-      if (!idle[d] && tick - item_at[d] <= 8) cov_flush_busy[d]++;
-      if (!idle[d] && rows_seen[d] % 16 != 0) cov_flush_half[d]++;
-    end
+  // Raise job_flush until every build is idle, then release it
+  task automatic flush_until_idle(input string label, output int unsigned cycles);
     started  = 1'b0;
     collect  = 1'b0;
     flushing = 1'b1;
@@ -873,12 +850,22 @@ module tb_raster;
       $error("%s: not idle %0d clocks into the flush", label, cycles);
       errors++;
     end
-    if (cycles > flush_latency) flush_latency = cycles;
     forget_tiles();
     quiet = 1'b1;
     flushing = 1'b0;
     job_flush <= 1'b0;
     @(posedge clk);
+  endtask
+
+  // A directed flush, counted for the cover points and the flush latency
+  task automatic flush(input string label);
+    int unsigned cycles;
+    for (int d = 0; d < Builds; d++) begin
+      if (!idle[d] && tick - item_at[d] <= 8) cov_flush_busy[d]++;
+      if (!idle[d] && rows_seen[d] % 16 != 0) cov_flush_half[d]++;
+    end
+    flush_until_idle(label, cycles);
+    if (cycles > flush_latency) flush_latency = cycles;
   endtask
 
   // Every channel of the job's tiles against the reference and across builds, and terms
