@@ -22,24 +22,19 @@ Missed targets
   spatially coherent storage order, because meeting random order needs about
   8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
   The job estimates rest on the back-end rate of the measured scene.
-- Timing of the tile writer: the estimate misses by 55 ps with its RAM built
-  from macros (``make synth-tile_writer``, commit 630184f), and hold fails by
-  20.7 ps at the beat buffer's macro pins in an earlier run. The latest paths
-  are first stages of binary32 multipliers and adders fed from registers. The
-  best figure with macros, before the adder, wrapper and transmittance
-  changes, was a 67 ps miss, and the same design gave 90 ps in an earlier
-  run.
+- Timing of the tile writer: the synthesis estimate misses by 55 ps with its
+  RAM built from macros (``make synth-tile_writer``, commit 630184f), on a
+  path from the background copy into a colour multiplier's first stage. Its
+  layout meets setup and hold (``make pnr-tile_writer``).
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
-  run so far.
-
+  run.
 - Layout of the default blend array around 16 hardened lane rows (``make
   pnr-raster``, tree of commit a3564b4, RTL 51a3875): every net routes with
   no DRC violation and the array is proved equal to its RTL, but setup at WC
-  misses by 255.5 ps (TNS -207,893.3 ps) and hold at BC by 20.7 ps, after
-  three attempts (-397.5 ps and -1.4 ps in the second, no routed design in
-  the first). The worst paths are inside the setup (``rebase1_q`` to
+  misses by 255.5 ps (TNS -207,893.3 ps) and hold at BC by 20.7 ps. The
+  worst paths are inside the setup (``rebase1_q`` to
   ``half10_q``) and from the ``job_flush_i`` port into the setup's and the
   shell's control pipelines, and the hold misses are at the row inputs. The
   row itself (``make pnr-raster_row``) meets setup and hold at both corners.
@@ -55,15 +50,13 @@ Not built or not run
   not as one netlist. The row meets the clock by the synthesis estimate
   (+5 ps), the row of the 64-lane build misses it by 15 ps (``make
   synth-raster_row64``, commit 7cd23ca, at a lane's pixel group select in
-  front of an accumulator), and the block misses it by 69 ps inside SH, from a RAM wrapper's
-  forward register through its read select into a multiplier's first stage.
-  The block's latest path moved between units from run to run (tile writer,
-  binner, SH) while the array changed, and the three found on the way were
-  mended in the RTL. Netlist timing of the block fails on unbuffered nets
-  (the reset synchronizer's, -33,490 ps), so only the estimate and the
-  layout runs count there. Every unit's RTL has changed since its layout run
-  (each unit now registers the job at its port), and none of the unit runs
-  but the lane row was made again on the final RTL.
+  front of an accumulator), and the block misses it by 69 ps inside SH, from
+  a RAM wrapper's forward register through its read select into a
+  multiplier's first stage. Netlist timing of the block fails on unbuffered
+  nets (the reset synchronizer's), so only the estimate and the layout runs
+  count there. Every unit's RTL has changed since its layout run, because
+  each unit registers the job at its port, and only the lane row's run was
+  made again on the latest RTL.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units, and the array around its
   rows misses timing (see "Missed targets").
@@ -96,8 +89,8 @@ Not built or not run
 - ``.ci/run`` took 1,235 s on 8 cores on a clean clone of commit 6bbf81e
   with an empty HOME, alone on the machine, within the half hour aimed at.
   On 2 cores it was measured only on commit 42d9c7c (3,820 s, ``taskset -c
-  0,1``), not on the final commit, which adds five top-level tests and two
-  coverage runs.
+  0,1``), not on a later commit. Later commits add five top-level tests and
+  two coverage runs.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the
@@ -151,18 +144,18 @@ Weaknesses
   write data pins only with a margin or a repair after routing in the
   memory port, splat fetch, the sorter, the tile writer and the binner,
   where the router took back up to 17 ps.
-- The memory port meets setup at WC with 74.6 ps to spare on the final RTL
-  (``make pnr-mem_port``), and with 1.8 ps in its earlier run, on a path
-  from the length of splat fetch's read request, a port that is constant in
-  the block, to that client's share allocation pointer. The binner's request
+- The memory port meets setup at WC with 74.6 ps to spare (``make
+  pnr-mem_port``, commit 743eefe), on a path from the length of splat fetch's
+  read request, a port that is constant in the block, to that client's share
+  allocation pointer. The binner's request
   length, which is not constant, has a path of the same form to its own
   share.
 - The 4,096-entry sorter meets setup at WC with 9.6 ps to spare (``make
-  pnr-sorter``, final RTL), from ``mem_rd_beat_i`` to a register of its
-  table, against 40.2 ps in its earlier run.
-- In every unit run but those of the binner and the 1,024-entry sorter (and
-  the array's last run), the port delays count from the ideal
-  clock edge, while the registers behind a unit input sit behind the built
+  pnr-sorter``, commit 743eefe), from ``mem_rd_beat_i`` to a register of its
+  table.
+- In every unit run but those of the binner, the 1,024-entry sorter and the
+  blend array's rows and arrays, the port delays count from the ideal clock
+  edge, while the registers behind a unit input sit behind the built
   clock tree (about 670 ps at WC in ``make pnr-splat_fetch``). Layout closes
   hold at the inputs with hold buffers. In splat fetch the repair after clock
   tree synthesis stopped at 34,640 buffers with hold missed by up to
@@ -172,11 +165,10 @@ Weaknesses
   same tree, so we expect most of these buffers to be unneeded there (not
   measured), and the outputs of those runs are timed against a budget that
   the tree's latency shortens. The registered-port rule of the SDC sets only
-  maximum delays. The binner's second run counts its port delays from its
-  own tree (``PNR_IO_TREE_binner``) and took 1,577 and 13,866 hold buffers
-  against 154,316 and 20,309 in its first run, and the 1,024-entry sorter
-  3,298 and 1,664 against over 36,000 in all. The other runs were not laid out
-  again that way. That rule assumes that the far register's clock
+  maximum delays. Counting from its own tree (``PNR_IO_TREE_<run>``), the
+  binner took 1,577 and 13,866 hold buffers and the 1,024-entry sorter 3,298
+  and 1,664. The other unit runs were not laid out that way. That rule
+  assumes that the far register's clock
   arrives with the same latency as the reference pin, within the 50 ps of
   setup and 20 ps of hold uncertainty, which no layout of the whole block
   has checked.
@@ -187,8 +179,7 @@ Weaknesses
   the job ports of every unit (89 to 96 ps, one register in each unit), the
   memory port, the sorter and SH. ``term_seq_i`` into splat fetch arrives in
   188 ps but misses by 256.1 ps behind the port on the netlist, which has no
-  buffer trees, after +201.9 ps and -476 ps in earlier runs, and was not
-  traced. The output figures of ``mem_err_*`` and ``rd_beat_o`` include the
+  buffer trees, and was not traced. The output figures of ``mem_err_*`` and ``rd_beat_o`` include the
   capture enable, and their data bits were not separated.
 - If the repair after routing undoes its last round, the DRC report of the
   run describes the undone round, not the design that was kept. In the
@@ -211,14 +202,10 @@ Weaknesses
   the same clock, an assertion of that would let its two-port wrappers drop
   both the write and the forward register, but no unit has been checked for
   it.
-- The default build took 801 macros and left about 1.3 Mbit of them unused
-  before two restructurings. The blend array's output RAMs went from 96 to
-  128 words in the same 40 macros, and the binner's counters and fill states
-  took the binner from 485 to 341 macros and from 1,218,304 to 234,976 unused
-  bits (``make synth-binner``). The whole block has not been synthesized
-  again, so its expected 657 macros are arithmetic, not a run. The worst
-  shape left is the binner's read-back buffer (531 words).
-  ``doc/timing.rst`` gives the restructuring proposed for it.
+- Macros hold unused bits. The binner's 341 macros leave 234,976 bits unused
+  (``make synth-binner``, commit 114ce44), and the worst shape left is the
+  binner's read-back buffer (531 words). ``doc/timing.rst`` gives the
+  restructuring proposed for it, which is not made.
 - The job queue writes an entry in three beats, which relies on the register
   port taking at least three clocks per write. Only assertions guard this,
   and its head register keeps a second copy of the job beside the
@@ -236,16 +223,15 @@ Weaknesses
   320 clocks of run-ahead, the next tile's stream loses 11,145 lookup clocks
   to tag-bank write clashes with the current one, a lookup of a tile that
   terminates in the clock it resolves can still start a fill that nothing
-  reads, and the first tile of the rate phase of ``test-splat`` now waits 55
-  clocks instead of 17 for a reason not traced (``make perf-splat-idle``).
+  reads, and the first tile of the rate phase of ``test-splat`` waits 55
+  clocks, for a reason not traced (``make perf-splat-idle``).
 - The TILING register resets to a run-ahead cap of 192, while the
   specification's measured scene uses 320, which covers the fill latency of
   that scene with margin.
 - The stop rule of the interface note bounds the number of memory
   handshakes after a stop point (7 AR and 6 AW), not their time. A request
   held in the memory port went out 39 clocks after the stop point of a fetch
-  read error (``test-top-mem-error``, seed 5) and, in an earlier testbench
-  build, 140 clocks after an ABORT's response, so a stopped job's drain is
+  read error (``test-top-mem-error``, seed 5), so a stopped job's drain is
   bounded only by the testbench's watchdog.
 - In the Verilator build ``$assertcontrol`` ignores its scope, so every
   assertion of the top-level model is off from the record rewrite of
@@ -364,9 +350,6 @@ design. Neither has been proved equivalent by an equivalence tool.
   No proof over the controller, the tree, the rows and the output buffer
   together was attempted.
 
-The raster's tile-parity row ``M26`` was waived on the same ground. Its line
-has left the RTL, so the row now reports line-gone and is no longer listed.
-
 Mutants proved equivalent
 -------------------------
 
@@ -378,7 +361,6 @@ script proves ``dgs_raster_ctrl`` and its mutant equal at 256, 128 and 64
 lanes with the equivalence passes of Yosys, with the mutated register left
 out of the pairing, so every output and every other register is compared.
 It is not an eqy proof.
-
 
 ``M35`` survives ``test-front``, and ``make mutants`` passes it through its
 proof ``dv/mutants/equiv_M35.sh``. The mutant widens the leaf test of the SH

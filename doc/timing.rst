@@ -43,21 +43,13 @@ layout runs ``PNR_THREADS`` (3 by default).
 Corners and libraries
 ---------------------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Corner", "Libraries (ASAP7 7.5-track RVT, NLDM)", "Use"
+   :widths: 30, 50, 20
 
-   * - Corner
-     - Libraries (ASAP7 7.5-track RVT, NLDM)
-     - Use
-   * - Slow (SS, 0.63 V, 100 C), WC in layout
-     - AO, INVBUF, OA, SEQ and SIMPLE, ``*_RVT_SS_*``
-     - synthesis and setup
-   * - Fast (FF, 0.77 V, 25 C), BC in layout
-     - AO, INVBUF, OA, SEQ and SIMPLE, ``*_RVT_FF_*``
-     - hold
-   * - One corner
-     - RAM macros, ``fakeregfile_*`` and ``fakeram7_*`` of ``SYN_MACROS``
-     - both
+   "Slow (SS, 0.63 V, 100 C), WC in layout", "AO, INVBUF, OA, SEQ and SIMPLE, ``*_RVT_SS_*``", synthesis and setup
+   "Fast (FF, 0.77 V, 25 C), BC in layout", "AO, INVBUF, OA, SEQ and SIMPLE, ``*_RVT_FF_*``", hold
+   One corner, "RAM macros, ``fakeregfile_*`` and ``fakeram7_*`` of ``SYN_MACROS``", both
 
 The platform's barred cells are barred in synthesis too (``*x1p*``, ``*xp*``,
 ``SDF*``, ``ICG*``). The RAM macros' Liberty files give 218 ps from the clock
@@ -75,67 +67,44 @@ pins of the reset synchronizer and is cut from timing. Hold uncertainty is
 20 ps, not 50 ps, because with 50 ps every register that keeps its value
 through an enable failed hold at the fast corner by about 20 ps.
 
-Unit runs use the same file. Where the block connects a unit port straight
+Unit runs use the same file. A unit port that the block connects straight
 to a register of the neighbouring unit (a load enable still counts as
-straight), the port takes a maximum delay of 250 ps in place of 600 ps. This
-covers the clock-to-output time of that register and the buffer tree across
-the block. The minimum delay stays at 50 ps.
+straight) takes a maximum delay of 250 ps in place of 600 ps, for the
+clock-to-output time of that register and the buffer tree across the block.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Port", "Unit run", "Register in the block"
+   :widths: 30, 25, 45
 
-   * - Port
-     - Unit run
-     - Register in the block
-   * - ``job_i``
-     - every unit that reads the job
-     - ``job_q`` of the control unit's sequencer
-   * - ``job_o``
-     - control unit
-     - the job registers at the ports of the units (captured with no logic)
-   * - ``rd_weight_i``, ``wr_weight_i``
-     - memory port
-     - weight registers of the control unit
-   * - ``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2 only)
-     - memory port
-     - ``req_valid_q`` and ``req_q`` of fetch and the sorter
-   * - ``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``
-     - memory port
-     - error capture registers of the control unit (captured under an enable)
-   * - ``rd_beat_o``, data bits of client 0 only
-     - memory port
-     - beat registers ``beat0_q`` and ``raw_q`` of fetch (captured under an enable)
-   * - ``term_seq_i``
-     - splat fetch, sorter
-     - ``cur_tile_q`` of the blend array's control
-   * - ``perf_gather_o``
-     - splat fetch
-     - event register of the performance counters
+   ``job_i``, every unit that reads the job, ``job_q`` of the control unit's sequencer
+   ``job_o``, control unit, the job registers at the ports of the units (captured with no logic)
+   "``rd_weight_i``, ``wr_weight_i``", memory port, weight registers of the control unit
+   "``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2 only)", memory port, ``req_valid_q`` and ``req_q`` of fetch and the sorter
+   "``mem_err_client_o``, ``mem_err_write_o``, ``mem_err_addr_o``", memory port, error capture registers of the control unit (captured under an enable)
+   "``rd_beat_o``, data bits of client 0 only", memory port, beat registers ``beat0_q`` and ``raw_q`` of fetch (captured under an enable)
+   ``term_seq_i``, "splat fetch, sorter", ``cur_tile_q`` of the blend array's control
+   ``perf_gather_o``, splat fetch, event register of the performance counters
 
 Every other port keeps 600 ps, because logic lies between it and the register
-on the other side or because we did not trace it to one. This includes the
-write requests and beats of every client, the read requests of the binner and
-splat fetch, every ready and response port, ``idle_o``, ``mem_err_o``,
-``job_start_i``, ``job_flush_i`` and the AXI ports of the block.
+on the other side or because we did not trace it to one.
 
 In the block the far register sits behind the same clock tree as the unit's
-own registers. A layout run can therefore count its port delays from the
-clock pin of its first register by name once the tree is built
-(``-reference_pin``, set by ``PNR_IO_TREE_<run>`` in ``syn/config.mk``). This
-assumes that the far register's clock arrives with the same latency, within
-the uncertainty. ``pnr-binner``, ``pnr-sorter1024`` and ``pnr-raster64`` set
-it, and the other layout runs and all synthesis and netlist timing count from
-the ideal edge.
+own registers, so a layout run can count its port delays from the clock pin
+of one of its own registers once the tree is built (``-reference_pin``, set
+by ``PNR_IO_TREE_<run>`` in ``syn/config.mk``). This assumes equal clock
+latency within the uncertainty. ``pnr-binner``, ``pnr-sorter1024``, ``pnr-raster_row``,
+``pnr-raster_row64``, ``pnr-raster`` and ``pnr-raster64`` set it, and the
+other layout runs and all synthesis and netlist timing count from the ideal
+edge.
 
 Setup slack in synthesis is the estimate of the layout, with wires, clock
-tree and port buffers. Under a clock that it meets, synthesis trades spare
-time for area, so most runs land within a few tens of picoseconds of zero.
-The netlist itself is not used for setup, because its reset net and other
-wide nets are not buffered until layout. Hold is timed on the netlist with
-ideal clocks and no wires, and recovery and removal are left to layout.
+tree and port buffers, and most runs land within a few tens of picoseconds of
+zero because synthesis trades spare time for area. Netlist setup is not used,
+because wide nets are not buffered until layout. Hold is timed on the netlist
+with ideal clocks and no wires, and recovery and removal are left to layout.
 
-Results
--------
+Synthesis results
+-----------------
 
 Area is in square micrometres, with the macros in runs that have them.
 Negative setup slack is a failure. Paths from ports are marked (port). Rows
@@ -241,15 +210,9 @@ model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
 ``make synth SYN_THREADS=3`` took 5 min 38 s in one call. The row meets the
 clock in the estimate. The block misses it by 69 ps, inside SH, from a RAM
 wrapper's forward register (``u_sh.g_basis.u_coef_ram``) through its read
-select into the first stage of a multiplier. The block's latest path moved
-between units from one run to the next while the array changed: -22 ps in
-the tile writer (commit a738973), -138 ps from the binner's table address
-into the memory port (commit 4d999fc), -31 ps from the SH degree mask into
-its adder tree (commit 267a206) and -110 ps from the binner's half base into
-the table's new group base register. The last three were mended in the RTL
-(the table's group base register and its own copy of the half base, and
-the SH degree mask register). None of these paths lies on the row boundary.
-The miss is listed in the known issues, and the clock stays at 2,080 ps.
+select into the first stage of a multiplier. No failing path of the block
+lies on the row boundary. The miss is listed in the known issues, and the
+clock stays at 2,080 ps.
 
 Netlist timing of the block misses setup by 5,091 ps, from the reset
 synchronizer (``u_rst_sync.sync_q``), whose net reaches its loads
@@ -289,66 +252,35 @@ runs and fails if one fails or leaves no report. They count loads behind
 buffers and inverters, and leave out clock pins and the asynchronous set and
 clear pins of registers.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table:: Checks of ``make synth``, commit 5abb6fc
+   :header: "Check", "Netlist", "Rule", "Result"
+   :widths: 22, 16, 52, 10
 
-   * - Check
-     - Netlist
-     - Rule
-     - Result on commit 5abb6fc
-   * - Registered unit ports (``borders.txt``)
-     - ``synth-top_shell``
-     - every port that takes 250 ps has a timed path in the block
-     - pass
-   * - Row ports (``row_ports.txt``)
-     - ``synth-raster_row``
-     - every input bit of the row reaches the data pin of exactly one
-       register, straight or through gates that reach no other end point, or
-       is unread
-     - pass
-   * - Array fan-out (``shell_fanout.txt``)
-     - ``synth-top_shell``
-     - every net into the distribution tree, and every register of it, has
-       at most 16 loads
-     - pass
-   * - Job ports (``job_ports.txt``)
-     - ``synth-top_shell``
-     - every bit of the control unit's ``job_q`` reaches, in each unit, the
-       data pin of at most one register and no logic
-     - pass
+   "Registered unit ports (``borders.txt``)", ``synth-top_shell``, every port that takes 250 ps has a timed path in the block, pass
+   "Row ports (``row_ports.txt``)", ``synth-raster_row``, "every input bit of the row reaches the data pin of exactly one register, straight or through gates that reach no other end point, or is unread", pass
+   "Array fan-out (``shell_fanout.txt``)", ``synth-top_shell``, "every net into the distribution tree, and every register of it, has at most 16 loads", pass
+   "Job ports (``job_ports.txt``)", ``synth-top_shell``, "every bit of the control unit's ``job_q`` reaches, in each unit, the data pin of at most one register and no logic", pass
 
-Row ports. Of the row's 5,062 input bits, 427 go straight into one register
-and 4,635 into one register through a select (the slot control, the drain
-shifts and the drain chain), and ``flush_i`` reaches only the row's
-``flush_q``. All 4,625 output bits come straight from registers. The check
-cannot tell a select from other logic in front of the one register. It also
-lists the loads behind the row's input registers without a limit: each
-drives its 16 lanes' input registers, and only ``flush_q``, which clears the
-row's own control pipeline, drives more (505 pins).
+Of the row's 5,062 input bits, 427 go straight into one register and 4,635
+through a select (slot control, drain shifts and drain chain), and
+``flush_i`` reaches only ``flush_q``. All 4,625 output bits come straight
+from registers. The check cannot tell a select from other logic. Behind the
+row's input registers each drives its 16 lanes' input registers, and only
+``flush_q`` drives more (505 pins).
 
-Array fan-out. The distribution tree is taken from the netlist: the registers
-of the shell that drive a row pin (the feeds' last row rebase stage), the
-registers behind their data pins, and the nets into both, whatever drives
-them (the central broadcast). All 15,232 of these registers and 15,166 nets
-have at most 16 loads (7 and 5 at the worst). On commit a738973 the check
-failed on the array's flush (one gate of 1,050 loads), on the feeds' flush
-copies (28 loads) and on 138 nets of 17 loads, which the flush register and
-per-feed copies, the setup's doubled last control stage and the drains' own
-shift registers mended.
-
-The check lists two groups without holding them to the limit, and says so in
-its report. The setup's registers (``u_raster.u_setup``) and the raster's
-job register ``k_sigma_q``, which feeds a multiplier of the setup, drive up
-to 91 loads, 288 of them more than 16, as operands of the floating-point
+The distribution tree is taken from the netlist: the shell registers that
+drive a row pin, the registers behind their data pins, and the nets into
+both. All 15,232 of these registers and 15,166 nets have at most 16 loads (7
+and 5 at the worst). The report lists two groups without holding them to the
+limit. The setup's registers and the job register ``k_sigma_q`` drive up to
+91 loads (288 of them more than 16) as operands of the floating-point
 operators. The shell's control and output buffer have 40 registers over 16,
 up to 4,112 loads at the write-valid stage of the output buffer's RAM, among
-them the job start and flush gate that clears the setup's and the shell's
-control pipelines. Neither group carries a distribution net to the rows.
+them the job start and flush gate. Neither group carries a net to the rows.
 
-Job ports. Every unit that reads the job loads it at its port into a
-register of its own, and the control unit's ``job_q`` drives nothing else.
-Each of its 2,648 bits reaches up to 5 units, at one register in each. The
-hold gate of ``job_q``'s own enable is not counted as a load.
+The control unit's ``job_q`` drives nothing but the job registers at the
+unit ports. Each of its 2,648 bits reaches up to 5 units, at one register in
+each, and the hold gate of its own enable is not counted.
 
 .. csv-table:: Job bits that enter each unit at one register (``make synth``, commit 5abb6fc)
    :header: "Unit", "Bits", "Unit", "Bits"
@@ -363,13 +295,11 @@ Registered unit ports
 ~~~~~~~~~~~~~~~~~~~~~
 
 The netlist timing of the block also times the paths behind the ports that
-take 250 ps in the unit runs (``build/syn/top_shell/borders.txt``). On an
-input the figure is the arrival at the first pin after the source register
-and its buffers and inverters, clock-to-output included. On an output it is
-the delay from the last pin before the buffers, the inverters and one enable
-cell to the capture register, with its setup time. The worst of 200 paths is
-taken for each port and unit. The netlist has no wires and no buffer trees,
-so the figures leave out the tree across the block that the 250 ps covers.
+take 250 ps in the unit runs (``borders.txt``). On an input the figure is the
+arrival after the source register and its buffers and inverters. On an output
+it is the delay from the last pin before the buffers, inverters and one
+enable cell to the capture register, with its setup time. Each is the worst
+of 200 paths, on a netlist with no wires and no buffer trees.
 
 .. csv-table:: Registered unit ports in the block, netlist timing (``make synth``, commit 5abb6fc)
    :header: "Port", "Unit", "Figure (ps)", "Fan-out of the net", "Worst path slack (ps)"
@@ -385,21 +315,12 @@ so the figures leave out the tree across the block that the 250 ps covers.
    ``rd_beat_o`` (client 0), memory port, 329.5, 3, "+1,325.0"
    ``perf_gather_o``, splat fetch, 189.4, 5, "+1,124.8"
 
-What the table shows:
-
-- The job now enters every unit at a register of its own, so each bit of
-  ``job_q`` drives 3 to 5 loads and arrives in 89 to 96 ps, well inside
-  250 ps. The memory port reads no job field and has no such path.
-- Where the source register drives up to 19 loads, the register and its
-  inverter take 89 to 190 ps, which leaves 60 to 161 ps for the tree across
-  the block.
-- ``term_seq_i`` into splat fetch arrives in 187.9 ps, but the path behind
-  it inside splat fetch misses by 256.1 ps on this netlist, which has no
-  buffer trees. It gave +201.9 ps on commit a738973 and -476 ps in an
-  earlier run, and was not traced.
-- The figures of ``mem_err_*`` and ``rd_beat_o`` run through the capture
-  enable, which comes from valid ports that keep 600 ps, so they are not
-  figures of the data bits. We did not separate the data bits.
+The inputs arrive in 89 to 190 ps, which leaves 60 to 161 ps of the 250 ps
+for the tree across the block. The memory port reads no job field. The path
+behind ``term_seq_i`` inside splat fetch misses by 256.1 ps on this netlist
+and was not traced. The figures of ``mem_err_*`` and ``rd_beat_o`` run
+through the capture enable, which comes from ports that keep 600 ps, and
+their data bits were not separated.
 
 Macros
 ------
@@ -413,25 +334,18 @@ width and in banks for depth, and words of at most half a register file's
 width share a macro row under the write mask. No wrapper takes a partial
 write.
 
-Read latency and read-during-write behaviour are those of the flop arrays.
-The platform's files do not state what a macro returns in these cases, so the
-wrappers give the result themselves:
-
-- ``dgs_ram_macro_1r1w`` registers the write and writes the macros one clock
-  later. A read of the word held in the write register takes it from there,
-  and a read of the word being written at the port returns the old word. The
-  write pins of every register file are therefore driven straight from
-  registers, and netlist hold fails there by about 20 ps until layout
-  inserts hold buffers.
-- ``dgs_ram_macro_1rw`` keeps the read word until the next read, so a write
-  does not change ``rdata_o``.
-
-This costs about 35,000 flops in the default build (17,331 bits of write
-data, as many of forward data and 512 of read data). The simulation models
-in ``rtl/macros`` return the old word by default, and ``DGS_MACRO_NEW_DATA``
-and ``DGS_MACRO_X_DATA`` make them return the new word or unknown bits.
+Read latency and read-during-write behaviour are those of the flop arrays,
+because the platform's files do not state what a macro returns in these
+cases. ``dgs_ram_macro_1r1w`` registers the write and writes the macros one
+clock later, forwards the word held in the write register, and returns the
+old word on a read of the word being written. Its write pins are therefore
+driven straight from registers, and netlist hold fails there by about 20 ps
+until layout inserts hold buffers. ``dgs_ram_macro_1rw`` keeps the read word
+until the next read. This costs about 35,000 flops in the default build
+(17,331 bits of write data, as many of forward data and 512 of read data).
 ``make test-ram`` runs every wrapper shape of the six builds against a plain
-array with each of the three behaviours.
+array with the macro models returning the old word, the new word
+(``DGS_MACRO_NEW_DATA``) or unknown bits (``DGS_MACRO_X_DATA``).
 
 The default build holds 823 macros (``make synth-top_shell``). Wasted bits
 are those of a macro that hold no data, per instance.
@@ -521,11 +435,7 @@ one vertical edge, and its own supply straps cross it on M4. In
 ``fakeregfile_128x64`` the straps begin 48 nm from the edge, 24 nm from the
 inner end of each pin. An M5-M4 via on a pin has a 46 nm M4 pad, which then
 breaks the spacing, end-of-line and keep-out rules against the strap or
-shorts to it. In the first run of ``make pnr-mem_port``, 21 of the 49 macros
-had an M5 track within 11 nm of their pin column, and they carried 4,494 of
-its 4,989 violations.
-
-``syn/macro_snap.tcl`` therefore runs after macro placement
+shorts to it. ``syn/macro_snap.tcl`` therefore runs after macro placement
 (``POST_MACRO_PLACE_TCL``). It shifts each macro by less than one track pitch,
 so that its pins lie on M4 tracks and halfway between two M5 tracks, and it
 blocks V4 over a 48 nm strip just inside each pin edge. With the 5 um halo,
@@ -566,21 +476,18 @@ proof takes it as any value of the netlist.
 
 The commit is that of the RTL laid out, or of the tree for
 ``pnr-raster_lane64`` and ``pnr-binner``, whose RTL is that of commits
-630184f and c0d7f5d. The RTL of every unit in these rows is that of commit
-743eefe, apart from comments. The rows of commit 743eefe were laid out from
-the tree of commits 5e711ca to 6903a8e, and the tile writer's RTL is that of
-commit 4eff040. Since then the control unit's sequencer
-(commit 9e8bee8) and the blend array's package (commit a8ebc92) have changed.
-``pnr-raster64`` is the failed run of the array (below), whose notes do not
-give its RTL commit, and its figures are those after the clock tree, on
-estimated wires.
+630184f and c0d7f5d. The rows of commit 743eefe were laid out from the trees
+of commits 5e711ca to 6903a8e, and the tile writer's RTL is that of commit
+4eff040. Every unit's RTL has changed since its run, because each unit now
+registers the job at its port.
+``pnr-raster64`` is a run of an earlier 64-lane array around 64 lane macros
+(see "Lane row and array of rows"), whose RTL commit is not recorded, and its
+figures are those after the clock tree, on estimated wires.
 
-- Every finished run routes every net with no DRC violation and meets setup
-  and hold at both corners. Most of the hold buffers sit at input ports,
-  whose minimum delay counts from the ideal edge while the capture registers
-  sit behind the clock tree.
-- The runs with ``PNR_IO_TREE_<run>`` need far fewer of them: the binner took
-  1,577 hold buffers after clock tree synthesis and 13,866 after global
+- Every finished unit run routes every net with no DRC violation and meets
+  setup and hold at both corners. Most hold buffers sit at input ports whose
+  minimum delay counts from the ideal edge. With ``PNR_IO_TREE_<run>`` the
+  binner took 1,577 after clock tree synthesis and 13,866 after global
   routing, and the 1,024-entry sorter 3,298 and 1,664.
 - The binner took 2,197 s of layout on 5 threads with a peak of 11.9 GB, and
   its 341 macros leave 234,976 of 2,587,136 bits unused. The 4,096-entry
@@ -591,59 +498,23 @@ estimated wires.
   length (``rd_req_i[148]``), a constant in the block. That of the 4,096-entry
   sorter (+9.6 ps) runs from ``mem_rd_beat_i`` to a table entry register.
 
-Blend array layout
-^^^^^^^^^^^^^^^^^^
-
-``pnr-raster64`` lays out the 64-lane array (``synth-raster64_shell``) around
-64 copies of the lane's layout. It first writes the abstract of the lane run
-(``make pnr-raster_lane64-abstract``), a LEF view and a timing model per
-corner with the lane's extracted parasitics. The lane macro is 109.5 um
-square, with 3,477 pins on M4 and M5 and its supply on M6 straps, and the
-array's power grid (``PDN_TCL``) drops M7 straps onto them. Its equivalence
-check proves the array around black-box lanes, and ``pnr-raster_lane64``
-proves the lane.
-
-The run has no routed design, no final report and no equivalence check. Its
-settings give the lanes a halo of 10 um on every side (20 um channels), the
-core 45% utilization (a die 1,334 um square), placement without timing rounds
-(``GPL_TIMING_DRIVEN``, because the timing rounds kept sending the overflow
-back up) and port delays from the clock tree (reference pin ``coef_q[0]``).
-Its best figure, on 6 threads:
-
-- The clock tree reaches its 23,576 sinks 1,308 to 1,745 ps after the edge.
-- The repair after the clock tree closed hold with 8,778 buffers (+6.0 ps)
-  and left setup at WC at -2,771.5 ps (TNS -18,908,822 ps, 31,460 ends).
-- Global routing began 10,965,246 tracks over capacity and was at 5,434,030
-  after eleven of its thirty extra rounds when it was stopped.
-
-A timer run on that design after the clock tree, outside the make targets,
-sorted its 30,465 failing WC setup ends. 25,634 are lane inputs, each fed by a
-net that the array broadcasts to all 64 lanes (``coef_i`` 9,923, ``color_i``
-6,598, ``alpha_cap_i`` 1,934, the rest on the other lane inputs), 2,309 are
-write pins of the output banks' macros, 1,589 are bits of ``pix_o`` and 933
-are registers of the setup stage and the output joins. The worst path runs
-from ``job_i`` through a chain of 30 buffers, 2,489 ps, to ``alpha_cap_i`` of
-lane 47, whose timing model asks 1,414 ps of setup there for the lane's own
-paths to its first registers. The array thus fails in two ways that the RTL
-decides: every lane input is one net from one register to every lane, and the
-lane spends most of the clock between its input pins and its first
-registers. The lanes also block M1 to M6, so nearly every signal between
-lanes runs in the channels. Routing on M8 and M9 was not tried.
-
 Lane row and array of rows
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The array is now laid out around hardened rows. ``pnr-raster_row`` lays out
-the row of the default build (``synth-raster_row``) as a strip of 16 lanes
-side by side, one lane high, at 45% utilization (1,340.3 by 85.6 um),
-routed up to M6. ``syn/row_pins.tcl`` puts the drain chain's inputs on the
-bottom edge and each chain output straight above the input of the same
-index on the top edge, so that in the stack it meets the row above. The
-row's other ports (coefficients, fields, slot control, shifts, flush, done
-flag and tag, clock and reset) sit on the left edge. Its port delays count
-from its own clock tree, which reaches its registers 755 to 771 ps after
-the edge. ``make pnr-raster_row-abstract`` writes the LEF view and the
-timing model per corner that the array run takes (78 s on 4 threads).
+The blend array is laid out around hardened lane rows. ``pnr-raster_row``
+lays out the row of the default build (``synth-raster_row``) as a strip of
+16 lanes side by side, one lane high, at 45% utilization (1,340.3 by
+85.6 um), routed up to M6. ``syn/row_pins.tcl`` puts the drain chain's
+inputs on the bottom edge and each chain output straight above the input of
+the same index on the top edge, so that in the stack it meets the row above.
+The row's other ports (coefficients, fields, slot control, shifts, flush,
+done flag and tag, clock and reset) sit on the left edge. Each lane's chain
+pins take a stretch of the edge of their own (``PNR_ROW_LANES=16``), and the
+shell and done ports are held within 250 ps of their pins
+(``ROW_PORTS_NEAR``). The row's port delays count from its own clock tree,
+which reaches its registers 755 to 771 ps after the edge. ``make
+pnr-raster_row-abstract`` writes the LEF view and the timing model per
+corner that the array run takes (78 s on 4 threads).
 
 ``pnr-raster`` lays out ``synth-raster_shell`` around 16 copies of that
 abstract, through the stock flow's macro mechanism, and its equivalence
@@ -654,70 +525,13 @@ output buffer and its RAM macros take a band above row 0, one line per RAM
 spread over the rows' width, and the rest of the shell a column on the left
 (about 41 um) next to the rows' inputs. The die is about 1,392 by 1,631 um.
 The grid of ``tools/pdn_array.tcl`` drops M7 straps onto the rows' M6
-straps. Placement runs without timing rounds, as in ``pnr-raster64``, and
+straps. Placement runs without timing rounds (``GPL_TIMING_DRIVEN``), and
 the port delays count from the clock tree.
 
-The row can place its chain pins in one stretch of each long edge
-(``PNR_ROW_LANES=1``) or in one stretch per lane (``PNR_ROW_LANES=16``, the
-default). The run of the table is the last below. These runs were made, on
-4 threads unless noted:
-
-- Row, one stretch per lane, tree of commit f06c892 (RTL d7e96e9): missed
-  setup at WC by 193.8 ps (TNS -101,199.4 ps), from ``ctl_q`` to the sums
-  of lane 15. The lanes lay in order along the strip, but the row's input
-  registers and slot control, which drive all 16 lanes, stayed near the
-  left edge, where their nets cost the same length.
-- Row, one stretch, tree of commit b07759d (RTL d7e96e9): meets setup and
-  hold at both corners, the row of the table. The lanes mix over the middle
-  of the strip, which shortens those nets, but each lane's chain pins spread
-  over 135 to 826 um of the edge, over 400 um for 13 of the 16 lanes.
-- Array 1, tree of commit b07759d with the rows of that run, RAM macros
-  packed at the band's left end: global routing stopped with congestion
-  (265,220 tracks over, up to 428% of capacity at (577, 1528) um in the band
-  above row 0, where 5,880 nets crossed an edge of 3,463 tracks). After the
-  clock tree, setup at WC was -1,937.4 ps (TNS -496,235.8 ps, 1,390 ends) in
-  the output buffer's joins, whose logic stretched from 250 to 1,170 um
-  across the band between a lane's spread chain pins and the RAM macros.
-  The run has no routed design, no final report and no equivalence check.
-- Row, one stretch per lane, with a request to copy registers next to far
-  loads, tree of commit 2a2ab9d (RTL d230419): no register was copied, and
-  setup at WC missed by 256.3 ps (TNS -199,464.0 ps, 417,494 cells), from
-  ``opacity_q`` to lane 3. It is proved equal to its RTL.
-- Array 2, tree of commit 2a2ab9d with the rows of that run and the two
-  floorplan scripts of commit b1b9a11 (the RAM lines), the row of the table:
-  global routing ended with no overflow, and the array routes every net
-  with no DRC violation and is proved equal to its RTL, but misses setup at
-  WC by 397.5 ps (TNS -262,363.1 ps) and hold at BC by 1.4 ps.
-- Row, one stretch per lane, with every lane input registered in the lane,
-  the two-stage row rebase and the row's shell and done ports held within
-  250 ps of their pins (``ROW_PORTS_NEAR``), tree of commit a3564b4 (RTL
-  51a3875), 5 threads: meets setup and hold at both corners, the row of the
-  table. Its first equivalence check ran out of its budget while the disk
-  was full, and ``make eq-raster_row`` on the same results proved it in
-  131 s.
-
-The worst WC paths of array 2 lay in the shell: ``done_o`` of row 0 to the
-controller's termination register (-397.5 ps, the row's model giving
-1,566 ps from its clock pin to ``done_o``), the row rebase in the feeds
-(-317.3 ps, a ripple of full adders over the 44-bit words) and
-``job_start_i`` to the feed of row 15 (-297.0 ps). The RTL then took the
-flush to the feeds through a register, split the row rebase over two
-registers and registered every lane input in the lane, and the row run holds
-its shell and done ports within 250 ps of their pins.
-
-- Array 3, tree of commit a3564b4 (RTL 51a3875) with the row of the table,
-  5 threads, the array row of the table: it routes every net with no DRC
-  violation and is proved equal to its RTL, but misses setup at WC by
-  255.5 ps (TNS -207,893.3 ps) and hold at BC by 20.7 ps. After the clock
-  tree the repair had reached -23.7 ps. The worst WC path runs inside the
-  setup, from ``rebase1_q`` to ``half10_q`` (a multiply and subtract of one
-  stage, +54 ps when the setup is synthesized alone), followed by the
-  ``job_flush_i`` port into the setup's and the shell's control pipelines
-  (-233.7 ps), whose gate drives several hundred loads. The BC hold misses
-  are at the row inputs, from the feeds' last registers
-  (``fields_r_q``, ``coef_r_q``).
-
-``syn/pnr_report.py`` printed for the two runs of the table::
+Both runs of the table were laid out from the tree of commit a3564b4 (RTL
+51a3875) on 5 threads. The row's first equivalence check ran out of its
+budget while the disk was full, and ``make eq-raster_row`` on the same
+results proved it. ``syn/pnr_report.py`` printed::
 
     pnr-raster_row
       cells 410470, area 55516.0 um2, macros 0
@@ -735,13 +549,22 @@ its shell and done ports within 250 ps of their pins.
       time: layout 479 s, equivalence 59 s, peak memory 5.6 GB (5_2_route)
       FAIL: setup at WC, hold at BC
 
-The next steps we see are in the shell: a register on the job start and
-flush inputs in front of the setup's and the shell's control pipelines,
-the setup kept compact rather than spread along the 41 um column beside the
-stack, and a hold margin at the row inputs. ``pnr-raster64`` lays out the
-64-lane array around rows of the 64-lane build (``pnr-raster_row64``) with
-the same scripts, and has not been run. Its row in the table is that of the
-array around lanes.
+The worst WC path of the array runs inside the setup, from ``rebase1_q`` to
+``half10_q`` (a multiply and subtract of one stage, +54 ps when the setup is
+synthesized alone), followed by the ``job_flush_i`` port into the setup's and
+the shell's control pipelines (-233.7 ps), whose gate drives several hundred
+loads. The BC hold misses are at the row inputs, from the feeds' last
+registers (``fields_r_q``, ``coef_r_q``). The next steps we see are in the
+shell: a register on the job start and flush inputs in front of those
+pipelines, the setup kept compact rather than spread along the column beside
+the stack, and a hold margin at the row inputs.
+
+``pnr-raster64`` lays out the 64-lane array (``synth-raster64_shell``)
+around 4 rows of the 64-lane build (``pnr-raster_row64``) with the same
+scripts, and has not been run. Its row in the table is that of an earlier
+array around 64 lane macros, which did not route. Most of its failing ends
+were lane inputs that one net drove to all 64 lanes, which every lane now
+takes through a register of its own.
 
 Gate-level simulation
 ---------------------
@@ -755,73 +578,36 @@ smoke scene. ``make synth-top_gl`` joins the block around black-box rows
 on it unchanged. The simulator takes the platform's cell models with delays
 and timing checks off and the macro models of ``rtl/macros``.
 
-.. list-table:: ``make synth-top_gl``, commit d18d0c0 (RTL commit d7e96e9)
-   :header-rows: 1
+.. csv-table:: ``make synth-top_gl``, commit d18d0c0 (RTL commit d7e96e9)
+   :header: "Make target", "Cells", "Registers", "Area (um2)", "Setup estimate (ps)", "Netlist setup / hold (ps)"
+   :widths: 30, 12, 12, 12, 14, 20
 
-   * - Make target
-     - Cells
-     - Registers
-     - Area (um2)
-     - Setup estimate (ps)
-     - Netlist setup / hold (ps)
-   * - ``synth-top_gl_shell``, 4 rows as black boxes
-     - 2,494,918
-     - 506,458
-     - 530,016
-     - -131
-     - not timed
-   * - ``synth-raster_row64``
-     - 490,425
-     - 75,683
-     - 68,201
-     - -34
-     - +122.8 / +1.1 (``sta-raster_row64``)
-   * - ``synth-top_gl``, the shell and 4 rows
-     - 4,456,614
-     - 809,190
-     - 802,820
-     -
-     - not timed
+   "``synth-top_gl_shell``, 4 rows as black boxes", "2,494,918", "506,458", "530,016", -131, not timed
+   ``synth-raster_row64``, "490,425", "75,683", "68,201", -34, "+122.8 / +1.1 (``sta-raster_row64``)"
+   "``synth-top_gl``, the shell and 4 rows", "4,456,614", "809,190", "802,820", , not timed
 
 ``make synth-top_gl SYN_STA=0 SYN_THREADS=3`` took 4 min 48 s, with a peak
 of 7.4 GB. The netlist timing of the shell was left out for memory, and the
 joined netlist was not timed. The shell's estimate misses by 131 ps inside
-the setup, from the delay line ``u_d_pivot`` to ``j_c11_q``.
+the setup, from the delay line ``u_d_pivot`` to ``j_c11_q``. For the tests
+below, ``make synth-top_gl SYN_STA=0`` was run again on commit caf3b3b and
+took 124 s for the shell.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table:: Gate-level tests on the netlist of commit caf3b3b
+   :header: "Make target", "Start", "Checks", "Result"
+   :widths: 18, 18, 40, 24
 
-   * - Make target
-     - Start
-     - Checks
-     - Result
-   * - ``test-gl-reset-x``
-     - unknown values, reset held 8 clocks
-     - every bit of valid, ready and last of every channel of both ports, of
-       both response codes and of the interrupt, at each of the 200 clocks
-       after reset; one unknown bit fails the test
-     - pass on the row netlist of commit caf3b3b (and of d18d0c0), no
-       control output unknown at the end of reset and 14 known for the 200
-       clocks after it
-   * - ``test-gl-smoke``
-     - unknown values
-     - ``test-top-smoke``'s scene and checks against the model
-     - pass on the row netlist of commit caf3b3b, with 100% of 32,768 RGBA8
-       channels within 1 LSB and a job of 6,045 clocks
+   ``test-gl-reset-x``, "unknown values, reset held 8 clocks", "every bit of valid, ready and last of every channel of both ports, of both response codes and of the interrupt, at each of the 200 clocks after reset; one unknown bit fails the test", "pass, no control output unknown at the end of reset and 14 known for the 200 clocks after it"
+   ``test-gl-smoke``, unknown values, ``test-top-smoke``'s scene and checks against the model, "pass, 100% of 32,768 RGBA8 channels within 1 LSB, a job of 6,045 clocks"
 
 The gate-level build leaves the blend array's port unwatched
 (``DGS_GATE_LEVEL`` in ``dv/top/tb_gl.f``), because the flat netlist has no
-``u_raster`` for the testbench's hierarchical reads. The table above gives
-the synthesis of commit d18d0c0; ``make synth-top_gl SYN_STA=0`` was run
-again on commit caf3b3b for the runs of this table and took 124 s for the
-shell.
-
-After reset 592 bits of the data outputs (read data, addresses and write
-data) are still unknown, on the row netlist as on the lane netlist. The
-reset test counts them and does not fail on them, because the ports give
-them no meaning while valid is low. A start from random two-state values took over
-12 GB of memory before the scene was loaded and was stopped, so both runs
-start from unknown values.
+``u_raster`` for the testbench's hierarchical reads. After reset 592 bits
+of the data outputs (read data, addresses and write data) are still unknown.
+The reset test counts them and does not fail on them, because the ports give
+them no meaning while valid is low. A start from random two-state values
+took over 12 GB of memory before the scene was loaded and was stopped, so
+both runs start from unknown values.
 
 Not run
 -------
@@ -834,6 +620,7 @@ Not run
 - A layout of the blend array around its rows (``pnr-raster``) that meets
   timing. Its latest run misses setup at WC by 255.5 ps and hold at BC by
   20.7 ps.
+- The 64-lane array around its rows (``pnr-raster64``).
 - Layout of the sorter at 2,048 entries.
 - ``make pnr`` as one call on one commit. Its runs were made one by one on
   the commits of the layout table, and every unit's RTL has changed since

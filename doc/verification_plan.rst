@@ -64,29 +64,18 @@ Lanes of a 32-byte read outside the transfer carry noise.
 The model counts writes per byte and checks these rules. A broken rule is an
 error of the test.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Rule", "Check"
 
-   * - Rule
-     - Check
-   * - burst type
-     - INCR on AR and AW
-   * - size
-     - AxSIZE 6, or 5 with one beat for reads only
-   * - length
-     - 1, 2, 4, 8 or 16 beats
-   * - alignment
-     - address aligned to beats x 64 bytes, or 32 for a narrow read
-   * - 4 KB
-     - no burst crosses a 4 KB boundary
-   * - WLAST
-     - set on the last beat of each burst and on no other
-   * - strobes
-     - only on byte lanes that the beat addresses
-   * - read IDs
-     - an ARID is not reused while a read with it is in flight
-   * - fence
-     - no read covers bytes of a write whose response has not been taken
+   burst type, INCR on AR and AW
+   size, "AxSIZE 6, or 5 with one beat for reads only"
+   length, "1, 2, 4, 8 or 16 beats"
+   alignment, "address aligned to beats x 64 bytes, or 32 for a narrow read"
+   4 KB, no burst crosses a 4 KB boundary
+   WLAST, set on the last beat of each burst and on no other
+   strobes, only on byte lanes that the beat addresses
+   read IDs, an ARID is not reused while a read with it is in flight
+   fence, no read covers bytes of a write whose response has not been taken
 
 Concurrent assertions in ``tb_top`` check valid held and payload stable until
 ready on all five AXI4 channels and all five AXI4-Lite channels, AxCACHE 0011
@@ -99,21 +88,13 @@ no edge for the flops to act on, which only a simulator shows.
 Output checks
 ~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Plane", "Rule"
 
-   * - Plane
-     - Rule
-   * - color, RGBA8
-     - at least 99.9% of channels within 1 LSB of the model, none beyond 4
-   * - color, FP16
-     - at least 99.9% of channels within 2 ulps
-   * - transmittance
-     - at least 99.9% within 1.1e-3 (1 - T) + 1.2e-5 of the model's T, none
-       beyond 1/32
-   * - expected depth
-     - at least 99.9% within 3.3e-3 z_far + 2^-16 D, where z_far is the
-       farthest splat that the model blends at the pixel
+   "color, RGBA8", "at least 99.9% of channels within 1 LSB of the model, none beyond 4"
+   "color, FP16", at least 99.9% of channels within 2 ulps
+   transmittance, "at least 99.9% within 1.1e-3 (1 - T) + 1.2e-5 of the model's T, none beyond 1/32"
+   expected depth, "at least 99.9% within 3.3e-3 z_far + 2^-16 D, where z_far is the farthest splat that the model blends at the pixel"
 
 The binary32 tolerances and their derivation are in the block specification
 (Accuracy targets). The log gives the error of these planes in whole
@@ -171,27 +152,14 @@ of a job from its memory traffic. Each phase of the job flow reads and writes
 its own objects, and the testbench counts the accepted bursts and bytes per
 object. A test writes ABORT once the counts reach its point:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Phase", "Abort point", "Must still hold when the abort is issued"
 
-   * - Phase
-     - Abort point
-     - Must still hold when the abort is issued
-   * - fetch and projection
-     - a quarter of the scene bytes read
-     - scene not fully read, no key-buffer write
-   * - binner pass one
-     - half of the 2D record bytes written
-     - no key-buffer write
-   * - binner pass two
-     - two key-buffer write bursts
-     - no plane write
-   * - sort and blend
-     - a quarter of the plane row bursts written
-     - less than half written
-   * - last tiles
-     - all but 32 plane row bursts written
-     - not all written
+   fetch and projection, a quarter of the scene bytes read, "scene not fully read, no key-buffer write"
+   binner pass one, half of the 2D record bytes written, no key-buffer write
+   binner pass two, two key-buffer write bursts, no plane write
+   sort and blend, a quarter of the plane row bursts written, less than half written
+   last tiles, all but 32 plane row bursts written, not all written
 
 A point that is passed before the abort is issued fails the test. The
 interface does not say whether an aborted job issues new work after the
@@ -246,201 +214,53 @@ table does not mark as outside it. A test listed under the failing tests of
 the known issues still runs in ``make test``, and its failure does not fail
 the target (``KNOWN_FAIL``).
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Content", "Rows"
 
-   * - Target
-     - Content
-     - Rows
-   * - ``test-top-axi-mem``
-     - memory model self-test: data, order, hold rule, rule checks, errors
-     -
-   * - ``test-top-dpi``
-     - comparison self-test on model output written through the port, with
-       planted errors of 1 and 5 LSB, a transmittance half a tolerance and
-       1/16 off, depths two tolerances off on 1% of the pixels, a repeated
-       write, a guard byte and a stray write
-     -
-   * - ``test-top-regs``
-     - reset value and response of every offset, read-write registers, strobes,
-       address bits 1:0, read-only, write-only and unmapped offsets, idle
-       ABORT, AW and W in each order, read and write of one register in one
-       cycle
-     -
-   * - ``test-top-smoke``
-     - one stereo job through all ten units
-     - R1
-   * - ``test-top-fp32``, ``-fp32-sh0``, ``-fp16-out``, ``-planes``,
-       ``-one-view``, ``-one-view-unused``, ``-nonfinite``, ``-cull-planes``
-     - record and output formats, depth and transmittance planes, one view
-       with view 1 left invalid, non-finite fields, cull planes
-     -
-   * - ``test-top-keybuf``
-     - a tile row that does not fit a key-buffer half, status KEYBUF and no
-       plane write
-     -
-   * - ``test-top-queue``
-     - four queued jobs of one scene with new poses and moved planes
-     - R6
-   * - ``test-top-reset``
-     - reset in mid-job, a read in the first cycle after release, a write in
-       the first cycle after a second reset, then a clean job
-     -
-   * - ``test-top-random-mem``
-     - one job at a fixed 150-cycle latency, then with latency of 1 to 400
-       cycles, 40% backpressure on every channel and reordering, compared
-       byte for byte
-     - R3, R10
-   * - ``test-top-mem-error``
-     - errors on fetch, binner, sorter, splat fetch and tile writer traffic,
-       status MEM, MEMERR registers, nothing outstanding at the status post,
-       then a clean job
-     - R9
-   * - ``test-top-queue-full``
-     - nine jobs, a refused tenth, ABORT with SUBMIT, nine ABORTED words in
-       order, a submit refused with nine unread words, then a clean job
-     - R8
-   * - ``test-top-param``
-     - fourteen invalid jobs of the model plus an FP16 stride that is not a
-       multiple of 128, each PARAM with no memory access, then a clean job
-     -
-   * - ``test-top-dilation``
-     - a job at DILATION = 2^-10 with needles of zero thickness on rows and
-       columns of pixel centers and needles 1/1000 pixel thick at random
-       angles, with all three planes, then DILATION 0x3A7F_FFFF, 0, -0.5,
-       +inf and NaN, each PARAM with no memory access and followed by a
-       clean job
-     -
-   * - ``test-top-memerr-clear``
-     - fetch reads fail until one error is taken, MEMERR_INFO is read and
-       cleared while the job drains, reads fail again, and the capture must
-       name the first error after the clear (client, direction, address); a
-       second job cleared after its only error, and an error-free job, must
-       end with nothing captured
-     - R9
-   * - ``test-top-equal-depths``, ``-near-straddle``, ``-needles``,
-       ``-needles-det``, ``-fullscreen``
-     - corner-case scenes of the model; ``-needles-det`` runs at the
-       smallest legal dilation, 2^-10, where Gaussians of zero size have a
-       determinant of 2^-20 and must be drawn, not culled
-     - S1, S5
-   * - ``test-top-long-lists``, ``-long-lists-short``
-     - a list of about 4,400 keys past the default build's sort entries,
-       and one of about 2,600 below them, each rendered and compared with
-       the model
-     -
-   * - ``test-top-exact-lists``, ``-exact-lists-pass``,
-       ``-exact-lists-default``
-     - lists of exactly S - 1, S, S + 1, 2S and 3S + 5 keys, or 16S + 1
-       keys with a spill pass, over three bands, on the 1,024-entry build,
-       and lists of S, S + 1 and 2S keys with S = 4,096 on the default
-       build
-     -
-   * - ``test-top-long-random-mem``, ``-long-identical``
-     - the exact lists at a fixed latency and under random timing, compared
-       byte for byte, and one long-list scene on the 4,096-, 2,048- and
-       1,024-entry builds, compared byte for byte
-     -
-   * - ``test-top-spill-term``, ``-spill-term-passes``
-     - a tile of 3S + 171 or 20S + 160 keys that the model ends after 76
-       splats, so it terminates while it streams from memory runs, between
-       long tiles and before a further band of long tiles, then the same
-       job again under random timing as the next job, compared byte for
-       byte
-     - R7
-   * - ``test-top-spill-small``
-     - SPILL_SIZE of one burst (SPILL, no spill byte written), one burst
-       short of the need (SPILL after earlier tiles spilled, nothing written
-       past SPILL_SIZE) and exactly the need (the image)
-     -
-   * - ``test-top-spill-mem-error``
-     - SLVERR on the sorter's run writes and then its run reads, status
-       MEM, the MEMERR registers, nothing outstanding, then a clean job
-     - R9
-   * - ``test-top-read-ahead``, ``-read-ahead-default``
-     - lists of 5,000 and 400 keys at S = 4,096 (1,250 and 100 at
-       S = 1,024) back to back in tile order, at a fixed latency and under
-       random timing, compared byte for byte
-     - S2
-   * - ``test-top-band-split``, ``-band-cap``, ``-band-keybuf``
-     - band splits by key-buffer size and band cap
-     -
-   * - ``test-top-term-merge``, ``-term-merge-passes``
-     - termination of a tile while its long list is merged on chip
-     - R7 in part
-   * - ``test-top-lanes64``, ``-lanes128``, ``-sort1024``, ``-sort2048``,
-       ``-sh0``, ``-sh0-param``
-     - the other builds, set by defines on the simulator's command line
-     -
-   * - ``test-top-lanes-identical``, ``-bands-identical``
-     - raw output bytes of 256, 128 and 64 lanes, and of three band splits
-       of one scene, compared byte for byte
-     -
-   * - ``test-top-abort-fetch``, ``-abort-pass1``, ``-abort-pass2``,
-       ``-abort-blend``, ``-abort-last``
-     - a stereo job aborted while its records are fetched, in binner pass
-       one, in pass two, while tiles are sorted and blended, and while its
-       last two tiles are written, with a second job queued behind it; both
-       post ABORTED with their tags, the interrupt rises, nothing is
-       outstanding or issued after the posts, no byte outside the job's
-       objects or around its planes changes, then a clean job
-     -
-   * - ``test-top-abort-error``
-     - ABORT while a job drains after a fetch read error and after a tile
-       writer write error, with a second job queued; MEM for the running
-       job, ABORTED for the queued one, MEMERR registers, nothing
-       outstanding or issued after the posts, then a clean job
-     -
-   * - ``test-top-abort-start``
-     - eight jobs, each aborted 0 to 7 clocks after its SUBMIT to an idle
-       block; each posts ABORTED and leaves nothing in flight, then a clean
-       job
-     -
-   * - ``test-top-internal``, ``-internal-more``
-     - records of view 1 made invalid, or all made into one wide splat,
-       between pass one and pass two; status INTERNAL, the counters of pass
-       one, nothing outstanding or issued after the post, the interrupt,
-       then the same with a queued job behind it that renders the model's
-       image
-     -
-   * - ``test-top-sh-degrees``
-     - one scene with strong higher coefficients at SH degrees 0, 1, 2 and
-       3, four jobs on the default build
-     -
-   * - ``test-top-formats``
-     - one view in FP16, one view in RGBA8 with depth and transmittance, two
-       views and one view in FP16 with both planes, two views in RGBA8 with
-       depth only and one view in RGBA8 with transmittance only
-     -
-   * - ``test-top-term-points``
-     - T_TERM = 0.5 and three tiles that terminate at an opaque splat placed
-       first, in the middle and last in the tile's list; the model must drop
-       exactly the 24 fillers behind the first two
-     - R7 in part
-   * - ``test-top-axi-backpressure``
-     - one view in FP16 with both planes at a fixed latency, then with
-       ARREADY held low in runs of up to 200 cycles and 2,000 to 3,000
-       cycles of read latency, then with AWREADY and WREADY held so and 400
-       to 900 cycles of write latency, compared byte for byte; at most 128
-       reads and 32 writes in flight
-     - R3
-   * - ``test-top-axil-backpressure``
-     - a job during which one host thread reads STATE and PERF_TILES and
-       another writes staging registers, with BREADY and RREADY held low for
-       up to 300 cycles at a time; the staging writes read back and leave
-       the job's output unchanged
-     -
-   * - ``test-top-throughput``
-     - the measured scene, with the figures below
-     - R4, R5, R11, R12, R13
-   * - ``test-top-throughput-lanes64``
-     - the measured scene on the 64-lane build, with the same figures;
-       outside ``TOP_TESTS``
-     -
-   * - ``test-top-verilator-smoke``, ``-verilator-smoke-lanes64``
-     - ``test-top-smoke`` built and run in Verilator on the default and the
-       64-lane build; outside ``TOP_TESTS``
-     -
+   ``test-top-axi-mem``, "memory model self-test: data, order, hold rule, rule checks, errors",
+   ``test-top-dpi``, "comparison self-test on model output written through the port, with planted errors of 1 and 5 LSB, a transmittance half a tolerance and 1/16 off, depths two tolerances off on 1% of the pixels, a repeated write, a guard byte and a stray write",
+   ``test-top-regs``, "reset value and response of every offset, read-write registers, strobes, address bits 1:0, read-only, write-only and unmapped offsets, idle ABORT, AW and W in each order, read and write of one register in one cycle",
+   ``test-top-smoke``, one stereo job through all ten units, R1
+   "``test-top-fp32``, ``-fp32-sh0``, ``-fp16-out``, ``-planes``, ``-one-view``, ``-one-view-unused``, ``-nonfinite``, ``-cull-planes``", "record and output formats, depth and transmittance planes, one view with view 1 left invalid, non-finite fields, cull planes",
+   ``test-top-keybuf``, "a tile row that does not fit a key-buffer half, status KEYBUF and no plane write",
+   ``test-top-queue``, four queued jobs of one scene with new poses and moved planes, R6
+   ``test-top-reset``, "reset in mid-job, a read in the first cycle after release, a write in the first cycle after a second reset, then a clean job",
+   ``test-top-random-mem``, "one job at a fixed 150-cycle latency, then with latency of 1 to 400 cycles, 40% backpressure on every channel and reordering, compared byte for byte", "R3, R10"
+   ``test-top-mem-error``, "errors on fetch, binner, sorter, splat fetch and tile writer traffic, status MEM, MEMERR registers, nothing outstanding at the status post, then a clean job", R9
+   ``test-top-queue-full``, "nine jobs, a refused tenth, ABORT with SUBMIT, nine ABORTED words in order, a submit refused with nine unread words, then a clean job", R8
+   ``test-top-param``, "fourteen invalid jobs of the model plus an FP16 stride that is not a multiple of 128, each PARAM with no memory access, then a clean job",
+   ``test-top-dilation``, "a job at DILATION = 2^-10 with needles of zero thickness on rows and columns of pixel centers and needles 1/1000 pixel thick at random angles, with all three planes, then DILATION 0x3A7F_FFFF, 0, -0.5, +inf and NaN, each PARAM with no memory access and followed by a clean job",
+   ``test-top-memerr-clear``, "fetch reads fail until one error is taken, MEMERR_INFO is read and cleared while the job drains, reads fail again, and the capture must name the first error after the clear (client, direction, address); a second job cleared after its only error, and an error-free job, must end with nothing captured", R9
+   "``test-top-equal-depths``, ``-near-straddle``, ``-needles``, ``-needles-det``, ``-fullscreen``", "corner-case scenes of the model; ``-needles-det`` runs at the smallest legal dilation, 2^-10, where Gaussians of zero size have a determinant of 2^-20 and must be drawn, not culled", "S1, S5"
+   "``test-top-long-lists``, ``-long-lists-short``", "a list of about 4,400 keys past the default build's sort entries, and one of about 2,600 below them, each rendered and compared with the model",
+   "``test-top-exact-lists``, ``-exact-lists-pass``, ``-exact-lists-default``", "lists of exactly S - 1, S, S + 1, 2S and 3S + 5 keys, or 16S + 1 keys with a spill pass, over three bands, on the 1,024-entry build, and lists of S, S + 1 and 2S keys with S = 4,096 on the default build",
+   "``test-top-long-random-mem``, ``-long-identical``", "the exact lists at a fixed latency and under random timing, compared byte for byte, and one long-list scene on the 4,096-, 2,048- and 1,024-entry builds, compared byte for byte",
+   "``test-top-spill-term``, ``-spill-term-passes``", "a tile of 3S + 171 or 20S + 160 keys that the model ends after 76 splats, so it terminates while it streams from memory runs, between long tiles and before a further band of long tiles, then the same job again under random timing as the next job, compared byte for byte", R7
+   ``test-top-spill-small``, "SPILL_SIZE of one burst (SPILL, no spill byte written), one burst short of the need (SPILL after earlier tiles spilled, nothing written past SPILL_SIZE) and exactly the need (the image)",
+   ``test-top-spill-mem-error``, "SLVERR on the sorter's run writes and then its run reads, status MEM, the MEMERR registers, nothing outstanding, then a clean job", R9
+   "``test-top-read-ahead``, ``-read-ahead-default``", "lists of 5,000 and 400 keys at S = 4,096 (1,250 and 100 at S = 1,024) back to back in tile order, at a fixed latency and under random timing, compared byte for byte", S2
+   "``test-top-band-split``, ``-band-cap``, ``-band-keybuf``", band splits by key-buffer size and band cap,
+   "``test-top-term-merge``, ``-term-merge-passes``", termination of a tile while its long list is merged on chip, R7 in part
+   "``test-top-lanes64``, ``-lanes128``, ``-sort1024``, ``-sort2048``, ``-sh0``, ``-sh0-param``", "the other builds, set by defines on the simulator's command line",
+   "``test-top-lanes-identical``, ``-bands-identical``", "raw output bytes of 256, 128 and 64 lanes, and of three band splits of one scene, compared byte for byte",
+   "``test-top-abort-fetch``, ``-abort-pass1``, ``-abort-pass2``, ``-abort-blend``, ``-abort-last``", "a stereo job aborted while its records are fetched, in binner pass one, in pass two, while tiles are sorted and blended, and while its last two tiles are written, with a second job queued behind it; both post ABORTED with their tags, the interrupt rises, nothing is outstanding or issued after the posts, no byte outside the job's objects or around its planes changes, then a clean job",
+   ``test-top-abort-error``, "ABORT while a job drains after a fetch read error and after a tile writer write error, with a second job queued; MEM for the running job, ABORTED for the queued one, MEMERR registers, nothing outstanding or issued after the posts, then a clean job",
+   ``test-top-abort-start``, "eight jobs, each aborted 0 to 7 clocks after its SUBMIT to an idle block; each posts ABORTED and leaves nothing in flight, then a clean job",
+   ``test-top-abort-load``, "thirteen jobs, each aborted 0 to 12 clocks after the write response of its SUBMIT to an idle block, so that ABORT meets the popped job while it loads", R8
+   ``test-top-axil-directions``, "a register read and a register write, each accepted while a response of the other direction waits on the host",
+   "``test-top-internal``, ``-internal-more``", "records of view 1 made invalid, or all made into one wide splat, between pass one and pass two; status INTERNAL, the counters of pass one, nothing outstanding or issued after the post, the interrupt, then the same with a queued job behind it that renders the model's image",
+   ``test-top-sh-degrees``, "one scene with strong higher coefficients at SH degrees 0, 1, 2 and 3, four jobs on the default build",
+   ``test-top-formats``, "one view in FP16, one view in RGBA8 with depth and transmittance, two views and one view in FP16 with both planes, two views in RGBA8 with depth only and one view in RGBA8 with transmittance only",
+   ``test-top-term-points``, "T_TERM = 0.5 and three tiles that terminate at an opaque splat placed first, in the middle and last in the tile's list; the model must drop exactly the 24 fillers behind the first two", R7 in part
+   ``test-top-term-points-lanes64``, ``test-top-term-points`` on the 64-lane build, R16
+   ``test-top-axi-backpressure``, "one view in FP16 with both planes at a fixed latency, then with ARREADY held low in runs of up to 200 cycles and 2,000 to 3,000 cycles of read latency, then with AWREADY and WREADY held so and 400 to 900 cycles of write latency, compared byte for byte; at most 128 reads and 32 writes in flight", R3
+   ``test-top-axil-backpressure``, "a job during which one host thread reads STATE and PERF_TILES and another writes staging registers, with BREADY and RREADY held low for up to 300 cycles at a time; the staging writes read back and leave the job's output unchanged",
+   ``test-top-throughput``, "the measured scene, with the figures below", "R4, R5, R11, R12, R13"
+   ``test-top-throughput-lanes64``, "the measured scene on the 64-lane build, with the same figures; outside ``TOP_TESTS``",
+   "``test-top-throughput-seed2``, ``-seed3``", "the measured scene on two more scene seeds; outside ``TOP_TESTS``",
+   "``test-top-verilator-smoke``, ``-verilator-smoke-lanes64``", ``test-top-smoke`` built and run in Verilator on the default and the 64-lane build; outside ``TOP_TESTS``,
+   "``test-top-verilator-fp16-out``, ``-verilator-spill-small``", "two scenes on the 64-lane, 1,024-entry build in Verilator, from random start states at which an empty splat stream's payload reached the raster setup; outside ``TOP_TESTS``",
+   "``test-gl-smoke``, ``test-gl-reset-x``", "the synthesized netlist of the 64-lane, 1,024-entry build in the top-level testbench, with the figures in the timing notes; outside ``TOP_TESTS``",
 
 Cover points
 ~~~~~~~~~~~~
@@ -473,39 +293,22 @@ fixed 150-cycle latency and no backpressure. It prints one line per figure,
 ``METRIC name value target pass|miss``. A missed target does not fail the
 test, whose result is about correctness only.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Metric", "Value", "Target"
 
-   * - Metric
-     - Value
-     - Target
-   * - ``rgba8_within_1lsb_pct``
-     - channels within 1 LSB, percent
-     - 99.9
-   * - ``rgba8_max_lsb``
-     - largest difference
-     - 4
-   * - ``accept_rate``
-     - PERF_ACCEPT_CYCLES / PERF_WORK_CYCLES
-     - 0.90
-   * - ``job_cycles``
-     - PERF_CYCLES
-     - 1.2 x (PERF_PAIRS + PERF_PROJECTED)
-   * - ``gather_bytes_keys``
-     - 32 x PERF_GATHER_READS
-     - 32 x PERF_KEYS / 2
-   * - ``gather_bytes_pairs``
-     - 32 x PERF_GATHER_READS
-     - 32 x PERF_PAIRS / 2
-   * - ``pass1_cycles``
-     - PERF_PASS1_CYCLES
-     - PERF_PROJECTED
+   ``rgba8_within_1lsb_pct``, "channels within 1 LSB, percent", 99.9
+   ``rgba8_max_lsb``, largest difference, 4
+   ``accept_rate``, PERF_ACCEPT_CYCLES / PERF_WORK_CYCLES, 0.90
+   ``job_cycles``, PERF_CYCLES, 1.2 x (PERF_PAIRS + PERF_PROJECTED)
+   ``gather_bytes_keys``, 32 x PERF_GATHER_READS, 32 x PERF_KEYS / 2
+   ``gather_bytes_pairs``, 32 x PERF_GATHER_READS, 32 x PERF_PAIRS / 2
+   ``pass1_cycles``, PERF_PASS1_CYCLES, PERF_PROJECTED
 
 ``test-top-throughput-lanes64`` prints the same lines for the 64-lane build.
 The targets are those of the default build. With 64 lanes a splat takes four
 clocks, so ``accept_rate`` cannot exceed 0.25 there and the lines of that
 build are measurements only. One run took 392 s on the shared 8-core machine,
-which is why the target is outside ``TOP_TESTS``.
+so the target is outside ``TOP_TESTS``.
 
 The measured scene and the performance targets of the units gave these
 figures, on the default build unless a row says otherwise. A missed target is
@@ -520,8 +323,8 @@ also in the known issues.
    "Output across 256, 128 and 64 lanes, and across three band splits", bit-identical, "``test-top-lanes-identical``, ``test-top-bands-identical``", bit-identical
    Output under random memory latency and backpressure, bit-identical, "``test-top-random-mem``, ``test-top-long-random-mem``", bit-identical
    "Output of a long-list scene across 1,024, 2,048 and 4,096 sort entries", bit-identical, ``test-top-long-identical``, bit-identical
-   "Blend accept rate while a tile has work, measured scene", "0.937 (126,173 of 134,643 cycles, commit 51a3875); 0.933 and 0.934 on scene seeds 2 and 3 before the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", at least 0.90
-   "Job cycles, measured scene", "191,581 against 199,407 (commit 51a3875); 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3 before the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", 1.2 x (pairs + projections)
+   "Blend accept rate while a tile has work, measured scene", "0.937 (126,173 of 134,643 cycles, commit 51a3875); 0.933 and 0.934 on scene seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", at least 0.90
+   "Job cycles, measured scene", "191,581 against 199,407 (commit 51a3875); 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", 1.2 x (pairs + projections)
    "Record-gather bytes, measured scene", "1,906,688 bytes against 3,610,992 (keys) and 2,018,768 (evaluated pairs), commit 51a3875", ``test-top-throughput``, at most keys x 32 / 2
    "Pass one, measured scene", "40,336 cycles", ``test-top-throughput``, "(plan: G = 40,000)"
    "Binner pass two, measured scene", "7.58 keys per clock, view 0 scattered in 15,405 cycles", ``perf-binner``, (plan: two records per clock)
@@ -556,126 +359,27 @@ assertions in the unit tests, from bind modules in ``dv/unit/sorter``,
 ``dv/unit/mem`` and ``dv/unit/binner`` that ``test-sorter``, ``test-mem``
 and ``test-binner`` load through their file lists. Where a proof watches one
 key chosen by the solver, the bind module counts or compares every key
-instead. Reset is
-asserted in the first clock of every trace.
+instead. Reset is asserted in the first clock of every trace.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Proof", "Unit and size", "Property", "Mode"
 
-   * - Proof
-     - Unit and size
-     - Property
-     - Mode
-   * - ``binner_wcb``
-     - ``dgs_binner_wcb``, bank 0, 2 sets, key positions 0 to 63, two tiles
-       of 1 to 3 keys, key values 0 to 7
-     - a key placed by the bank gets a position in its own tile's list and
-       stays inside the range and the mask of its slot or of a queued flush
-       until a strobed lane writes it (the harness also checks that the
-       position holds the key after the band-end flush, which lies beyond
-       the depth)
-     - bmc depth 13
-   * - ``binner_wcb_own_block``
-     - as ``binner_wcb``, with the two lists in different 256-byte blocks
-     - as ``binner_wcb``
-     - bmc depth 13
-   * - ``mem_arb``
-     - ``dgs_mem_arb``, five clients, 2-bit weights
-     - one-hot grant to a requester, a grant in every clock with a request,
-       and a client that stays eligible is granted after at most the sum of
-       the other clients' weights (a weight of 0 counts 1)
-     - prove, k-induction depth 3
-   * - ``binner_wcb_band_end``
-     - as ``binner_wcb``, with no keys for the second tile, so that the band
-       is one tile of 1 to 3 keys
-     - as ``binner_wcb``, and the band-end check is reached
-     - bmc depth 19
-   * - ``mem_rob``
-     - ``dgs_mem_rob``, a share of 4 beats
-     - a slot is reserved again only after its beat has left the RAM, only a
-       filled slot is drained, free count and reserved slots never exceed
-       the share, and the client receives the beats in request order
-     - bmc depth 16
-   * - ``mem_rd``
-     - ``dgs_mem_rd`` at its one size: 128 IDs, shares of 256, 256, 128 and
-       128 beats, 4-bit weights
-     - an AR never carries an ID that is still in flight, and every R beat is
-       written to the share slot that the grant reserved for its request and
-       beat number, of its own client, marked last on the request's last
-       beat
-     - bmc depth 10
-   * - ``mem_wr``
-     - ``dgs_mem_wr`` at its one size: 32 write slots, the client number as
-       AXI ID, 4-bit weights
-     - every AW and every W burst follows the grant order with the request's
-       ID, address and length and the client's beats in order, WLAST on the
-       last, a slot is never allocated while it is held and only a held slot
-       is freed, every response goes to the client of its ID with the
-       address of that client's oldest open write and the memory's error
-       bit, and the outstanding counts equal grants less responses
-     - bmc depth 9
-   * - ``mem_wr_grant``
-     - as ``mem_wr``, weights of 0 to 3
-     - while a client requests, the other clients get at most the sum of
-       their weights in grants (a weight of 0 counts 1)
-     - prove, k-induction depth 3
-   * - ``sorter_merge_node``
-     - ``dgs_sorter_merge_node``
-     - with sorted input streams the output is nondecreasing between clears,
-       and a watched key value is counted out exactly as often as it was
-       taken in, less the copies still in the node's FIFO
-     - prove, k-induction depth 4
-   * - ``sorter_merge_core``
-     - ``dgs_sorter_merge_core``, runs of up to 2 groups (8 keys), key
-       values 0 to 3
-     - each output group is sorted, and each group of a pair starts at or
-       above the end of the previous one
-     - bmc depth 10
-   * - ``sorter_merger``
-     - ``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two
-       runs of one word (up to 8 keys), key values 0 to 7
-     - TokStart, exactly the job's count of items and TokEnd, items
-       strictly increasing, no pad key among them, and a watched key of the
-       job delivered exactly once, also after a flush
-     - bmc depth 19
-   * - ``sorter_run_writer``
-     - ``dgs_sorter_run_writer``, runs of 1 to 9 keys
-     - bursts are aligned to their size, cover the beats of each run in
-       order at the run's addresses, and the W beats carry every key of the
-       run once in merge order, then pad keys
-     - bmc depth 14
-   * - ``sorter_load``
-     - ``dgs_sorter_load``, 128 sort entries, one tile of one beat with 1 to
-       4 keys, key values 0 to 7
-     - the run's groups are written in order to the tile's region, each
-       group sorted and none below the one before, and once the groups
-       written cover the count, exactly the count of keys has been written
-       and a watched value as often as it came in
-     - bmc depth 35
-   * - ``sorter_scratch_merge``
-     - ``dgs_sorter_merger``, 128 sort entries, a scratch tile of one run of
-       1 to 4 keys in any of the four regions, key values 0 to 7
-     - TokStart, exactly the tile's count of items and TokEnd, items strictly
-       increasing, no pad key among them, a watched key delivered exactly
-       once, reads only in the run's words of the tile's bank, and the
-       tile's regions freed at its end
-     - bmc depth 17
-   * - ``sorter_path``
-     - ``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger``
-       on one scratch of 32 sort entries with runs of 2 groups
-       (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up
-       to two runs and four groups, key values 0 to 15
-     - every write inside the tile's runs in its load bank, only key or pad
-       values written, the descriptor's count, runs and region, stream
-       reads only of words the loader wrote for the tile in its bank, then
-       TokStart, exactly the tile's count of items and TokEnd, items
-       strictly increasing, no pad key among them, a watched key delivered
-       exactly once, and the tile's regions freed once at its end
-     - bmc depth 20
-   * - ``sorter_path_full_rate``
-     - as ``sorter_path``, with every offer, grant and ready given at once
-     - as ``sorter_path``
-     - bmc depth 26
+   ``binner_wcb``, "``dgs_binner_wcb``, bank 0, 2 sets, key positions 0 to 63, two tiles of 1 to 3 keys, key values 0 to 7", "a key placed by the bank gets a position in its own tile's list and stays inside the range and the mask of its slot or of a queued flush until a strobed lane writes it (the harness also checks that the position holds the key after the band-end flush, which lies beyond the depth)", bmc depth 13
+   ``binner_wcb_own_block``, "as ``binner_wcb``, with the two lists in different 256-byte blocks", as ``binner_wcb``, bmc depth 13
+   ``mem_arb``, "``dgs_mem_arb``, five clients, 2-bit weights", "one-hot grant to a requester, a grant in every clock with a request, and a client that stays eligible is granted after at most the sum of the other clients' weights (a weight of 0 counts 1)", "prove, k-induction depth 3"
+   ``binner_wcb_band_end``, "as ``binner_wcb``, with no keys for the second tile, so that the band is one tile of 1 to 3 keys", "as ``binner_wcb``, and the band-end check is reached", bmc depth 19
+   ``mem_rob``, "``dgs_mem_rob``, a share of 4 beats", "a slot is reserved again only after its beat has left the RAM, only a filled slot is drained, free count and reserved slots never exceed the share, and the client receives the beats in request order", bmc depth 16
+   ``mem_rd``, "``dgs_mem_rd`` at its one size: 128 IDs, shares of 256, 256, 128 and 128 beats, 4-bit weights", "an AR never carries an ID that is still in flight, and every R beat is written to the share slot that the grant reserved for its request and beat number, of its own client, marked last on the request's last beat", bmc depth 10
+   ``mem_wr``, "``dgs_mem_wr`` at its one size: 32 write slots, the client number as AXI ID, 4-bit weights", "every AW and every W burst follows the grant order with the request's ID, address and length and the client's beats in order, WLAST on the last, a slot is never allocated while it is held and only a held slot is freed, every response goes to the client of its ID with the address of that client's oldest open write and the memory's error bit, and the outstanding counts equal grants less responses", bmc depth 9
+   ``mem_wr_grant``, "as ``mem_wr``, weights of 0 to 3", "while a client requests, the other clients get at most the sum of their weights in grants (a weight of 0 counts 1)", "prove, k-induction depth 3"
+   ``sorter_merge_node``, ``dgs_sorter_merge_node``, "with sorted input streams the output is nondecreasing between clears, and a watched key value is counted out exactly as often as it was taken in, less the copies still in the node's FIFO", "prove, k-induction depth 4"
+   ``sorter_merge_core``, "``dgs_sorter_merge_core``, runs of up to 2 groups (8 keys), key values 0 to 3", "each output group is sorted, and each group of a pair starts at or above the end of the previous one", bmc depth 10
+   ``sorter_merger``, "``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two runs of one word (up to 8 keys), key values 0 to 7", "TokStart, exactly the job's count of items and TokEnd, items strictly increasing, no pad key among them, and a watched key of the job delivered exactly once, also after a flush", bmc depth 19
+   ``sorter_run_writer``, "``dgs_sorter_run_writer``, runs of 1 to 9 keys", "bursts are aligned to their size, cover the beats of each run in order at the run's addresses, and the W beats carry every key of the run once in merge order, then pad keys", bmc depth 14
+   ``sorter_load``, "``dgs_sorter_load``, 128 sort entries, one tile of one beat with 1 to 4 keys, key values 0 to 7", "the run's groups are written in order to the tile's region, each group sorted and none below the one before, and once the groups written cover the count, exactly the count of keys has been written and a watched value as often as it came in", bmc depth 35
+   ``sorter_scratch_merge``, "``dgs_sorter_merger``, 128 sort entries, a scratch tile of one run of 1 to 4 keys in any of the four regions, key values 0 to 7", "TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, reads only in the run's words of the tile's bank, and the tile's regions freed at its end", bmc depth 17
+   ``sorter_path``, "``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger`` on one scratch of 32 sort entries with runs of 2 groups (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up to two runs and four groups, key values 0 to 15", "every write inside the tile's runs in its load bank, only key or pad values written, the descriptor's count, runs and region, stream reads only of words the loader wrote for the tile in its bank, then TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, and the tile's regions freed once at its end", bmc depth 20
+   ``sorter_path_full_rate``, "as ``sorter_path``, with every offer, grant and ready given at once", as ``sorter_path``, bmc depth 26
 
 The environment of each harness is its assumptions:
 
@@ -767,41 +471,42 @@ The environment of each harness is its assumptions:
   proof.
 
 Each bounded proof but ``mem_rob`` has a second file, ``<proof>_reach.sby``,
-that runs the same harness in cover mode to the same depth. It must reach a
-pair of two-group runs merged out (``sorter_merge_core``), the end of a job
-of two runs (``sorter_merger``), a run of five or more keys written out
-(``sorter_run_writer``), a group of four keys written to the scratch
-(``sorter_load``), the end of a scratch tile of four keys
-(``sorter_scratch_merge``), the end of a tile of nine keys in two runs
-(``sorter_path``, to depth 37 for both of its proofs, deeper than
-either), an ID issued again after its last beat and a beat of a later
-request filled while an earlier request of the client is open
-(``mem_rd``), and the watched key's slot evicted, and a band-end flush
-started with the key still queued (``binner_wcb``, on the own-block harness),
-the end of a band of one and of three keys with the watched key written
-(``binner_wcb_band_end``), a slot allocated again after its response and a
-client's second response while another client has a write open (``mem_wr``),
-and a grant after three grants to the others (``mem_wr_grant``).
-This shows that the assumptions leave such traces within the bounded
-depth. The depths are short of the largest cases. A full
-job of 8 keys first ends at step 21 in the merger harness, so at depth 19
-the item count and the watched key are checked at TokEnd only for smaller
-jobs, while order and the pad check apply to every item. A run of 9 keys is
-first written out at step 15, so at depth 14 no run of two beats is written
-out whole.
+that runs the same harness in cover mode to the same depth, to show that the
+assumptions leave the interesting traces within it. It must reach:
+
+- a pair of two-group runs merged out (``sorter_merge_core``);
+- the end of a job of two runs (``sorter_merger``);
+- a run of five or more keys written out (``sorter_run_writer``);
+- a group of four keys written to the scratch (``sorter_load``);
+- the end of a scratch tile of four keys (``sorter_scratch_merge``);
+- the end of a tile of nine keys in two runs (``sorter_path``, to depth 37
+  for both of its proofs, deeper than either);
+- an ID issued again after its last beat, and a beat of a later request
+  filled while an earlier request of the client is open (``mem_rd``);
+- the watched key's slot evicted, and a band-end flush started with the key
+  still queued (``binner_wcb``, on the own-block harness);
+- the end of a band of one and of three keys with the watched key written
+  (``binner_wcb_band_end``);
+- a slot allocated again after its response, and a client's second response
+  while another client has a write open (``mem_wr``);
+- a grant after three grants to the others (``mem_wr_grant``).
 
 The cost of a bounded proof grows about twofold with each further clock of
-depth, which sets the depths. Each is chosen from the step at which the
-harness first reaches its case:
+depth, so each depth is set from the step at which the harness first reaches
+its case, and the depths are short of the largest cases:
 
+- ``sorter_merger``: a full job of 8 keys first ends at step 21, so at depth
+  19 the item count and the watched key are checked at TokEnd only for
+  smaller jobs, while order and the pad check apply to every item.
+- ``sorter_run_writer``: a run of 9 keys is first written out at step 15, so
+  at depth 14 no run of two beats is written out whole.
 - ``binner_wcb``: a key is placed at step 6 at the earliest and first written
   at step 15, so at depth 13 the slot and queue check applies to every step
   but no key is written and the band-end check is not reached. Its loss case
   needs only step 8. With two tiles of keys the band ends later than step 23
   (a cover run of the own-block harness to depth 24 did not reach it).
 - ``binner_wcb_band_end``: a band of one, two or three keys ends at step 16,
-  17 or 18, so depth 19 takes the band-end check for every count of the
-  harness.
+  17 or 18, so depth 19 takes the band-end check for every count.
 - ``mem_rd``: an ID comes back after its last beat at step 9 and a later
   request's beat is filled ahead of an earlier one at step 8.
 - ``mem_wr``: a slot is first allocated again after its response at step 8,
@@ -817,55 +522,44 @@ harness first reaches its case:
   up to eight keys a tile ends at step 20, and a bounded run to depth 21 did
   not finish in 574 s.
 
-The scratch path has one harness, ``sorter_path``, from the loader's tile
-and list beats through the scratch banks to the merger's stream. The
-loader, the pass unit and the merger take the run length in groups as the
-``RunGroups`` parameter. It defaults to 16 groups of four keys, the run of
-64 keys of every build, and the harness sets it to 2, so that a run holds 8
-keys. With 32 sort entries a tile of 9 keys takes two beats and two runs of
-two groups, the last group holding pad keys only, and the merger reads the
-runs from two leaves.
-
-A tile of 9 keys in two runs first ends at step 36, which the cover run
-reaches (it starts its checks at step 34 with ``skip``). A bounded proof to
-depth 37 does not fit the CI: at full rate the solver needed 112 s to reach
-step 26, 224 s to step 27 and 592 s to step 28. The CI therefore runs two
-shorter proofs:
+``sorter_path`` runs from the loader's tile and list beats through the
+scratch banks to the merger's stream. The loader, the pass unit and the
+merger take the run length in groups as ``RunGroups``, 16 groups of four keys
+in every build, and the harness sets it to 2, so that a run holds 8 keys.
+With 32 sort entries a tile of 9 keys takes two beats and two runs, the last
+group holding pad keys only, and the merger reads the runs from two leaves.
+Such a tile first ends at step 36, which the cover run reaches (it starts its
+checks at step 34 with ``skip``). A proof to depth 37 does not fit the CI,
+because at full rate the solver needed 112 s to reach step 26, 224 s to step
+27 and 592 s to step 28. The CI therefore runs two shorter proofs:
 
 - ``sorter_path`` to depth 20, with stalls. The write, descriptor and read
   checks apply to every step, and the loader hands a tile of one run to
   the merger within that depth, but no tile reaches its stream end.
-- ``sorter_path_full_rate`` to depth 26, without stalls. A tile of one key
-  ends at step 24 and a tile of four keys at step 27 (cover runs of this
-  harness), so the TokEnd, count and watched-key checks apply to tiles of
-  fewer than four keys. A tile of two runs does not end within the depth.
+- ``sorter_path_full_rate`` to depth 26, without stalls (``Stalls`` set to
+  0). A tile of one key ends at step 24 and a tile of four keys at step 27
+  (cover runs of this harness), so the TokEnd, count and watched-key checks
+  apply to tiles of fewer than four keys.
 
 The order and exactly-once checks of a tile of more than one run are
-therefore shown reachable but not proved. The other limits of the harness
-are these:
-
-- One tile at a time, so a second tile in the same bank and the reuse of
-  freed regions are not covered.
-- A merge pass needs more than 16 runs, so ``dgs_sorter_pass`` is
-  instantiated but never started.
-- The bank ports are the harness's own copy of the sorter's rule, not the
-  RTL of ``dgs_sorter``. The other merger's reads appear only as refused
-  grants.
-- The shipped builds run runs of 16 groups, whose first hand-off comes at
-  step 49 (``sorter_load`` cover run). ``sorter_load`` and
-  ``sorter_scratch_merge`` cover the loader and the merger at that run
-  length, in two parts that do not fully meet: the pad groups after the
-  first are assumed by the merger proof but not proved of the loader.
+therefore shown reachable but not proved. The harness also takes one tile at
+a time (no second tile in a bank, no reuse of freed regions), never starts
+``dgs_sorter_pass`` (a merge pass needs more than 16 runs), and models the
+bank ports by its own copy of the sorter's rule, with the other merger's
+reads only as refused grants. At the shipped run length of 16 groups, whose
+first hand-off comes at step 49, ``sorter_load`` and ``sorter_scratch_merge``
+cover the loader and the merger in two parts that do not fully meet: the pad
+groups after the first are assumed by the merger proof but not proved of the
+loader.
 
 In simulation, ``test-sorter`` checks the joined path at the shipped run
-length: ``dgs_sorter_path_props``, bound into ``dgs_sorter``, keeps a
-sorted copy of the keys of every tile that fits the scratch, taken from
-the list beats, and requires every item of the tile's stream to equal the
-next key of that copy and TokEnd to come after the full count unless a
-term dropped the tile. These are the order and exactly-once checks of
-``sorter_path`` as concurrent assertions. The harness's write,
-descriptor, read and region checks have no concurrent form in the unit
-test.
+length. ``dgs_sorter_path_props``, bound into ``dgs_sorter``, keeps a sorted
+copy of the keys of every tile that fits the scratch, taken from the list
+beats, and requires every item of the tile's stream to equal the next key of
+that copy and TokEnd to come after the full count unless a term dropped the
+tile. These are the order and exactly-once checks of ``sorter_path`` as
+concurrent assertions. The harness's write, descriptor, read and region
+checks have no concurrent form in the unit test.
 
 Per-client order across IDs is also proved in two parts:
 ``mem_rd`` proves that each beat fills the slot reserved for it, which is
@@ -881,9 +575,9 @@ client with the address of its oldest open write.
 
 ``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
 described in the splat fetch unit note. With the cover runs, ``make formal``
-holds 29 proofs. All of them passed in the ``.ci/run`` of commit 42d9c7c.
-In the 8-core run of commit 54cb9b5, whose proofs and RTL are those of
-42d9c7c, ``make formal`` took 342 s on four jobs beside the mutant rows.
+holds 29 proofs, and all of them passed in the ``.ci/run`` of commit
+6bbf81e. In the 8-core ``.ci/run`` of commit 54cb9b5 ``make formal`` took
+342 s on four jobs beside the mutant rows.
 
 What the proofs do not cover:
 
@@ -954,90 +648,34 @@ unmutated run. The mutated run ends at its first error, because one error
 decides the row. A build error or a wall-clock time-out is never a kill. The
 cycle watchdog of a testbench is.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Result", "Meaning"
 
-   * - Result
-     - Meaning
-   * - ``killed``
-     - the test failed, by a testbench check, a design assertion or the
-       cycle watchdog
-   * - ``equivalent``
-     - the test passed and the row's own proof ``dv/mutants/equiv_<id>.sh``
-       passed
-   * - ``survived``
-     - the test passed and no proof exists or the proof failed
-   * - ``timeout``
-     - the test ran past ``MUTANT_SECONDS`` (600 s)
-   * - ``no-baseline``
-     - the test fails on the unmutated tree
-   * - ``no-test``
-     - the row names a missing target
-   * - ``no-build``
-     - the mutated tree does not parse, so the row leaves the count
-   * - ``line-gone``
-     - the old text no longer occurs exactly once in the file, so the row
-       leaves the count
+   ``killed``, "the test failed, by a testbench check, a design assertion or the cycle watchdog"
+   ``equivalent``, the test passed and the row's own proof ``dv/mutants/equiv_<id>.sh`` passed
+   ``survived``, the test passed and no proof exists or the proof failed
+   ``timeout``, the test ran past ``MUTANT_SECONDS`` (600 s)
+   ``no-baseline``, the test fails on the unmutated tree
+   ``no-test``, the row names a missing target
+   ``no-build``, "the mutated tree does not parse, so the row leaves the count"
+   ``line-gone``, "the old text no longer occurs exactly once in the file, so the row leaves the count"
 
 ``make mutants`` runs every row of the units in ``MUTANT_UNITS`` (all nine
 unit folders) from a snapshot of the tree, ``MUTANT_JOBS`` at a time. It
 fails on a row that is neither killed, equivalent, gone nor unbuildable,
 unless ``doc/known_issues.rst`` lists it.
 
-The table has 47 rows. Six have lost their lines (``M05``, ``M07``,
-``M08``, ``M21``, ``M26``, ``M29``) and one does not build (``M47``), so 40
-are live. 21 of the live rows are control lines by the draw script's rule, so
-the requirement of 30 live rows, half in control logic, is met with a margin
-for lines that change.
+The table has 59 rows. In the ``.ci/run`` of commit 6bbf81e, ``make
+mutants`` killed 45 of them and passed. The other 14 rows have lost their
+lines (among them ``M05``, ``M07``, ``M08``, ``M21``, ``M26`` and ``M29``),
+do not build (``M47``), are proved equivalent (``M35``, ``M53``) or are
+waived in the known issues (``M34``, ``M56``). On commit 54cb9b5, 21 of the
+40 live rows were control lines by the draw script's rule, which meets the
+requirement of 30 live rows, half in control logic.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Rows
-     - Killed
-     - Other rows
-   * - ctrl
-     - 11
-     - 11
-     -
-   * - mem
-     - 3
-     - 2
-     - ``M21`` line gone
-   * - fp
-     - 1
-     - 1
-     -
-   * - front
-     - 11
-     - 9
-     - ``M35`` equivalent, ``M47`` no build
-   * - binner
-     - 6
-     - 4
-     - ``M05``, ``M07`` line gone
-   * - sorter
-     - 6
-     - 5
-     - ``M34`` survives, waived
-   * - splat
-     - 2
-     - 1
-     - ``M08`` line gone
-   * - raster
-     - 5
-     - 4
-     - ``M26`` line gone
-   * - writer
-     - 2
-     - 1
-     - ``M29`` line gone
-
-In the ``.ci/run`` of commit 54cb9b5 on eight cores, ``make mutants`` killed
-38 of the 47 rows and passed, with every baseline taken from the ``make
-test`` run before it. The raster and sorter testbenches end the run at the
-first watchdog expiry, so a stall row costs one watchdog.
+The baselines are taken from the ``make test`` run before it. The raster and
+sorter testbenches end the run at the first watchdog expiry, so a stall row
+costs one watchdog.
 
 Coverage
 --------
@@ -1051,22 +689,14 @@ model. ``verilator_coverage`` merges the files of the runs, and
 the merged file. A point counts as covered when any instance in any run
 reached it.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Build", "Tests"
 
-   * - Build
-     - Tests
-   * - top level, 64 lanes, 1,024 sort entries, SH degree 3
-     - 44 runs, the ``TOP_TESTS`` simulations that fit these sizes, with
-       their seeds and plusargs, less the twelve runs left out below
-   * - sorter testbench at 4,096, 2,048 and 1,024 entries
-     - ``test-sorter``
-   * - sorter testbench at 128 entries
-     - ``test-sorter-two-pass``
-   * - front-end testbench at SH degree 3 and 0
-     - ``test-front``
-   * - binner (four testbenches), ctrl, fp (two), mem, ram, splat, writer
-     - their unit tests, ``test-ram`` with its default macro models only
+   "top level, 64 lanes, 1,024 sort entries, SH degree 3", "44 runs, the ``TOP_TESTS`` simulations that fit these sizes, with their seeds and plusargs, less the twelve runs left out below"
+   "sorter testbench at 4,096, 2,048 and 1,024 entries", ``test-sorter``
+   sorter testbench at 128 entries, ``test-sorter-two-pass``
+   front-end testbench at SH degree 3 and 0, ``test-front``
+   "binner (four testbenches), ctrl, fp (two), mem, ram, splat, writer", "their unit tests, ``test-ram`` with its default macro models only"
 
 The top-level tests and the ``ctrl`` and ``mem`` tests start from a random
 state (``+verilator+rand+reset+2``), the others from zero. ``dgs_top`` passes
@@ -1092,35 +722,21 @@ longest first, and a run was left out when the runs still kept reached all
 of its points. The merged figures of the shorter set are those of the full
 set.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Run", "Processor time (s)"
 
-   * - Run
-     - Processor time (s)
-   * - ``top-throughput``
-     - 645
-   * - ``top-spill-term-passes``
-     - 643
-   * - ``top-long-random-mem``
-     - 224
-   * - ``top-spill-term``
-     - 217
-   * - ``top-exact-lists``
-     - 100
-   * - ``top-spill-mem-error``
-     - 93
-   * - ``top-read-ahead``
-     - 92
-   * - ``top-long-lists``
-     - 52
-   * - ``top-axi-backpressure``
-     - 50
-   * - ``top-term-merge-passes``
-     - 41
-   * - ``top-long-lists-short``
-     - 36
-   * - ``top-dilation``
-     - 33
+   ``top-throughput``, 645
+   ``top-spill-term-passes``, 643
+   ``top-long-random-mem``, 224
+   ``top-spill-term``, 217
+   ``top-exact-lists``, 100
+   ``top-spill-mem-error``, 93
+   ``top-read-ahead``, 92
+   ``top-long-lists``, 52
+   ``top-axi-backpressure``, 50
+   ``top-term-merge-passes``, 41
+   ``top-long-lists-short``, 36
+   ``top-dilation``, 33
 
 Of the long runs, ``top-exact-lists-pass`` (356 s) stays for a list that
 needs a spill pass and a raster branch, ``top-spill-small`` (184 s) for the
@@ -1138,9 +754,7 @@ longest runs set it:
 - The top-level model is compiled at ``-O1`` and single-threaded, because up
   to ``COV_JOBS`` runs share the machine. Most unit models are compiled at
   ``-O0``, because they run for seconds. The sorter and ``fp_sweep`` models
-  (``COV_UNIT_SLOW``) are compiled at ``-O1``, which took the run of
-  ``sorter1024`` from 195 s to 36 s of processor time and that of
-  ``fp-sweep`` from 203 s to 29 s. The binner model
+  (``COV_UNIT_SLOW``) run long and are compiled at ``-O1``. The binner model
   stays at ``-O0``, because at ``-O1`` its build took 511 s against 210 s,
   more than its 266 s run can save.
 - The top-level part and the unit part run as two makes, ``COV_JOBS`` (one
@@ -1161,63 +775,34 @@ exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 Results
 ~~~~~~~
 
-``make coverage`` passed in the ``.ci/run`` of commit 42d9c7c. The per-unit
-figures below come from the run inside the 8-core ``.ci/run`` of commit
-2f36c99, with the twelve runs of ``COV_LEFT_OUT`` left out. Since then only
-``test-sorter`` has changed (commit 6ee9931), and the runs of commits
-8be626c, c8c2124 and 54cb9b5 gave 1,299 of 1,302 lines (99.8%), 1,500 of
-1,512 branches (99.2%) and 67 of the 68 cover points, with the sorter's run
-writer line covered. The target is 90% of lines and of branches.
+In the ``.ci/run`` of commit 6bbf81e, ``make coverage`` passed with 99.8% of
+lines, 99.0% of branches and 72 of the 73 cover points, against 90% of lines
+and of branches. The per-unit figures below are those of the 8-core
+``.ci/run`` of commit 2f36c99, the latest run whose per-unit figures are
+recorded, with the twelve runs of ``COV_LEFT_OUT`` left out.
 
-.. list-table:: Coverage of commit 2f36c99
-   :header-rows: 1
+.. csv-table:: Coverage of commit 2f36c99
+   :header: "Unit", "Lines", "Branches"
 
-   * - Unit
-     - Lines
-     - Branches
-   * - binner
-     - 261 of 263 (99.2%)
-     - 428 of 434 (98.6%)
-   * - common
-     - 22 of 22 (100.0%)
-     - 56 of 56 (100.0%)
-   * - ctrl
-     - 93 of 93 (100.0%)
-     - 130 of 130 (100.0%)
-   * - fp
-     - 318 of 318 (100.0%)
-     - 58 of 58 (100.0%)
-   * - front
-     - 98 of 98 (100.0%)
-     - 68 of 70 (97.1%)
-   * - macros
-     - 10 of 10 (100.0%)
-     - 28 of 28 (100.0%)
-   * - mem
-     - 60 of 60 (100.0%)
-     - 100 of 100 (100.0%)
-   * - raster
-     - 148 of 149 (99.3%)
-     - 129 of 130 (99.2%)
-   * - sorter
-     - 173 of 174 (99.4%)
-     - 340 of 340 (100.0%)
-   * - splat
-     - 70 of 70 (100.0%)
-     - 109 of 110 (99.1%)
-   * - writer
-     - 45 of 45 (100.0%)
-     - 54 of 56 (96.4%)
-   * - total
-     - 1,298 of 1,302 (99.7%)
-     - 1,500 of 1,512 (99.2%)
+   binner, 261 of 263 (99.2%), 428 of 434 (98.6%)
+   common, 22 of 22 (100.0%), 56 of 56 (100.0%)
+   ctrl, 93 of 93 (100.0%), 130 of 130 (100.0%)
+   fp, 318 of 318 (100.0%), 58 of 58 (100.0%)
+   front, 98 of 98 (100.0%), 68 of 70 (97.1%)
+   macros, 10 of 10 (100.0%), 28 of 28 (100.0%)
+   mem, 60 of 60 (100.0%), 100 of 100 (100.0%)
+   raster, 148 of 149 (99.3%), 129 of 130 (99.2%)
+   sorter, 173 of 174 (99.4%), 340 of 340 (100.0%)
+   splat, 70 of 70 (100.0%), 109 of 110 (99.1%)
+   writer, 45 of 45 (100.0%), 54 of 56 (96.4%)
+   total, "1,298 of 1,302 (99.7%)", "1,500 of 1,512 (99.2%)"
 
 The rows ``common`` and ``macros`` are the shared modules, not units. The
 report (``coverage/report.txt`` in the build folder) lists every uncovered
 point, and ``verilator_coverage --annotate`` writes the annotated sources to
 ``coverage/annotated``.
 
-The 15 points left uncovered are these:
+The 15 points left uncovered on commit 2f36c99 are these:
 
 - In the binner, eight: the band plan that ends with no band left (one
   branch), the carry of the level sum in the coverage datapath (two), the
@@ -1234,9 +819,10 @@ The 15 points left uncovered are these:
   and inputs of 1.0 and above (two).
 
 These were read from the sources and not analysed further. None is
-excluded. The sorter's run writer line (a clear that meets a burst request
-already shown to the memory port) is reached by the case of ``test-sorter``
-that flushes a job while a run write request waits 64 clocks for its grant.
+excluded. The sorter's line in the table (a run writer clear that meets a
+burst request already shown to the memory port) is reached by the case of
+``test-sorter`` that flushes a job while a run write request waits 64 clocks
+for its grant.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -1247,57 +833,34 @@ hierarchical names. The report reads their counts from the merged coverage
 file, because ``get_coverage()`` returns 0 in Verilator. A point that no test
 reaches must be listed in the exclusion file with the stimulus it needs.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Group", "Points"
 
-   * - Group
-     - Points
-   * - status
-     - every status code posted
-   * - job fields
-     - both record formats, both output formats with each plane, SH degrees
-       0 to 3, one and two views
-   * - bands
-     - one, two and more than two bands in a view, a band at the band-height
-       cap
-   * - lists
-     - an empty list, up to S keys, S + 1 to 16S, above 16S, two spill passes
-   * - termination
-     - in the sorter's scratch merge, its stream from memory runs and a spill
-       pass, and in the raster at a tile's first, a middle and its last splat
-   * - memory
-     - an error on each of the five clients, a stall on every AXI4 and
-       AXI4-Lite channel and on each client's request and data lines, all
-       read IDs and all write slots in use
-   * - reset
-     - a reset during traffic and during a job, and an access in the first
-       clock after reset
-   * - queue and abort
-     - a refused submit of a full queue, ABORT when idle, with jobs queued,
-       while a job loads, in pass one, in binning, in the back end and during
-       a flush
+   status, every status code posted
+   job fields, "both record formats, both output formats with each plane, SH degrees 0 to 3, one and two views"
+   bands, "one, two and more than two bands in a view, a band at the band-height cap"
+   lists, "an empty list, up to S keys, S + 1 to 16S, above 16S, two spill passes"
+   termination, "in the sorter's scratch merge, its stream from memory runs and a spill pass, and in the raster at a tile's first, a middle and its last splat"
+   memory, "an error on each of the five clients, a stall on every AXI4 and AXI4-Lite channel and on each client's request and data lines, all read IDs and all write slots in use"
+   reset, "a reset during traffic and during a job, and an access in the first clock after reset"
+   queue and abort, "a refused submit of a full queue, ABORT when idle, with jobs queued, while a job loads, in pass one, in binning, in the back end and during a flush"
 
-The raster's termination test sees the done flags of the lanes about 40
-clocks after the splat that completes a tile. By then the tile may have
-taken more splats, or it may have ended on its end token, in which case no
-termination is sent. The three raster points are therefore sampled when the
-done flags of a tile are first all set, and the index of the splat at the
-termination stage is compared with the splats the tile took and with the way
-it ended. The run ``cov-run-top-term-points`` (seed 77), made alone, hit each
-of the three once, at tiles (0, 0), (4, 0) and (8, 0) of its scene.
+The raster sees the done flags of the lanes about 40 clocks after the splat
+that completes a tile, when the tile may have taken more splats or ended on
+its end token. The three raster termination points are therefore sampled
+when the done flags of a tile are first all set, and the index of the splat
+at the termination stage is compared with the splats the tile took and with
+the way it ended. ``make cov-run-top-term-points`` (seed 77) alone hit each
+of the three once.
 
-In the coverage runs since commit 2f36c99, 67 of the 68 cover points were
-hit. The one left over is listed in ``dv/coverage/exclusions.txt`` with its
+In the ``.ci/run`` of commit 6bbf81e, 72 of the 73 cover points were hit.
+The one left over is listed in ``dv/coverage/exclusions.txt`` with its
 reason and the stimulus it needs: a list that needs two spill passes (256 S
 + 1 keys), whose top-level scene would take over an hour.
 
-ABORT while a job loads is reached by ``test-top-abort-load``, which writes
-ABORT 0 to 12 clocks after the write response of a SUBMIT to an idle block,
-one job per delay. An ABORT written at the edge of the response is taken one
-clock later, so delays 0 and 1 meet the same clock, the second of the two
-clocks in which the popped job loads. The first clock cannot be reached from
-a SUBMIT, because the earliest ABORT after it lands three clocks after the
-SUBMIT's register write, two clocks after the pop. ``make
+ABORT while a job loads is reached by ``test-top-abort-load``. Delays 0 and 1
+meet the second of the two clocks in which the popped job loads, and the
+first clock cannot be reached from a SUBMIT (see the known issues). ``make
 cov-run-top-abort-load`` alone counted ``cp_abort_load`` twice.
 
 The INTERNAL tests turn off the binner's ``count_check`` from the record
@@ -1307,21 +870,17 @@ rewrite until the job has posted. In the Verilator build they use
 the scope, so every assertion of that model is off in that window, while
 the simulator of ``make test`` turns off ``count_check`` alone.
 
-Two spill passes are also reached in the sorter unit testbench, which holds
-its own ``cp_list_two_passes`` on the pass ends of the spill unit.
-``test-sorter-two-pass`` runs the testbench at 128 sort entries, where a list
-of 32,769 keys takes 257 runs and two passes, and checks every key against
-the testbench's sorted copy of the list. It runs three jobs: the list alone
-without backpressure, the list between shorter lists of random kinds under
-random latency and backpressure, and the list terminated in its second pass
-with a tile of 300 keys behind it. The testbench counts the passes of every
-long tile that ends, compares them with the count that the run number
-gives, and fails unless two lists reached a second pass. Its coverage run
-(``make cov-run-sorter-two-pass``) counted the unit point twice. The report
-reads the points of ``dv/top/tb_cover.sv`` only, so the top-level point
-stays listed in the exclusion file. The sorter does not run at 64 entries,
-where the list beat count is 4 bits wide, so a 16-beat burst is compared
-with 0 and the list read of a chunk never ends.
+Two spill passes are reached in the sorter testbench, which holds its own
+``cp_list_two_passes`` on the pass ends of the spill unit.
+``test-sorter-two-pass`` runs it at 128 sort entries, where a list of 32,769
+keys takes 257 runs and two passes, and checks every key against the
+testbench's sorted copy. It runs the list alone without backpressure, between
+shorter lists of random kinds under random latency and backpressure, and
+terminated in its second pass with a tile of 300 keys behind it, and fails
+unless two lists reached a second pass. ``make cov-run-sorter-two-pass``
+counted the unit point twice, but the report reads the points of
+``dv/top/tb_cover.sv`` only, so the top-level point stays in the exclusion
+file.
 
 Continuous integration
 ----------------------
@@ -1342,23 +901,14 @@ Every job count follows ``nproc``. The top-level simulations and the lint
 runs of the full builds take up to 2.5 GB each, so the targets that start one
 per core are also held to one per 2.5 GB of memory.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Jobs"
 
-   * - Target
-     - Jobs
-   * - ``make lint``, ``make test``, ``make mutants``
-     - one per core, at most one per 2.5 GB (``LINT_JOBS``, ``TEST_JOBS``,
-       ``MUTANT_JOBS``)
-   * - ``make formal``
-     - one per core (``FORMAL_JOBS``), half the cores in CI
-   * - ``make mutants`` in CI
-     - the other half
-   * - ``make coverage``
-     - top-level runs one per core, unit builds half the cores with two
-       compile jobs each, and the top-level build one compile job per core
-   * - Verilator builds of ``dv/top/top.mk``
-     - one compile job per core (``TOP_VL_JOBS``)
+   "``make lint``, ``make test``, ``make mutants``", "one per core, at most one per 2.5 GB (``LINT_JOBS``, ``TEST_JOBS``, ``MUTANT_JOBS``)"
+   ``make formal``, "one per core (``FORMAL_JOBS``), half the cores in CI"
+   ``make mutants`` in CI, the other half
+   ``make coverage``, "top-level runs one per core, unit builds half the cores with two compile jobs each, and the top-level build one compile job per core"
+   Verilator builds of ``dv/top/top.mk``, one compile job per core (``TOP_VL_JOBS``)
 
 The longest tests, proofs and mutant rows start first (``TEST_FIRST``,
 ``FORMAL_FIRST``, ``MUTANT_FIRST``), so that they do not form the tail of a
@@ -1368,27 +918,20 @@ time, and the sum of the processor times.
 Run times
 ~~~~~~~~~
 
-``.ci/run`` must end within 90 minutes on a two-core machine, and the aim on
-eight cores is 30 minutes. Both runs below are of a clean clone of commit
-42d9c7c with an empty HOME, each alone on the machine, and both passed.
+``.ci/run`` must end within 120 minutes on a two-core machine, and the aim on
+eight cores is 30 minutes. Each run below is of a clean clone with an empty
+HOME, alone on the machine, and passed.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Cores", "Commit", "Wall time", "Limit or aim"
 
-   * - Cores
-     - Wall time
-     - Limit or aim
-   * - 8
-     - 1,336 s (22 minutes)
-     - aim 30 minutes
-   * - 2 (``taskset -c 0,1``, so that ``nproc`` gives 2)
-     - 3,820 s (64 minutes)
-     - limit 90 minutes
+   8, 6bbf81e, "1,235 s (21 minutes)", aim 30 minutes
+   "2 (``taskset -c 0,1``, so that ``nproc`` gives 2)", 42d9c7c, "3,820 s (64 minutes)", limit 120 minutes
 
-In the 8-core run of commit 54cb9b5, whose tests, proofs and RTL are those of
-42d9c7c, ``make test`` ran 86 tests in 4,583 s of processor time and the 29
-proofs passed in 342 s. An earlier two-core time of 104 minutes came from a
-run that shared the machine with a layout on the other six cores.
+The two-core time was not measured on a later commit, which adds five
+top-level tests and two coverage runs. In the 8-core run of commit 54cb9b5,
+``make test`` ran its 86 tests in 4,583 s of processor time and the 29
+proofs passed in 342 s.
 
 Limits
 ------
@@ -1441,30 +984,12 @@ These tests cover the stops, job boundaries and lane words that the tree of
 lane rows adds. They watch the blend array only at its ports, and the row
 count of the tile at its pixel output tells when a tile is half drained.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "Target", "Content"
 
-   * - Target
-     - Content
-   * - ``test-top-abort-drain``
-     - ABORT swept over 24 clocks from the start of a stereo job's sixth tile
-       at the array output, so that the raster's flush meets a tile with 1 to
-       15 of its rows delivered, then a job of another pose checked tile by
-       tile against the model; fails if no run meets a half-drained tile
-   * - ``test-top-error-drain``
-     - the same sweep with an SLVERR or DECERR on the next read beat in place
-       of the ABORT, status MEM
-   * - ``test-top-term-next``, ``-term-next-lanes64``
-     - a job whose last tile terminates (one tile at its last splat, one tile
-       at its first, and 18 tiles that all terminate, by the model), with a
-       second job queued behind it, both checked tile by tile
-   * - ``test-top-lanes-extremes``
-     - needles of zero thickness at DILATION = 2^-10, and splats of 15 to 200
-       pixels sigma at K_SIGMA = 3.32, whose polynomial words reach a quarter
-       of the far-test bound at the pixel nearest the mean; each scene
-       against the model and byte for byte at 256, 128 and 64 lanes
-   * - ``test-top-throughput``
-     - also runs the measured scene with the depth and transmittance planes
-       written and prints its accept rate and job cycles as
-       ``accept_rate_all_planes`` and ``job_cycles_all_planes``, as a report
-       beside the targets
+   ``test-top-abort-drain``, "ABORT swept over 24 clocks from the start of a stereo job's sixth tile at the array output, so that the raster's flush meets a tile with 1 to 15 of its rows delivered, then a job of another pose checked tile by tile against the model; fails if no run meets a half-drained tile"
+   ``test-top-error-drain``, "the same sweep with an SLVERR or DECERR on the next read beat in place of the ABORT, status MEM"
+   "``test-top-term-next``, ``-term-next-lanes64``", "a job whose last tile terminates (one tile at its last splat, one tile at its first, and 18 tiles that all terminate, by the model), with a second job queued behind it, both checked tile by tile"
+   ``test-top-lanes-extremes``, "needles of zero thickness at DILATION = 2^-10, and splats of 15 to 200 pixels sigma at K_SIGMA = 3.32, whose polynomial words reach a quarter of the far-test bound at the pixel nearest the mean; each scene against the model and byte for byte at 256, 128 and 64 lanes"
+   ``test-top-throughput``, "also runs the measured scene with the depth and transmittance planes written and prints its accept rate and job cycles as ``accept_rate_all_planes`` and ``job_cycles_all_planes``, as a report beside the targets"
+

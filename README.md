@@ -118,10 +118,10 @@ shell. Slacks are in picoseconds at the slow (WC) and fast (BC) corners.
 Every finished run routes every net with no DRC violation and is proved
 equal to its RTL. The commit is that of the RTL laid out, or of the tree for
 `pnr-raster_lane64` and `pnr-binner`. Every unit's RTL has changed since its
-run, because each unit now registers the job at its port. The lane row and
-the array were laid out on commit 51a3875, and since then only the output
-buffer's row address has changed in the array, to an equivalent bit rotation
-(caf3b3b). `doc/timing.rst` gives the areas, times and settings.
+run, because each unit registers the job at its port. In the array laid out
+on commit 51a3875 only the output buffer's row address has changed since, to
+an equivalent bit rotation (caf3b3b). `doc/timing.rst` gives the areas, times
+and settings.
 
 | Run | Commit | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|
