@@ -215,8 +215,10 @@ module dgs_sh
     );
 
     // The coefficients wait in a RAM whose read trails the free-running write pointer by
-    // the basis latency.
+    // the basis latency. The read is issued a clock early and its data registered, to
+    // keep the wrapper's read select and forward mux out of the multipliers' first stage.
     logic [CoefAddrW-1:0] coef_ptr_q;
+    fp32_t [NumCoef-1:0] coef_rdata, coef_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -236,9 +238,15 @@ module dgs_sh
         .waddr_i(coef_ptr_q),
         .wdata_i(sh_i.sh[NumCoef-1:0]),
         .re_i   (1'b1),
-        .raddr_i(coef_ptr_q - CoefAddrW'(BasisLat)),
-        .rdata_o(coef)
+        .raddr_i(coef_ptr_q - CoefAddrW'(BasisLat - 1)),
+        .rdata_o(coef_rdata)
     );
+
+    always_ff @(posedge clk_i) begin
+      coef_q <= coef_rdata;
+    end
+
+    assign coef = coef_q;
 
     if (NumCoef < ShCoeffs) begin : g_unused_coef
       logic unused_coef;
