@@ -136,8 +136,10 @@ Per item, ``p - c`` is normalized with the reciprocal square root and the
 basis is built from the direction by products, sums and multiply-adds, with
 every basis function aligned to one latency. The coefficients wait for the
 basis in a 32-entry RAM whose read address trails a free-running write
-pointer by that latency, so the 1,536 coefficient bits are not carried
-through flops. Then 48 multipliers form the products, products past the job's
+pointer by one clock less than that latency, so the coefficients are not
+carried through a delay line. The read data is registered before the
+multipliers, which keeps the RAM wrapper's read select out of their first
+stage. Then 48 multipliers form the products, products past the job's
 degree are replaced by +0, three adder trees of 16 leaves sum each channel,
 and 0.5 is added. The clamp sends negative values and NaN to +0 and values of
 1.0 and above to 1.0. With ``ShDegreeMax = 0`` only the DC term is built: no
