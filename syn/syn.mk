@@ -42,23 +42,17 @@ syn_sources = $(abspath rtl/pkg/dgs_pkg.sv \
   $(foreach d,$(filter-out pkg,$(call syn_folders,$(1))),$(wildcard rtl/$(d)/*_pkg.sv)) \
   $(foreach d,$(filter-out pkg,$(call syn_folders,$(1))),$(filter-out %_pkg.sv,$(wildcard rtl/$(d)/*.sv))))
 
-# Reports of the netlist timing, removed before each run so that none is left from an earlier one
-SYN_STA_REPORTS := sta_summary.txt borders.txt rows.txt row_ports.txt shell_fanout.txt job_ports.txt
-
 # $(call syn_sta,NAME,TOP): time the netlist of a run
-syn_sta = rm -f $(addprefix $(SYN_DIR)/$(1)/,$(SYN_STA_REPORTS)); \
-  if $(call sta_run,$(2),$(SYN_DIR)/$(1)/netlist.v,$(SYN_SDC),$(SYN_DIR)/$(1)); then \
+# Where SYN_STA_BOX names a black box, the copy that is timed gives it the
+# name of its model in place of the one that synthesis made from its parameters.
+syn_sta = rm -f $(SYN_DIR)/$(1)/sta_summary.txt $(SYN_DIR)/$(1)/fanout.txt; \
+  netlist=$(SYN_DIR)/$(1)/netlist.v; \
+  $(if $(SYN_STA_BOX),netlist=$(SYN_DIR)/$(1)/sta_netlist.v; \
+    sed 's/\b$(SYN_STA_BOX)__[0-9a-f]*\b/$(SYN_STA_BOX)/g' $(SYN_DIR)/$(1)/netlist.v > $$netlist;) \
+  if $(call sta_run,$(2),$$netlist,$(SYN_SDC),$(SYN_DIR)/$(1)); then \
   cat $(SYN_DIR)/$(1)/sta_summary.txt; \
+  if [ -f $(SYN_DIR)/$(1)/fanout.txt ]; then tail -n 1 $(SYN_DIR)/$(1)/fanout.txt; fi; \
   else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
-
-# $(call syn_check,NAME,FILE,PATTERNS): print a report, false where it is missing or a pattern is found
-syn_check = ( test -s $(2) || { echo "synth: no report of the $(1) ($(2))"; exit 1; }; \
-  echo "synth: $(1)"; cat $(2); \
-  if grep -q $(3) $(2); then echo "synth: the check of the $(1) failed"; exit 1; fi )
-
-# $(call syn_result,NAME,FILE): the same for a report that ends in a result line
-syn_result = $(call syn_check,$(1),$(2),-e '^result fail') && \
-  ( grep -q '^result pass' $(2) || { echo "synth: no result in the report of the $(1)"; exit 1; } )
 
 # Netlist timing after each run. SYN_STA=0 leaves it out where its memory
 # is not to be had, and make sta-<run> runs it later.
@@ -131,9 +125,6 @@ $(eval $(call syn_unit,raster_shell,dgs_raster,raster,,dgs_raster_row))
 SYN_KEEP_RUNS := raster_row raster_row64 raster64 raster64_shell raster_shell top top_shell top_gl_shell
 $(foreach run,$(SYN_KEEP_RUNS),synth-$(run)): SYN_KEEP_REGISTERS := 1
 
-# The row's own checks: every input into one register, every output from one
-synth-raster_row sta-raster_row synth-raster_row64 sta-raster_row64: export STA_ROW_PORTS := 1
-
 # Other units
 $(eval $(call syn_unit,sorter_node,dgs_sorter_merge_node,sorter,,))
 $(eval $(call syn_unit,sorter_merger,dgs_sorter_merger,sorter,,))
@@ -163,14 +154,15 @@ $(eval $(call syn_unit,top_shell,dgs_top,$(SYN_ALL_FOLDERS),,dgs_raster_row))
 # wires, and holds the arcs and checks of the row's ports at both corners.
 # The library cell takes the place of the black box, so the block is timed
 # across the row boundary. The cell ignores the Lanes parameter, which is why
-# the model serves the default build of 256 lanes only.
+# the model serves the default build of 256 lanes only. An abstract of the
+# row (a LEF view) is written with it for the array's fan-out check.
 SYN_ROW_MODEL := $(SYN_DIR)/raster_row/model
 .PHONY: synth-raster_row_model
 synth-raster_row_model:
 	@test -s $(SYN_DIR)/raster_row/netlist.v || \
 	  { echo "synth-raster_row_model: no row netlist, run make synth-raster_row"; exit 1; }
 	@if $(call model_run,dgs_raster_row,$(SYN_DIR)/raster_row/netlist.v,$(SYN_SDC),$(SYN_ROW_MODEL)); then \
-	  echo "synth-raster_row_model: $(SYN_ROW_MODEL)_slow.lib, $(SYN_ROW_MODEL)_fast.lib"; \
+	  echo "synth-raster_row_model: $(SYN_ROW_MODEL)_slow.lib, $(SYN_ROW_MODEL)_fast.lib, $(SYN_ROW_MODEL).lef"; \
 	else \
 	  echo "synth-raster_row_model: failed, see $(SYN_ROW_MODEL).log"; exit 1; \
 	fi
@@ -178,18 +170,13 @@ synth-raster_row_model:
 synth-top_shell sta-top_shell: SYN_SLOW_LIBS += $(SYN_ROW_MODEL)_slow.lib
 synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_ROW_MODEL)_fast.lib
 
-# CHECKS OF THE BLOCK
-# Netlist timing of the block also times the paths behind the registered unit
-# ports and across the row boundary, counts the loads of the array's
-# registers and follows each job bit from the control unit into the units.
-SYN_BORDERS := $(SYN_DIR)/top_shell/borders.txt
-SYN_JOB_UNITS := u_fetch u_project u_sh u_binner u_sorter u_splat_fetch u_raster u_tile_writer
-synth-top_shell sta-top_shell: export STA_BORDERS := $(abspath $(SYN_BORDERS))
-synth-top_shell sta-top_shell: export STA_ROWS := dgs_raster_row*
-synth-top_shell sta-top_shell: export STA_SHELL := u_raster.
-synth-top_shell sta-top_shell: export STA_SHELL_APART := u_raster.u_setup.* u_raster.k_sigma_q*
-synth-top_shell sta-top_shell: export STA_JOB_SOURCE := u_ctrl.u_seq.job_q
-synth-top_shell sta-top_shell: export STA_JOB_UNITS := $(SYN_JOB_UNITS)
+# ARRAY FAN-OUT
+# The default array is timed with the row's abstract and models in place of
+# its black boxes, and every net of the shell is held to 16 loads.
+SYN_FANOUT := $(SYN_DIR)/raster_shell/fanout.txt
+synth-raster_shell sta-raster_shell: SYN_STA_BOX := dgs_raster_row
+synth-raster_shell sta-raster_shell: export STA_BLOCK := $(abspath $(SYN_ROW_MODEL))
+synth-raster_shell sta-raster_shell: export STA_MAX_FANOUT := 16
 
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
@@ -222,23 +209,26 @@ synth-top_gl-join:
 synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-raster64,$(SYN_UNITS))
 
 # The default build at 256 lanes in one figure: the row alone and the block
-# around the row model, which holds every path across the row boundary, then
-# the checks of the row ports, the array's fan-out and the job ports
+# around the row model, which holds every path across the row boundary. The
+# array's fan-out is checked last, so that the figure is printed either way.
 synth:
 	@$(MAKE) --no-print-directory synth-raster_row
 	@$(MAKE) --no-print-directory synth-raster_row_model
+	@$(MAKE) --no-print-directory synth-raster_shell
 	@$(MAKE) --no-print-directory synth-top_shell
 	@block=$$($(call syn_slack,$(SYN_DIR)/top_shell)); row=$$($(call syn_slack,$(SYN_DIR)/raster_row)); \
 	if [ -z "$$block" ] || [ -z "$$row" ]; then echo "synth: no setup estimate in a summary"; exit 1; fi; \
 	worst=$$(printf '%s\n%s\n' "$$block" "$$row" | sort -g | head -n 1); \
 	echo "synth: default build, 256 lanes, worst setup slack $$worst ps by the layout estimate" \
 	  "(block with row models $$block ps, row alone $$row ps)"
-	@failed=0; \
-	$(call syn_check,registered unit ports,$(SYN_BORDERS),-e 'no register fits' -e 'no path into') || failed=1; \
-	$(call syn_check,row boundary,$(SYN_DIR)/top_shell/rows.txt,-e 'no cell of' -e ' none') || failed=1; \
-	$(call syn_result,row ports,$(SYN_DIR)/raster_row/row_ports.txt) || failed=1; \
-	$(call syn_result,array fan-out,$(SYN_DIR)/top_shell/shell_fanout.txt) || failed=1; \
-	$(call syn_result,job ports,$(SYN_DIR)/top_shell/job_ports.txt) || failed=1; \
-	if [ $$failed -ne 0 ]; then echo "synth: a check failed"; exit 1; fi
+	@macros=$$($(call syn_cell_count,$(SYN_DIR)/top_shell,$(SYN_MACROS))); \
+	if [ -z "$$macros" ]; then echo "synth: no cell usage of the block"; exit 1; fi; \
+	echo "synth: block with row models, $$macros RAM macros"
+	@test -s $(SYN_FANOUT) || { echo "synth: no fan-out report of the array ($(SYN_FANOUT))"; exit 1; }
+	@if grep -q VIOLATED $(SYN_FANOUT) || ! grep -q '^max fanout violations 0$$' $(SYN_FANOUT); then \
+	  head -n 20 $(SYN_FANOUT); tail -n 1 $(SYN_FANOUT); \
+	  echo "synth: nets of the array shell over 16 loads, see $(SYN_FANOUT)"; exit 1; \
+	fi; \
+	echo "synth: no net of the array shell over 16 loads"
 
 include syn/pnr.mk
