@@ -11,8 +11,8 @@ syn_run = SYN_LIBS="$(SYN_SLOW_LIBS)" SYN_LEFS="$(SYN_LEFS)" SYN_DONT_USE="$(SYN
   [ $$status -eq 0 ] && [ -s $(4)/summary.txt ]
 
 # $(call sta_run,TOP,NETLIST,SDC,OUTDIR): time a netlist, setup at the slow corner and hold at the fast one
-sta_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" STA_TOP=$(1) STA_NETLIST=$(2) \
-  STA_SDC=$(3) STA_OUTDIR=$(4) laypnr -no_init -no_splash -threads $(SYN_THREADS) -exit syn/sta.tcl \
+sta_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" STA_LEFS="$(SYN_LEFS)" \
+  STA_TOP=$(1) STA_NETLIST=$(2) STA_SDC=$(3) STA_OUTDIR=$(4) laypnr -no_init -no_splash -threads $(SYN_THREADS) -exit syn/sta.tcl \
   > $(4)/sta.log 2>&1 && [ -s $(4)/sta_summary.txt ]
 
 # $(call pnr_flow,FOLDER,ARGUMENTS): the stock OpenROAD flow in FOLDER, with the router as its OpenROAD
@@ -57,11 +57,16 @@ space := $(subst ,, )
 
 SYN_TOOL_COMMANDS = gatesyn laypnr eqcheck
 
-# $(call model_run,TOP,NETLIST,SDC,OUT): Liberty models of a netlist, OUT_slow.lib and OUT_fast.lib
-model_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" STA_TOP=$(1) STA_NETLIST=$(2) \
-  STA_SDC=$(3) STA_MODEL=$(4) laypnr -no_init -no_splash -threads $(SYN_THREADS) -exit syn/sta.tcl \
-  > $(4).log 2>&1 && [ -s $(4)_slow.lib ] && [ -s $(4)_fast.lib ]
+# $(call model_run,TOP,NETLIST,SDC,OUT): Liberty models of a netlist, OUT_slow.lib and OUT_fast.lib, and OUT.lef
+model_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" STA_LEFS="$(SYN_LEFS)" \
+  STA_TOP=$(1) STA_NETLIST=$(2) STA_SDC=$(3) STA_MODEL=$(4) laypnr -no_init -no_splash -threads $(SYN_THREADS) \
+  -exit syn/sta.tcl > $(4).log 2>&1 && [ -s $(4)_slow.lib ] && [ -s $(4)_fast.lib ] && [ -s $(4).lef ]
 
 # $(call syn_slack,OUTDIR): the setup slack of the layout estimate in OUTDIR/summary.txt, in ps
 syn_slack = sed -n -e 's/.* is met with \([0-9.]*\) ps to spare.*/\1/p' \
   -e 's/.* is missed by \([0-9.]*\) ps.*/-\1/p' $(1)/summary.txt | head -n 1
+
+# $(call syn_cell_count,OUTDIR,CELLS): how many instances of the library cells CELLS the netlist in OUTDIR holds
+syn_cell_count = test -s $(1)/cells.txt && awk -v names="$(2)" \
+  'BEGIN { split(names, list, " "); for (i in list) wanted[list[i]] = 1 } $$3 in wanted { n += $$1 } \
+  END { print n + 0 }' $(1)/cells.txt
