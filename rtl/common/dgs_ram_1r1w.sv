@@ -2,8 +2,9 @@
 `include "dgs_assert.svh"
 
 module dgs_ram_1r1w #(
-    parameter  int unsigned Width = 64,
-    parameter  int unsigned Depth = 256,
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 256,
+    parameter bit Forward = 1'b1,  // clear where no word is read in the clock after its write
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -20,8 +21,9 @@ module dgs_ram_1r1w #(
   // a read of the word being written returns the old word here too
   if (Width * Depth > dgs_ram_pkg::RamFlopBits) begin : g_macro
     dgs_ram_macro_1r1w #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width  (Width),
+        .Depth  (Depth),
+        .Forward(Forward)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

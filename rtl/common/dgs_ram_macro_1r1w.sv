@@ -2,8 +2,9 @@
 `include "dgs_assert.svh"
 
 module dgs_ram_macro_1r1w #(
-    parameter  int unsigned Width = 64,
-    parameter  int unsigned Depth = 256,
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 256,
+    parameter bit Forward = 1'b1,  // clear where no word is read in the clock after its write
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -36,6 +37,8 @@ module dgs_ram_macro_1r1w #(
   // Writes reach the macros one clock late and straight from registers. The
   // macros' files do not say what a read of the word being written returns,
   // so a read of the word still held here takes its data from the register.
+  // Address and data are taken on every clock, because they count only with
+  // we_q, and an enable would put every data bit on the write valid's net.
   logic             we_q;
   logic [AddrW-1:0] waddr_q;
   logic [Width-1:0] wdata_q;
@@ -49,10 +52,8 @@ module dgs_ram_macro_1r1w #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      waddr_q <= waddr_i;
-      wdata_q <= wdata_i;
-    end
+    waddr_q <= waddr_i;
+    wdata_q <= wdata_i;
   end
 
   // ADDRESS SPLIT
@@ -185,27 +186,34 @@ module dgs_ram_macro_1r1w #(
   end
 
   // FORWARD
-  logic             forward_q;
-  logic [Width-1:0] forward_data_q;
-  logic             forward;
+  logic forward;
 
   assign forward = we_q && (waddr_q == raddr_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      forward_q <= 1'b0;
-    end else if (re_i) begin
-      forward_q <= forward;
-    end
-  end
+  if (Forward) begin : g_forward
+    logic             forward_q;
+    logic [Width-1:0] forward_data_q;
 
-  always_ff @(posedge clk_i) begin
-    if (re_i && forward) begin
-      forward_data_q <= wdata_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        forward_q <= 1'b0;
+      end else if (re_i) begin
+        forward_q <= forward;
+      end
     end
-  end
 
-  assign rdata_o = forward_q ? forward_data_q : rdata_word;
+    always_ff @(posedge clk_i) begin
+      if (re_i && forward) begin
+        forward_data_q <= wdata_q;
+      end
+    end
+
+    assign rdata_o = forward_q ? forward_data_q : rdata_word;
+  end else begin : g_no_forward
+    assign rdata_o = rdata_word;
+
+    `DGS_ASSERT_NEVER(read_of_held_write, re_i && forward, clk_i, rst_ni)
+  end
 
   `DGS_ASSERT(waddr_in_range, we_i |-> (int'(waddr_i) < Depth), clk_i, rst_ni)
   `DGS_ASSERT(raddr_in_range, re_i |-> (int'(raddr_i) < Depth), clk_i, rst_ni)
