@@ -111,7 +111,13 @@ origin, a needle at the dilation bound lying on row 15 of its tile has
 own row they cancel to zero, so their roundings left ``y`` off by about 0.02 and the row
 2 LSB dark. Around the pivot the needle's row has ``j = j0``, and the thin
 direction's terms are zero there. The multiplications by ``i0`` and ``j0``
-are by 4-bit values and take three pipeline stages.
+are by 4-bit values and take four pipeline stages: the pivot products, the
+linear terms with the inner sums of ``c00``, the two products of the inner
+sums, and ``c00``. The inner sums have a register of their own because a
+44-bit subtract and its product in one clock were the worst path of the
+array's layout. Each product takes its offset from three copies of the
+offset register, one per 15-bit slice of the word, so that no offset bit
+drives more than 15 partial product gates.
 
 The splat scale ``2^K`` bounds the largest eigenvalue of the scaled conic
 (``K`` = larger exponent of ``p20`` and ``p02``, plus 2) and ``L*k^2/512``.
@@ -124,7 +130,7 @@ of range and skipped at every pixel of the tile. The same happens for a
 non-finite coefficient or an invalid record. ``K`` below -26 is raised to
 -26. Within these bounds the shifted words stay below ``2^(K+13)``, and the
 lane's sums wrap in two's complement, which leaves ``Q`` exact whenever its
-true value fits its word. The setup latency is 21 clocks.
+true value fits its word. The setup latency is 22 clocks (``SetupLat``).
 
 Range of the splat scale
 ------------------------
@@ -253,22 +259,92 @@ setup output, and then travels the tree like the slot.
 Flush
 ~~~~~
 
-A job start or flush clears the setup's control pipeline, the central copy
-and the output buffer at once. The feeds take it two clocks later, through
-the shell's flush register and a copy in each feed, so that no flush net
-drives more than a few loads. A feed's copy clears only the slot flags that
-the rows act on (live, item, marker, capture) and the shifts at the
-broadcast copy, and marks the flush there. The row rebase register carries
-it on, and the row registers it as well and, while its registered flush is
-high, clears its whole control pipeline, its done flag and its shift
-enables. The row thus sees the flush ``TreeLat`` + 2 clocks after the shell.
-The slots that it still evaluates in those clocks are the ones that the
-shell had issued before the flush, and none of them is left afterwards.
-Their captures load banks that no drain reads, because the output buffer has
-cleared its tiles due, and their done flags meet a controller that the flush
-has left with no active tile. The job start hold of 10
-clocks outlasts the 8 clocks until the cleared flags have passed the
-controller's termination register.
+A job start or flush is registered at the port three times, and each of
+these registers drives copies of its own, so that every register on the
+flush path has at most 16 loads. The setup's control pipeline, the central
+slot control, the output buffer and the feeds all take the flush from a copy
+``FlushLat`` = 2 clocks after the port, and each is empty in the clock after.
+A clear resets only the slot flags that act (item, first, second, marker,
+capture and live) and lets the rest of the control word move on. The central
+slot control is read by the drains alone, so there a clear resets marker and
+capture.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Clock after the port
+     - Loads
+     - Clears
+   * - ``flush_tree_q``
+     - 1
+     - 16
+     - the feeds' copies
+   * - ``flush_q`` of each feed
+     - 2
+     - 9
+     - slot flags and shifts at the broadcast copy, and marks the flush there
+   * - ``flush_setup_q``
+     - 1
+     - 15
+     - the setup's 12 copies and the central slot control's 3 copies
+   * - ``clear_q`` of the setup, 12 copies
+     - 2
+     - 12 (6 in the last)
+     - the six flags of two control stages each, the doubled last stage in the last copy
+   * - ``central_clear_q``, 3 copies
+     - 2
+     - 16, 16, 14
+     - marker and capture of eight central stages each
+   * - ``flush_out_q``
+     - 1
+     - 7
+     - the output buffer's and the drains' copies and the valid mask
+   * - ``clear_q`` of the output buffer, 2 copies
+     - 2
+     - 7, 13
+     - tile places, row read and valid
+   * - ``clear_q`` of each drain, 2 copies
+     - 2
+     - 13, 5 or 7
+     - tiles due, busy, row, place and shift, write valid
+   * - ``flush_q`` of each row
+     - 6
+     - 505
+     - the row's control pipeline, done flag and shift enables
+
+The setup's output in the two clocks before its clear goes to the feeds
+unmasked, and so does the drains' shift. These slots reach the rows ahead of
+the flush marker, and the row's flush clears them with its whole control
+pipeline. From the clock of the feeds' copy the setup's output is masked, and
+from the clock after it the setup is empty. The slots that the rows still
+evaluate meanwhile were all issued before the flush. Their captures load
+banks that no drain reads, because the output buffer has cleared its tiles
+due, and their done flags meet a controller that the flush has left with no
+active tile.
+
+The output buffer masks ``pix_valid_o`` with its flush register and the
+copy behind it until its clear has passed, so that the port's valid is low
+from the clock after the port's flush, as before. The tile writer is flushed
+in the port's clock and never sees a row after it.
+
+The controller keeps the ports for what must react in the flush's own clock.
+There it takes every token (``splat_ready_o`` high under ``job_flush_i``) and
+issues no slot. Its state clears a clock later from registers of its own
+(``clear_q`` and ``start_q``), and the slot, the token capture, the
+termination and the discard stay blocked in that clock too. The job start
+hold is loaded from ``start_q``, so the first slot of a job comes
+``2 + HoldClocks`` = 11 clocks after the start, as before. The rows clear
+their done flags ``FlushLat + TreeLat`` = 6 clocks after the start, and the
+controller's termination register has passed the last stale flag in the
+clock after, before the first tile is active.
+
+Idle follows every clock of a flush that meets a busy array down a shift
+register of ``FlushLat + TreeLat + 1`` stages, and stays low until that
+clock has passed the rows. A flush is held until the units report idle, so
+a flush that meets an idle array leaves idle high, and idle never falls when
+a flush is released. The quiet count that covers the pipelines restarts on
+every slot with a splat or a boundary marker.
 
 Lane rows
 ---------
@@ -414,7 +490,7 @@ tile of one job never terminates the first tile of the next. The controller
 asserts that every row returns the same tag and that a tile is never
 terminated before it has taken a splat.
 
-The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 44
+The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 45
 clocks:
 
 .. list-table::
@@ -422,7 +498,7 @@ clocks:
 
    * - Clocks
      - Step
-   * - 21
+   * - 22
      - setup
    * - 4
      - broadcast copy, two row rebase registers, row input (lane stage 0)
@@ -434,9 +510,9 @@ clocks:
      - controller termination register, pulse in the same clock
 
 With ``G = 256/Lanes`` pixel groups the row samples at the slot's last phase,
-so the pulse is at ``t + 43 + G``. The controller takes a splat at every slot
+so the pulse is at ``t + 44 + G``. The controller takes a splat at every slot
 boundary ``t + k*G`` up to and including the pulse's clock, so a terminated
-tile evaluates at most ``1 + floor(43 * Lanes/256)`` splats after the
+tile evaluates at most ``1 + floor(44 * Lanes/256)`` splats after the
 terminating one:
 
 .. list-table::
@@ -446,21 +522,22 @@ terminating one:
      - Pulse after the terminating slot
      - Splats evaluated after the terminating splat
    * - 256
-     - 44 clocks
-     - 44
-   * - 128
      - 45 clocks
-     - 22
+     - 45
+   * - 128
+     - 46 clocks
+     - 23
    * - 64
-     - 47 clocks
-     - 11
+     - 48 clocks
+     - 12
 
 These splats count as evaluated pairs and leave the output unchanged. Before
 the tree the pulse came 41 clocks after the slot (21 of setup, a broadcast
 register, 17 lane stages and two steps of done reduction), which gave 41, 21
 and 11 splats. The tree puts three more registers in front of the row and the
 lane's own input register one more, and the lane's polynomial takes one stage
-fewer, so the window grows by three clocks.
+fewer, so the window grew by three clocks. The setup's fourth rebase register
+added one more.
 
 The splat fetch clears a tile's stream in the clock after its termination. At
 128 and 64 lanes the pulse now falls in a clock without a slot, so a token
@@ -541,9 +618,9 @@ The controller ends a tile only when it can guarantee both drains:
 Tiles of any length, empty ones included, therefore follow each other at one
 tile per 16 clocks at 256 lanes (18 at 128 and 20 at 64 lanes), which is the
 rate at which the writer takes the rows of RGBA8 colour. At 256 lanes a tile
-end reaches the rows' ``StAcc`` 48 clocks later, its sums are in the RAM 21
+end reaches the rows' ``StAcc`` 49 clocks later, its sums are in the RAM 21
 clocks after that, and its last row is read 16 clocks later if the writer
-never waits. A place is thus held for 85 clocks, and eight places cover that
+never waits. A place is thus held for 86 clocks, and eight places cover that
 at one tile per 16 clocks with two tiles to spare for a writer that waits. A
 writer that takes fewer rows per clock fills the places and then holds the
 tile ends back. On the measured scene the tiles are long enough that the
@@ -696,7 +773,7 @@ Known limits
   the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
   ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
   dilation bound 15 rows from the pivot.
-- Termination is seen 44 clocks after the completing splat's slot at 256
+- Termination is seen 45 clocks after the completing splat's slot at 256
   lanes, and the splats taken meanwhile count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles
@@ -748,6 +825,13 @@ pivot was added. The worst path of ``synth-raster_shell`` before repair ran
 from the pivot's delay line into the rebase product ``j_c02_q``, because each
 pivot bit fans out to the partial products of six multipliers. Hold is not
 fixed before layout.
+
+The setup with its four rebase registers and the offset copies was
+synthesized alone by ``make synth-raster_setup SYN_STA=0``: 42,310 cells
+(9,570 registers), area 6,188.8 um2, met by 53 ps in the layout estimate.
+Its worst path now runs from ``rebase1_q`` into the linear terms of
+``rebase2_q`` (``c10`` and ``c01``, a three-operand 44-bit subtract). The
+netlist was not timed in that run.
 
 Verification
 ------------

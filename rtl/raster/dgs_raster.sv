@@ -44,17 +44,22 @@ module dgs_raster
   end
 
   // FLUSH
-  // The setup, the shell's own pipeline and the output buffer clear at once.
-  // The feeds take a register of it and keep a copy each, so that the flush
-  // reaches the rows through registers of at most 16 loads.
-  logic flush, flush_tree_q;
+  // A job start or flush is registered at the port, once for the feeds, once
+  // for the setup and the central slot control, and once for the output
+  // buffer. Each of them keeps copies of its own, so every pipeline clears
+  // FlushLat clocks after the port through registers of at most 16 loads.
+  logic flush, flush_tree_q, flush_setup_q, flush_out_q;
   assign flush = job_flush_i || job_start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_tree_q <= 1'b0;
+      flush_tree_q  <= 1'b0;
+      flush_setup_q <= 1'b0;
+      flush_out_q   <= 1'b0;
     end else begin
-      flush_tree_q <= flush;
+      flush_tree_q  <= flush;
+      flush_setup_q <= flush;
+      flush_out_q   <= flush;
     end
   end
 
@@ -103,7 +108,7 @@ module dgs_raster
   dgs_raster_setup u_setup (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .flush_i   (flush),
+      .flush_i   (flush_setup_q),
       .k_sigma_i (k_sigma_q),
       .rec_i     (slot_rec),
       .tx_i      (slot_tx),
@@ -190,14 +195,24 @@ module dgs_raster
   // slot that the rows see at stage s TreeLat clocks later. A drain shift
   // passes the lane's input register as well, so the drain starts from entry
   // s-2 to reach the lanes in the clock after their capture at stage s.
+  // Only the drains read this pipeline, so a flush clears marker and capture
+  // alone, in the same clock as the setup, through a copy per eight stages.
+  localparam int unsigned StagesPerClear = 8;
+  localparam int unsigned ClearCopies = (StAcc + StagesPerClear - 1) / StagesPerClear;
+
+  logic [ClearCopies-1:0] central_clear_q;
   ctl_t ctl_q[StAcc];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned s = 0; s < StAcc; s++) begin
-        ctl_q[s] <= '0;
-      end
-    end else if (flush) begin
+      central_clear_q <= '0;
+    end else begin
+      central_clear_q <= {ClearCopies{flush_setup_q}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int unsigned s = 0; s < StAcc; s++) begin
         ctl_q[s] <= '0;
       end
@@ -205,6 +220,12 @@ module dgs_raster
       ctl_q[0] <= setup_ctl_copy;
       for (int unsigned s = 1; s < StAcc; s++) begin
         ctl_q[s] <= ctl_q[s-1];
+      end
+      for (int unsigned s = 0; s < StAcc; s++) begin
+        if (central_clear_q[s/StagesPerClear]) begin
+          ctl_q[s].marker  <= 1'b0;
+          ctl_q[s].capture <= 1'b0;
+        end
       end
     end
   end
@@ -297,7 +318,7 @@ module dgs_raster
   ) u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (flush),
+      .flush_i       (flush_out_q),
       .capture_i     (capture),
       .capture_tile_i(capture_tile),
       .ctl_trans_i   (ctl_q[StT-2]),
@@ -324,9 +345,11 @@ module dgs_raster
   `DGS_ASSERT_KNOWN(TermKnown, term_valid_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Recent flushes, terminations and drain shifts, for the checks below
-  // The feeds clear two clocks after the shell, so a flush is kept for FeedLat + 2 clocks
-  logic [FeedLat+1:0] flush_past_q;
+  // Recent flushes, terminations and drain shifts, for the checks below. The
+  // feeds may differ from the central copy for FlushLat + FeedLat clocks after a flush.
+  localparam int unsigned FlushSkew = FlushLat + FeedLat;
+
+  logic [FlushSkew-1:0] flush_past_q;
   logic [FeedLat-1:0] shift_trans_past_q, shift_sum_past_q;
   logic [1:0] term_stream_q;
 
@@ -337,7 +360,7 @@ module dgs_raster
       shift_sum_past_q   <= '0;
       term_stream_q      <= '0;
     end else begin
-      flush_past_q       <= (FeedLat + 2)'({flush_past_q, flush});
+      flush_past_q       <= FlushSkew'({flush_past_q, flush});
       shift_trans_past_q <= FeedLat'({shift_trans_past_q, shift_trans});
       shift_sum_past_q   <= FeedLat'({shift_sum_past_q, shift_sum});
       term_stream_q      <= {term_valid_o && term_seq_o[0], term_valid_o && !term_seq_o[0]};
@@ -345,11 +368,12 @@ module dgs_raster
   end
 
   // A stream holds its token until taken, except that upstream clears the
-  // stream of a tile in the clock after its termination.
+  // stream of a tile in the clock after its termination, and every stream at a
+  // job start or flush.
   for (genvar h = 0; h < 2; h++) begin : g_stream_checks
     `DGS_ASSERT(SplatHold,
-                (splat_valid_i[h] && !splat_ready_o[h] && !job_flush_i) |=>
-                (job_flush_i || term_stream_q[h] || (splat_valid_i[h] && $stable(
+                (splat_valid_i[h] && !splat_ready_o[h] && !job_flush_i && !job_start_i) |=>
+                (job_flush_i || job_start_i || term_stream_q[h] || (splat_valid_i[h] && $stable(
                     splat_tok_i[h]
                 ))),
                 clk_i, rst_ni)
@@ -366,6 +390,24 @@ module dgs_raster
                 clk_i, rst_ni)
     `DGS_ASSERT(RowFlushTogether, feed_flush[r] == feed_flush[0], clk_i, rst_ni)
   end
+
+  // Flush registers at the port, and the central slot control empty FlushLat + 1
+  // clocks after the port and whenever the array is idle
+  logic central_busy;
+
+  always_comb begin
+    central_busy = 1'b0;
+    for (int unsigned s = 0; s < StAcc; s++) begin
+      central_busy = central_busy || ctl_q[s].marker || ctl_q[s].capture;
+    end
+  end
+
+  `DGS_ASSERT(FlushRegistered, flush |=> (flush_tree_q && flush_setup_q && flush_out_q), clk_i,
+              rst_ni)
+  `DGS_ASSERT(CentralClearCopied, flush_setup_q |=> (central_clear_q == '1), clk_i, rst_ni)
+  `DGS_ASSERT(CentralFlushEmpties, flush |=> ##FlushLat !central_busy, clk_i, rst_ni)
+  `DGS_ASSERT(ClearCovers, ClearCopies * StagesPerClear >= StAcc, clk_i, rst_ni)
+  `DGS_ASSERT(IdleCentralEmpty, idle_o |-> !central_busy, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -40,8 +40,10 @@ module dgs_raster_ctrl
 );
 
   localparam int unsigned PhaseW = 2;
-  localparam int unsigned HoldClocks = 10;
+  localparam int unsigned HoldClocks = 9;
   localparam int unsigned QuietClocks = 80;
+  // The rows clear FlushLat + TreeLat clocks after the port, and are empty a clock later.
+  localparam int unsigned FlushPath = FlushLat + TreeLat + 1;
   // A tile's 16 rows leave the lanes' shift chains one per clock after the
   // last group is captured, so tile ends are at least this far apart.
   localparam int unsigned EndSpacing = TileDim + Groups - 1;
@@ -61,11 +63,31 @@ module dgs_raster_ctrl
     end
   end
 
+  // FLUSH REGISTERS
+  // Only the stream ready and the slot block see the ports. The state clears a
+  // clock later from registers of its own, and the block covers that clock too.
+  logic flush, start_q, block;
+  logic [1:0] clear_q;  // tile sequence and the rest of the state
+
+  assign flush = job_start_i || job_flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      clear_q <= '0;
+    end else begin
+      start_q <= job_start_i;
+      clear_q <= {2{flush}};
+    end
+  end
+
+  assign block = flush || clear_q[1];
+
   // JOB START HOLD
   // The support level is a product of job fields and settles a few clocks after
   // start. The hold also outlasts the rows' flush, which clears their done flags
-  // TreeLat + 3 clocks after the start (the shell's flush register and the
-  // feed's copy come first), and the termination register behind them.
+  // FlushLat + TreeLat clocks after the start, and the termination register
+  // behind them. It is loaded from the registered start, a clock late.
   logic [3:0] hold_q;
   logic reset_marker_q;
   logic armed_q;
@@ -73,9 +95,9 @@ module dgs_raster_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q <= 1'b0;
-    end else if (job_start_i) begin
+    end else if (start_q) begin
       armed_q <= 1'b1;
-    end else if (job_flush_i) begin
+    end else if (clear_q[1]) begin
       armed_q <= 1'b0;
     end
   end
@@ -83,14 +105,14 @@ module dgs_raster_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
-    end else if (job_start_i) begin
+    end else if (start_q) begin
       hold_q <= 4'(HoldClocks);
     end else if (hold_q != '0) begin
       hold_q <= hold_q - 1'b1;
     end
   end
 
-  assign slot = (phase_q == '0) && (hold_q == '0) && armed_q && !job_flush_i;
+  assign slot = (phase_q == '0) && (hold_q == '0) && armed_q && !block;
 
   // TILE STATE
   logic cur_active_q, nxt_valid_q, term_pending_q;
@@ -107,7 +129,7 @@ module dgs_raster_ctrl
   logic cur_item, cur_end, start_cap;
 
   for (genvar h = 0; h < 2; h++) begin : g_drop
-    assign drop[h] = splat_valid_i[h] && disc_valid_q[h] &&
+    assign drop[h] = splat_valid_i[h] && disc_valid_q[h] && !clear_q[1] &&
         (splat_tok_i[h].tile.seq == disc_seq_q[h]);
   end
 
@@ -117,7 +139,7 @@ module dgs_raster_ctrl
       !drop[cur_stream] && (splat_tok_i[cur_stream].kind == TokItem);
   assign cur_end = cur_active_q && !term_pending_q && splat_valid_i[cur_stream] &&
       !drop[cur_stream] && (splat_tok_i[cur_stream].kind == TokEnd);
-  assign start_cap = armed_q && !job_flush_i && (hold_q == '0) && !nxt_valid_q &&
+  assign start_cap = armed_q && !block && (hold_q == '0) && !nxt_valid_q &&
       splat_valid_i[nxt_stream] && !drop[nxt_stream] &&
       (splat_tok_i[nxt_stream].kind == TokStart);
 
@@ -139,7 +161,8 @@ module dgs_raster_ctrl
     end
   end
 
-  assign term_now = term_q && cur_active_q && !term_pending_q && (term_seq_q == cur_tile_q.seq);
+  assign term_now = term_q && cur_active_q && !term_pending_q && !clear_q[1] &&
+      (term_seq_q == cur_tile_q.seq);
 
   // SLOT DECISION
   logic finish, start, take_first, take_item;
@@ -174,21 +197,19 @@ module dgs_raster_ctrl
       term_pending_q <= 1'b0;
       cur_tile_q     <= '0;
       nxt_tile_q     <= '0;
-      want_seq_q     <= '0;
       count_q        <= '0;
       parity_q       <= 1'b0;
       disc_valid_q   <= '0;
       disc_seq_q     <= '0;
       reset_marker_q <= 1'b0;
-    end else if (job_start_i || job_flush_i) begin
+    end else if (clear_q[1]) begin
       cur_active_q   <= 1'b0;
       nxt_valid_q    <= 1'b0;
       term_pending_q <= 1'b0;
-      want_seq_q     <= '0;
       count_q        <= '0;
       parity_q       <= 1'b0;
       disc_valid_q   <= '0;
-      reset_marker_q <= job_start_i;
+      reset_marker_q <= start_q;
     end else begin
       // discard window ends at the first token of another tile
       for (int unsigned h = 0; h < 2; h++) begin
@@ -200,7 +221,6 @@ module dgs_raster_ctrl
       if (start_cap) begin
         nxt_valid_q <= 1'b1;
         nxt_tile_q  <= splat_tok_i[nxt_stream].tile;
-        want_seq_q  <= want_seq_q + 1'b1;
       end
 
       if (term_now) begin
@@ -228,6 +248,16 @@ module dgs_raster_ctrl
         count_q  <= (count_q == 2'd2) ? 2'd2 : count_q + 1'b1;
         parity_q <= !parity_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_seq_q <= '0;
+    end else if (clear_q[0]) begin
+      want_seq_q <= '0;
+    end else if (start_cap) begin
+      want_seq_q <= want_seq_q + 1'b1;
     end
   end
 
@@ -334,17 +364,33 @@ module dgs_raster_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= '0;
-    end else if (slot && (item || finish)) begin
+    end else if (slot && (item || ctl_new.marker)) begin
       quiet_q <= 7'(QuietClocks);
     end else if (quiet_q != '0) begin
       quiet_q <= quiet_q - 1'b1;
     end
   end
 
-  assign idle_o = !cur_active_q && !nxt_valid_q && (quiet_q == '0) && out_idle_i;
+  // Every clock of a flush that meets a busy array is followed down the flush
+  // path, and idle waits until it has passed the rows. A flush is held until
+  // the units are idle, so one that meets an idle array must leave idle high.
+  logic drained;
+  logic [FlushPath-1:0] flush_path_q;
+
+  assign drained = !cur_active_q && !nxt_valid_q && (quiet_q == '0) && out_idle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_path_q <= '0;
+    end else begin
+      flush_path_q <= FlushPath'({flush_path_q, flush && !drained});
+    end
+  end
+
+  assign idle_o = drained && (flush_path_q == '0);
 
   // PERFORMANCE
-  assign perf_work_o = (cur_active_q && !term_pending_q && !cur_end) || start;
+  assign perf_work_o = (cur_active_q && !term_pending_q && !cur_end && !clear_q[1]) || start;
   assign perf_accept_o = slot && item;
   assign perf_pair_o = slot && item;
   assign perf_term_o = term_now;
@@ -366,7 +412,16 @@ module dgs_raster_ctrl
   `DGS_ASSERT(TermOnce, term_now |=> !term_now, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(FinishWithoutSpace, finish && !out_space_i, clk_i, rst_ni)
   `DGS_ASSERT(EndsSpaced, finish |=> !finish [* EndSpacing - 1], clk_i, rst_ni)
-  `DGS_ASSERT(HoldCoversTree, HoldClocks > TreeLat + 4, clk_i, rst_ni)
+  // The first slot comes 2 + HoldClocks clocks after the start, and its tile is
+  // active from the clock after, when the last stale row flag has left term_q.
+  `DGS_ASSERT(HoldCoversTree, HoldClocks + 2 > FlushLat + TreeLat, clk_i, rst_ni)
+  `DGS_ASSERT(HoldCoversClear, job_start_i |=> !slot [* HoldClocks + 1], clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(SlotInFlush, slot && (job_flush_i || job_start_i || clear_q[1]), clk_i, rst_ni)
+  `DGS_ASSERT(
+      ClearEmpties,
+      clear_q[1] |=> (!cur_active_q && !nxt_valid_q && !term_pending_q && (want_seq_q == '0) && (disc_valid_q == '0)),
+      clk_i, rst_ni)
+  `DGS_ASSERT(IdleAfterFlush, (flush && !drained) |=> !idle_o [* FlushPath], clk_i, rst_ni)
   `DGS_ASSERT(QuietCoversPipeline, QuietClocks > SetupLat + TreeLat + Stages, clk_i, rst_ni)
   // A tile can only be done after it has taken a splat, so a flag of another tile never counts.
   `DGS_ASSERT_NEVER(TermWithoutSplat, term_now && (count_q == '0), clk_i, rst_ni)

@@ -15,7 +15,7 @@ module dgs_raster_drain
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
-    input  logic                flush_i,
+    input  logic                flush_i,  // the shell's flush register
     input  logic                due_i,    // one more tile will be captured into the chain
     input  ctl_t                ctl_i,    // slot at the chain's capture stage
     output logic                start_o,
@@ -39,6 +39,18 @@ module dgs_raster_drain
     return 4'({n, n} >> GroupBits);
   endfunction
 
+  // FLUSH COPIES
+  // Clear a clock after the shell's flush register, with the central slot control
+  logic [1:0] clear_q;  // counters, write valid
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= {2{flush_i}};
+    end
+  end
+
   // DRAIN CONTROL
   // Markers still in the pipeline after a flush find no tile due and are ignored.
   logic [CountW-1:0] due_q;
@@ -55,7 +67,7 @@ module dgs_raster_drain
       busy_q <= 1'b0;
       row_q  <= '0;
       slot_q <= '0;
-    end else if (flush_i) begin
+    end else if (clear_q[0]) begin
       due_q  <= '0;
       busy_q <= 1'b0;
       row_q  <= '0;
@@ -82,7 +94,7 @@ module dgs_raster_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_q <= 1'b0;
-    end else if (flush_i) begin
+    end else if (clear_q[0]) begin
       shift_q <= 1'b0;
     end else if (start_o) begin
       shift_q <= 1'b1;
@@ -105,7 +117,7 @@ module dgs_raster_drain
   ) u_write_valid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(flush_i),
+      .clear_i(clear_q[1]),
       .valid_i(busy_q),
       .valid_o(write)
   );
@@ -122,9 +134,12 @@ module dgs_raster_drain
   // Pixel row 15 is always drained last.
   assign last_o = write && (write_addr[3:0] == 4'd15);
 
+  // A place is read only after its last row is written, so no read meets a
+  // held write and the RAM needs no forward, whose select would take every data bit
   dgs_ram_1r1w #(
-      .Width(Width),
-      .Depth(OutTiles * TileDim)
+      .Width  (Width),
+      .Depth  (OutTiles * TileDim),
+      .Forward(1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -141,6 +156,8 @@ module dgs_raster_drain
 
   // ASSERTIONS
   `DGS_ASSERT(ShiftCopy, shift_q == busy_q, clk_i, rst_ni)
+  `DGS_ASSERT(FlushEmpties, flush_i |=> ##1 ((due_q == '0) && !busy_q && !shift_q && !write),
+              clk_i, rst_ni)
   `DGS_ASSERT_NEVER(Overrun, start_o && busy_q && (row_q != 4'd15), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(CaptureIntoDrain,
                     ctl_i.marker && ctl_i.capture && (due_q != '0) && busy_q && (row_q != 4'd15),

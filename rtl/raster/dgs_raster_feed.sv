@@ -108,6 +108,8 @@ module dgs_raster_feed
     };
     events_in.ctl.live = ctl_i.live && !flush_q;
     events_in.ctl.item = ctl_i.item && !flush_q;
+    events_in.ctl.first = ctl_i.first && !flush_q;
+    events_in.ctl.second = ctl_i.second && !flush_q;
     events_in.ctl.marker = ctl_i.marker && !flush_q;
     events_in.ctl.capture = ctl_i.capture && !flush_q;
   end
@@ -177,7 +179,7 @@ module dgs_raster_feed
   `DGS_ASSERT(RowInTile, Row < TileDim, clk_i, rst_ni)
   `DGS_ASSERT(
       FlushEmpties,
-      flush_i |=> ##FeedLat(flush_o && !ctl_o.live && !ctl_o.item && !ctl_o.marker && !ctl_o.capture && !shift_trans_o && !shift_sum_o),
+      flush_i |=> ##FeedLat(flush_o && !ctl_o.live && !ctl_o.item && !ctl_o.first && !ctl_o.second && !ctl_o.marker && !ctl_o.capture && !shift_trans_o && !shift_sum_o),
       clk_i, rst_ni)
   `DGS_ASSERT(EventsInOrder, !$past(flush_q, FeedLat - 1) |=> (ctl_o == $past(ctl_i, FeedLat)),
               clk_i, rst_ni)

@@ -9,7 +9,7 @@ module dgs_raster_out
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    flush_i,
+    input  logic                    flush_i,         // the shell's flush register
     input  logic                    capture_i,       // a tile ends and takes a place
     input  tile_t                   capture_tile_i,
     input  ctl_t                    ctl_trans_i,     // slot that the rows see at stage StT - 1
@@ -34,6 +34,23 @@ module dgs_raster_out
     return (slot == SlotW'(OutTiles - 1)) ? '0 : slot + 1'b1;
   endfunction
 
+  // FLUSH COPIES
+  // The places and the read clear a clock after the shell's flush register,
+  // with the central slot control. The port's valid is masked meanwhile, so the
+  // tile writer, which is flushed in the port's clock, sees no row after it.
+  logic [1:0] clear_q;  // places, read state
+  logic hide;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= {2{flush_i}};
+    end
+  end
+
+  assign hide = flush_i || clear_q[1];
+
   // TILE PLACES
   // A place is taken when the controller ends a tile and returned when its
   // last row is read, so every drain below finds its place free.
@@ -48,7 +65,7 @@ module dgs_raster_out
     if (!rst_ni) begin
       free_q     <= CountW'(OutTiles);
       cap_slot_q <= '0;
-    end else if (flush_i) begin
+    end else if (clear_q[0]) begin
       free_q     <= CountW'(OutTiles);
       cap_slot_q <= '0;
     end else begin
@@ -144,7 +161,7 @@ module dgs_raster_out
   tile_t out_tile_q;
   logic [3:0] out_row_q;
 
-  assign read = (ready_q != '0) && (!valid_q || pix_ready_i) && !flush_i;
+  assign read = (ready_q != '0) && (!valid_q || pix_ready_i) && !hide;
   assign read_addr = RamAddrW'({rd_slot_q, rd_row_q});
   assign read_last = read && (rd_row_q == 4'd15);
 
@@ -154,7 +171,7 @@ module dgs_raster_out
       rd_slot_q <= '0;
       rd_row_q  <= '0;
       valid_q   <= 1'b0;
-    end else if (flush_i) begin
+    end else if (clear_q[1]) begin
       ready_q   <= '0;
       rd_slot_q <= '0;
       rd_row_q  <= '0;
@@ -192,7 +209,7 @@ module dgs_raster_out
     end
   end
 
-  assign pix_valid_o = valid_q;
+  assign pix_valid_o = valid_q && !hide;
   // A row in the join adders always belongs to a held place, so free places cover it.
   assign idle_o = (free_q == CountW'(OutTiles)) && !valid_q && !trans_busy && !sum_busy;
 
@@ -200,9 +217,13 @@ module dgs_raster_out
   assign unused_drain = trans_last ^ sum_start;
 
   // ASSERTIONS
-  `DGS_ASSERT(PixHold,
-              (pix_valid_o && !pix_ready_i && !flush_i) |=> (flush_i || (pix_valid_o && $stable
-              (pix_o))), clk_i, rst_ni)
+  `DGS_ASSERT(PixHold, (pix_valid_o && !pix_ready_i) |=> (flush_i || (pix_valid_o && $stable(pix_o)
+                       )), clk_i, rst_ni)
+  `DGS_ASSERT(FlushHidesRows, flush_i |-> !pix_valid_o ##1 !pix_valid_o, clk_i, rst_ni)
+  `DGS_ASSERT(
+      FlushEmpties,
+      flush_i |=> ##1 ((free_q == CountW'(OutTiles)) && (ready_q == '0) && !valid_q && (trans_due == '0) && (sum_due == '0) && !trans_busy && !sum_busy),
+      clk_i, rst_ni)
   `DGS_ASSERT_NEVER(CaptureWithoutSpace, capture_i && (free_q == '0), clk_i, rst_ni)
   `DGS_ASSERT(FreeInRange, free_q <= CountW'(OutTiles), clk_i, rst_ni)
   `DGS_ASSERT(TilesAccounted,

@@ -70,7 +70,13 @@ package dgs_raster_pkg;
   localparam int unsigned RowLanes = TileDim;
   localparam int unsigned FeedLat = 3;
   localparam int unsigned TreeLat = FeedLat + 1;  // setup output to lane stage 0
-  localparam int unsigned SetupLat = 21;
+  localparam int unsigned SetupLat = 22;
+
+  // FLUSH TREE
+  // A port register and a copy per group of loads, so the setup, the central
+  // slot control, the output buffer and the feeds all take the flush this many
+  // clocks after the port and are empty in the clock after.
+  localparam int unsigned FlushLat = 2;
 
   // LANE STAGES, counted in clocks from the row's coefficient register: the
   // lane's input register, column products, q, support and y, table, products,

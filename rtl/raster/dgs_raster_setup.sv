@@ -43,8 +43,17 @@ module dgs_raster_setup
   localparam int unsigned TC000 = (TGW > THY) ? TGW : THY;
   localparam int unsigned TC00 = TC000 + A;
   localparam int unsigned TEnd = TC00;
-  localparam int unsigned RebaseLat = 3;
+  localparam int unsigned RebaseLat = 4;
   localparam int unsigned Latency = TEnd + ScaleLat + RebaseLat;
+
+  // Each copy of a pixel offset drives the partial products of one slice of a word.
+  localparam int unsigned SliceW = 15;
+  localparam int unsigned Slices = 3;
+  // Each copy of the flush clears the six slot flags of two control stages.
+  localparam int unsigned StagesPerClear = 2;
+  localparam int unsigned ClearCopies = (Latency + StagesPerClear) / StagesPerClear;
+
+  typedef pixel_pos_t [Slices-1:0] offset_copies_t;
 
   function automatic fp32_t float24_to_fp32(input logic [Float24W-1:0] f);
     return {f, 8'b0};
@@ -69,6 +78,32 @@ module dgs_raster_setup
       end
     end
     return {1'b0, e, frac};
+  endfunction
+
+  // Word times a pixel offset, as the sum of the four partial products
+  function automatic qword_t times_offset(input qword_t word, input offset_copies_t offset);
+    qword_t product;
+    qword_t partial;
+    product = '0;
+    for (int unsigned b = 0; b < $bits(pixel_pos_t); b++) begin
+      for (int unsigned k = 0; k < QW; k++) begin
+        partial[k] = word[k] && offset[k/SliceW][b];
+      end
+      product = product + (partial <<< b);
+    end
+    return product;
+  endfunction
+
+  function automatic ctl_t without_flags(input ctl_t ctl);
+    ctl_t cleared;
+    cleared         = ctl;
+    cleared.item    = 1'b0;
+    cleared.first   = 1'b0;
+    cleared.second  = 1'b0;
+    cleared.marker  = 1'b0;
+    cleared.capture = 1'b0;
+    cleared.live    = 1'b0;
+    return cleared;
   endfunction
 
   // Pixel of the tile nearest to a mean coordinate, floor(mean) - 16*t clamped to the tile
@@ -528,68 +563,95 @@ module dgs_raster_setup
   // Every word stays within 2^41 for a splat that passes the far test, and the two's
   // complement sums wrap back for one that does not.
   pixel_pos_t pivot_x_end, pivot_y_end;
-  qword_t pivot_i, pivot_j;
-  setup_t rebase1_q, rebase2_q, rebase3_q;
-  qword_t i_c20_q, j_c02_q, i_c11_q, j_c11_q, i0_q, j0_q;
-  qword_t half10_q, half01_q;
+  offset_copies_t i_c20_off_q, i_c11_off_q, j_c02_off_q, j_c11_off_q, i2_q, j2_q;
+  pixel_pos_t i0_q, j0_q, i1_q, j1_q;
+  setup_t rebase1_q, rebase2_q, rebase3_q, rebase4_q;
+  qword_t i_c20_q, j_c02_q, i_c11_q, j_c11_q;
+  qword_t inner10_q, inner01_q, half10_q, half01_q;
 
   dgs_delay #(
       .Width(2 * $bits(pixel_pos_t)),
-      .Depth(TEnd + ScaleLat - T1)
+      .Depth(TEnd + ScaleLat - T1 - 1)
   ) u_d_pivot (
       .clk_i(clk_i),
       .d_i  ({pivot_x_q, pivot_y_q}),
       .q_o  ({pivot_x_end, pivot_y_end})
   );
 
-  assign pivot_i = qword_t'(pivot_x_end);
-  assign pivot_j = qword_t'(pivot_y_end);
-
+  // Offset copies, the last clock of the pivot delay
   always_ff @(posedge clk_i) begin
-    rebase1_q <= scaled;
-    i_c20_q   <= scaled.coef.c20 * pivot_i;
-    j_c02_q   <= scaled.coef.c02 * pivot_j;
-    i_c11_q   <= scaled.coef.c11 * pivot_i;
-    j_c11_q   <= scaled.coef.c11 * pivot_j;
-    i0_q      <= pivot_i;
-    j0_q      <= pivot_j;
+    i_c20_off_q <= {Slices{pivot_x_end}};
+    i_c11_off_q <= {Slices{pivot_x_end}};
+    j_c02_off_q <= {Slices{pivot_y_end}};
+    j_c11_off_q <= {Slices{pivot_y_end}};
+    i0_q        <= pivot_x_end;
+    j0_q        <= pivot_y_end;
   end
 
+  // Pivot products
+  always_ff @(posedge clk_i) begin
+    rebase1_q <= scaled;
+    i_c20_q   <= times_offset(scaled.coef.c20, i_c20_off_q);
+    j_c02_q   <= times_offset(scaled.coef.c02, j_c02_off_q);
+    i_c11_q   <= times_offset(scaled.coef.c11, i_c11_off_q);
+    j_c11_q   <= times_offset(scaled.coef.c11, j_c11_off_q);
+    i1_q      <= i0_q;
+    j1_q      <= j0_q;
+  end
+
+  // Linear terms and the inner sums of the constant term
   always_ff @(posedge clk_i) begin
     rebase2_q          <= rebase1_q;
     rebase2_q.coef.c10 <= rebase1_q.coef.c10 - (i_c20_q <<< 1) - j_c11_q;
     rebase2_q.coef.c01 <= rebase1_q.coef.c01 - (j_c02_q <<< 1) - i_c11_q;
-    half10_q           <= i0_q * (rebase1_q.coef.c10 - i_c20_q - j_c11_q);
-    half01_q           <= j0_q * (rebase1_q.coef.c01 - j_c02_q);
+    inner10_q          <= rebase1_q.coef.c10 - i_c20_q - j_c11_q;
+    inner01_q          <= rebase1_q.coef.c01 - j_c02_q;
+    i2_q               <= {Slices{i1_q}};
+    j2_q               <= {Slices{j1_q}};
+  end
+
+  // The inner sums take a register of their own ahead of their product, because
+  // the subtract and the product of one clock were the array layout's worst path.
+  always_ff @(posedge clk_i) begin
+    rebase3_q <= rebase2_q;
+    half10_q  <= times_offset(inner10_q, i2_q);
+    half01_q  <= times_offset(inner01_q, j2_q);
   end
 
   always_ff @(posedge clk_i) begin
-    rebase3_q          <= rebase2_q;
-    rebase3_q.coef.c00 <= rebase2_q.coef.c00 - half10_q - half01_q;
+    rebase4_q          <= rebase3_q;
+    rebase4_q.coef.c00 <= rebase3_q.coef.c00 - half10_q - half01_q;
   end
 
-  assign setup_o = rebase3_q;
+  assign setup_o = rebase4_q;
 
   logic unused_radius;
   assign unused_radius = ^rec_i.radius;
 
   // CONTROL ALONGSIDE
-  // A flush empties the slots in flight, so that none of them reaches the lanes afterwards.
+  // A flush empties the slots in flight, so that none of them reaches the lanes
+  // afterwards. It clears the slot flags alone, through a copy of the flush
+  // register per two stages, and the rest of the word moves on.
+  logic [ClearCopies-1:0] clear_q;
   ctl_t ctl_q[Latency];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= {ClearCopies{flush_i}};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < Latency; i++) begin
         ctl_q[i] <= '0;
       end
-    end else if (flush_i) begin
-      for (int unsigned i = 0; i < Latency; i++) begin
-        ctl_q[i] <= '0;
-      end
     end else begin
-      ctl_q[0] <= ctl_i;
+      ctl_q[0] <= clear_q[0] ? without_flags(ctl_i) : ctl_i;
       for (int unsigned i = 1; i < Latency; i++) begin
-        ctl_q[i] <= ctl_q[i-1];
+        ctl_q[i] <= clear_q[i/StagesPerClear] ? without_flags(ctl_q[i-1]) : ctl_q[i-1];
       end
     end
   end
@@ -603,8 +665,8 @@ module dgs_raster_setup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_copy_q <= '0;
-    end else if (flush_i) begin
-      ctl_copy_q <= '0;
+    end else if (clear_q[Latency/StagesPerClear]) begin
+      ctl_copy_q <= without_flags(ctl_q[Latency-2]);
     end else begin
       ctl_copy_q <= ctl_q[Latency-2];
     end
@@ -614,7 +676,20 @@ module dgs_raster_setup
 
   // ASSERTIONS
   `DGS_ASSERT(LatencyAsStated, Latency == SetupLat, clk_i, rst_ni)
-  `DGS_ASSERT(FlushEmpties, flush_i |=> (ctl_o == '0), clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic [Latency:0] stage_busy;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Latency; i++) begin
+      stage_busy[i] = ctl_q[i] != without_flags(ctl_q[i]);
+    end
+    stage_busy[Latency] = ctl_copy_q != without_flags(ctl_copy_q);
+  end
+
+  // Empty two clocks after the shell's flush register, FlushLat + 1 after the port
+  `DGS_ASSERT(FlushEmpties, flush_i |=> ##1 (stage_busy == '0), clk_i, rst_ni)
+  `DGS_ASSERT(ClearCovers, ClearCopies * StagesPerClear > Latency, clk_i, rst_ni)
+`endif
   `DGS_ASSERT(CopyEqual, ctl_copy_o == ctl_o, clk_i, rst_ni)
 
 endmodule
