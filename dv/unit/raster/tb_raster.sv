@@ -299,6 +299,16 @@ module tb_raster;
   endtask
 
   // DUTS
+  // A build's own flush and start, and what the monitor makes of its ports, for the offset sweep
+  typedef enum int {
+    SweepChecked,    // as every other case
+    SweepUnchecked,  // streams run, rows, tokens, terms and idle are not looked at
+    SweepDropped,    // streams stopped, rows dropped
+    SweepShut        // streams stopped, idle must stay high and no row may come
+  } sweep_state_e;
+  sweep_state_e sweep_state[Builds];
+  logic [Builds-1:0] own_flush, own_start;
+
   logic [Builds-1:0][1:0] splat_valid, splat_ready;
   splat_tok_t [Builds-1:0][1:0] splat_tok;
   logic [Builds-1:0] term_valid, pix_valid, pix_ready, idle;
@@ -313,8 +323,8 @@ module tb_raster;
         .clk_i        (clk),
         .rst_ni       (rst_n),
         .job_i        (job),
-        .job_start_i  (job_start),
-        .job_flush_i  (job_flush),
+        .job_start_i  (job_start || own_start[d]),
+        .job_flush_i  (job_flush || own_flush[d]),
         .idle_o       (idle[d]),
         .splat_valid_i(splat_valid[d]),
         .splat_ready_o(splat_ready[d]),
@@ -334,6 +344,7 @@ module tb_raster;
   // STREAM DRIVERS: tile, position (0 start, 1..n items, n+1 end)
   int unsigned drv_tile[Builds][2];
   int unsigned drv_pos[Builds][2];
+  int unsigned drv_end[Builds];  // end of the build's running job
   bit skip_rest[Builds][MaxTiles];
   int unsigned valid_pct, ready_pct;
   int rows_taken[Builds];
@@ -381,13 +392,14 @@ module tb_raster;
   always @(posedge clk) begin
     if (rst_n && started) begin
       for (int d = 0; d < Builds; d++) begin
+        if (sweep_state[d] == SweepDropped || sweep_state[d] == SweepShut) continue;
         for (int h = 0; h < 2; h++) begin
           if (splat_valid[d][h] && splat_ready[d][h]) begin
             advance(d, h);
             splat_valid[d][h] <= 1'b0;
             splat_tok[d][h]   <= idle_token();
           end
-          if ((!splat_valid[d][h] || splat_ready[d][h]) && drv_tile[d][h] < num_tiles &&
+          if ((!splat_valid[d][h] || splat_ready[d][h]) && drv_tile[d][h] < drv_end[d] &&
               ($urandom_range(
                   99, 0
               ) < valid_pct)) begin
@@ -399,7 +411,7 @@ module tb_raster;
         pix_ready[d] <= ($urandom_range(
             99, 0
         ) < ready_pct) && !(row_stop[d] >= 0 && rows_taken[d] >= row_stop[d]);
-        if (term_valid[d]) begin
+        if (term_valid[d] && sweep_state[d] == SweepChecked) begin
           automatic int unsigned s = job_first + term_seq[d];
           if (s >= num_tiles) begin
             $error("build %0d: term for tag %0d, which the job does not hold", LaneCount[d],
@@ -442,7 +454,11 @@ module tb_raster;
     if (rst_n) begin
       for (int d = 0; d < Builds; d++) begin
         // IDLE
-        if (!job_flush) begin
+        if (sweep_state[d] == SweepShut && !idle[d]) begin
+          $error("build %0d: idle fell after the flush", LaneCount[d]);
+          errors++;
+        end
+        if (!job_flush && sweep_state[d] == SweepChecked) begin
           if ((busy_later[d] > tiles_out[d] && idle[d]) || (quiet && !idle[d])) begin
             if (idle_errors < 10)
               $error(
@@ -461,7 +477,8 @@ module tb_raster;
         // TOKENS AND TERMS
         // End tokens first, since the next tile's first item can be taken in the same clock
         for (int h = 0; h < 2; h++) begin
-          if (started && splat_valid[d][h] && splat_ready[d][h]) begin
+          if (started && sweep_state[d] == SweepChecked && splat_valid[d][h] && splat_ready[d][h])
+          begin
             automatic int unsigned s = job_first + splat_tok[d][h].tile.seq;
             if (s < MaxTiles && splat_tok[d][h].kind != TokStart && !tile_busy[d][s]) begin
               tile_busy[d][s] = 1'b1;
@@ -475,7 +492,7 @@ module tb_raster;
           end
         end
         for (int h = 0; h < 2; h++) begin
-          if (started && splat_valid[d][h] && splat_ready[d][h] &&
+          if (started && sweep_state[d] == SweepChecked && splat_valid[d][h] && splat_ready[d][h] &&
               splat_tok[d][h].kind == TokItem) begin
             automatic int unsigned s = job_first + splat_tok[d][h].tile.seq;
             if (s == end_tile[d] + 1 && s < MaxTiles && end_seen[d][end_tile[d]] &&
@@ -485,14 +502,22 @@ module tb_raster;
             item_at[d] = tick;
           end
         end
-        if (started && term_valid[d] && job_first + term_seq[d] < MaxTiles)
+        if (started && sweep_state[d] == SweepChecked && term_valid[d] &&
+            job_first + term_seq[d] < MaxTiles)
           term_at[d][job_first+term_seq[d]] = tick;
 
         // ROWS
         if (!pix_valid[d] && job_first == 0 && rows_seen[d] > 16 * run_first &&
             rows_seen[d] < 16 * num_tiles)
           run_gaps[d]++;
-        if (pix_valid[d] && pix_ready[d]) begin
+        if (pix_valid[d] && pix_ready[d] && sweep_state[d] != SweepChecked) begin
+          if (sweep_state[d] == SweepDropped) flushed_rows[d]++;
+          if (sweep_state[d] == SweepShut) begin
+            $error("build %0d: row %0d of tag %0d after the flush", LaneCount[d], pix[d].row,
+                   pix[d].tile.seq);
+            errors++;
+          end
+        end else if (pix_valid[d] && pix_ready[d]) begin
           automatic int unsigned s = job_first + rows_seen[d] / 16;
           automatic int unsigned row = rows_seen[d] % 16;
           if (!collect && flushing) begin
@@ -668,31 +693,38 @@ module tb_raster;
     end
   endtask
 
+  task automatic reset_build(input int d);
+    rows_seen[d]  = 0;
+    run_gaps[d]   = 0;
+    rows_taken[d] = 0;
+    row_stop[d]   = -1;
+    tiles_out[d]  = 0;
+    busy_tiles[d] = 0;
+    busy_late[d]  = 0;
+    busy_later[d] = 0;
+    end_tile[d]   = MaxTiles - 1;
+    for (int h = 0; h < 2; h++) begin
+      drv_tile[d][h] = job_first + h;
+      drv_pos[d][h]  = 0;
+    end
+    for (int unsigned s = 0; s < MaxTiles; s++) begin
+      skip_rest[d][s] = 1'b0;
+      tile_busy[d][s] = 1'b0;
+      end_seen[d][s]  = 1'b0;
+      if (s >= job_first) term_seen[d][s] = 1'b0;
+    end
+    drv_end[d] = num_tiles;
+  endtask
+
+  task automatic reset_streams();
+    for (int d = 0; d < Builds; d++) reset_build(d);
+  endtask
+
   task automatic restart();
     started = 1'b0;
     splat_valid <= '0;
     @(posedge clk);
-    for (int d = 0; d < Builds; d++) begin
-      rows_seen[d]  = 0;
-      run_gaps[d]   = 0;
-      rows_taken[d] = 0;
-      row_stop[d]   = -1;
-      tiles_out[d]  = 0;
-      busy_tiles[d] = 0;
-      busy_late[d]  = 0;
-      busy_later[d] = 0;
-      end_tile[d]   = MaxTiles - 1;
-      for (int h = 0; h < 2; h++) begin
-        drv_tile[d][h] = job_first + h;
-        drv_pos[d][h]  = 0;
-      end
-      for (int unsigned s = 0; s < MaxTiles; s++) begin
-        skip_rest[d][s] = 1'b0;
-        tile_busy[d][s] = 1'b0;
-        end_seen[d][s]  = 1'b0;
-        if (s >= job_first) term_seen[d][s] = 1'b0;
-      end
-    end
+    reset_streams();
     if (job_first > 0 && ref_term[job_first-1]) cov_start_after_term++;
     quiet   = 1'b0;
     collect = 1'b1;
@@ -869,11 +901,13 @@ module tb_raster;
   endtask
 
   // Every channel of the job's tiles against the reference and across builds, and terms
+  bit silent_pass;  // print the summary of a failing job only
   task automatic check_job(input string label);
     int unsigned channels, over1, over4, half_over, trans_over, diffs, dropped, terms;
     int unsigned blended, missing;
     int a, b, worst;
     real dv, rv, t_d, t_r;
+    bit failed;
     channels = 0;
     over1 = 0;
     over4 = 0;
@@ -932,11 +966,21 @@ module tb_raster;
         end
       end
     end
-    $display(
-        "%s: %0d tiles, %0d RGBA8 channels, %0d beyond 1 LSB, worst %0d LSB, %0d FP16 beyond 2 ulp, %0d T beyond 1/32, %0d build differences",
-        label, num_tiles - job_first, channels, over1, worst, half_over, trans_over, diffs);
-    if (diffs != 0 || dropped != 0 || terms != 0 || over4 != 0 || trans_over != 0 ||
-        over1 * 1000 > channels || half_over * 1000 > channels) begin
+    failed = diffs != 0 || dropped != 0 || terms != 0 || over4 != 0 || trans_over != 0 ||
+        over1 * 1000 > channels || half_over * 1000 > channels;
+    if (failed || !silent_pass)
+      $display(
+          "%s: %0d tiles, %0d RGBA8 channels, %0d beyond 1 LSB, worst %0d LSB, %0d FP16 beyond 2 ulp, %0d T beyond 1/32, %0d build differences",
+          label,
+          num_tiles - job_first,
+          channels,
+          over1,
+          worst,
+          half_over,
+          trans_over,
+          diffs
+      );
+    if (failed) begin
       $error("%s: the job differs from the reference or across builds", label);
       errors++;
     end
@@ -1167,6 +1211,214 @@ module tb_raster;
     job.t_term = f32(t_term);
   endtask
 
+  // CASE: a flush, and apart from it a job start without a flush, placed 0 to 12 clocks after
+  // the array takes the first item of a tile and after it offers the first row of a tile
+  localparam int SweepOffsets = 13;
+  localparam int unsigned SweepTag = 1;  // tile whose first item is the item event
+  localparam int unsigned SweepWatchdog = 4000;
+  localparam string SweepKind[2] = '{"flush", "start"};
+  localparam string SweepEvent[2] = '{"first item", "first row"};
+  int unsigned cov_sweep[2][2][Builds][SweepOffsets];  // kind, event, build, offset
+  int unsigned sweep_runs[2][2], sweep_latency;
+  int unsigned swept_first, swept_end, next_first, next_end;
+  longint event_at[Builds];  // clock of the build's event, -1 before it
+  longint unsigned sweep_from;
+
+  task automatic use_job(input int unsigned first, input int unsigned stop);
+    job_first = first;
+    num_tiles = stop;
+  endtask
+
+  // Seen within the clock, so that the flush can be raised in the event's own clock
+  function automatic bit event_now(input int d, input int unsigned ev);
+    if (ev == 1) return pix_valid[d] && pix[d].row == 4'd0 && pix[d].tile.seq == '0;
+    for (int h = 0; h < 2; h++) begin
+      if (splat_valid[d][h] && splat_ready[d][h] && splat_tok[d][h].kind == TokItem &&
+          splat_tok[d][h].tile.seq == tile_seq_t'(SweepTag))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Rows of the running job, then idle; a stall is flushed so that the sweep goes on
+  task automatic sweep_rows(input string label);
+    int unsigned cycles;
+    bit all_rows;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      all_rows = 1'b1;
+      for (int d = 0; d < Builds; d++)
+      if (rows_seen[d] < 16 * (num_tiles - job_first)) all_rows = 1'b0;
+    end while (!all_rows && cycles < SweepWatchdog);
+    if (!all_rows) begin
+      $error("%s: rows %0d %0d %0d of %0d after %0d clocks", label, rows_seen[0], rows_seen[1],
+             rows_seen[2], 16 * (num_tiles - job_first), cycles);
+      errors++;
+      flush_until_idle(label, cycles);
+      return;
+    end
+    wait_idle(label);
+  endtask
+
+  // Per build and tile, the values that differ from the undisturbed run, with the first
+  // pixel's transmittance and red against the reference
+  task automatic show_differences(input string label);
+    int unsigned diffs, first;
+    real t_d, red;
+    for (int d = 0; d < Builds; d++) begin
+      for (int unsigned s = job_first; s < num_tiles; s++) begin
+        diffs = 0;
+        first = TilePixels;
+        for (int unsigned p = 0; p < TilePixels; p++) begin
+          for (int ch = 0; ch < 5; ch++) begin
+            if (dut_pix[d][s][p][ch] !== golden_pix[d][s][p][ch]) begin
+              diffs++;
+              if (first == TilePixels) first = p;
+            end
+          end
+        end
+        if (diffs != 0) begin
+          t_d = from32(dut_pix[d][s][first][3]);
+          red = from32(dut_pix[d][s][first][0]);
+          $display("%s: %0d lanes, tag %0d: %0d values differ, pixel %0d T %f red %f", label,
+                   LaneCount[d], tiles[s].seq, diffs, first, t_d, red);
+          $display("%s: reference T %f red %f", label, ref_pix[s][first][3], ref_pix[s][first][0]);
+        end
+      end
+    end
+  endtask
+
+  // Each build takes its flush or start at its own distance from its own event. The flush or
+  // start is raised within the clock, the build's streams still offer their tokens until the
+  // clock ends, and rows handed over in that clock belong to the old job. After a start the
+  // build's streams carry the next job from the clock after the start.
+  task automatic sweep_once(input int unsigned kind, input int unsigned ev, input int offset);
+    string label;
+    longint raised_at[Builds];
+    int unsigned cycles;
+    bit done;
+    label = $sformatf("%s %0d clocks after the %s", SweepKind[kind], offset, SweepEvent[ev]);
+    use_job(swept_first, swept_end);
+    wait_idle(label);
+    for (int d = 0; d < Builds; d++) begin
+      event_at[d] = -1;
+      raised_at[d] = -1;
+      sweep_state[d] = (kind == 0) ? SweepChecked : SweepUnchecked;
+    end
+    restart();
+
+    cycles = 0;
+    do begin
+      @(negedge clk);
+      for (int d = 0; d < Builds; d++) begin
+        if (raised_at[d] >= 0 && now == raised_at[d] + 1) begin
+          splat_valid[d] <= '0;
+          own_start[d]   <= 1'b0;
+          if (kind == 1) begin
+            use_job(next_first, next_end);
+            reset_build(d);
+            sweep_state[d] = SweepChecked;
+          end
+        end
+        if (event_at[d] < 0 && event_now(d, ev)) event_at[d] = now;
+        if (event_at[d] >= 0 && raised_at[d] < 0 && now == event_at[d] + offset) begin
+          raised_at[d]   = now;
+          sweep_state[d] = SweepDropped;
+          if (kind == 0) own_flush[d] <= 1'b1;
+          else own_start[d] <= 1'b1;
+          cov_sweep[kind][ev][d][offset]++;
+        end
+      end
+      cycles++;
+      done = 1'b1;
+      for (int d = 0; d < Builds; d++) if (raised_at[d] < 0 || now <= raised_at[d]) done = 1'b0;
+    end while (!done && cycles < SweepWatchdog);
+    sweep_runs[kind][ev]++;
+
+    // A build that missed its event is flushed like the others
+    for (int d = 0; d < Builds; d++) begin
+      if (event_at[d] < 0) begin
+        $error("%s: no %s at %0d lanes", label, SweepEvent[ev], LaneCount[d]);
+        errors++;
+        sweep_state[d] = SweepDropped;
+        own_flush[d] <= 1'b1;
+        kind = 0;
+      end
+    end
+
+    // Each build's flush is held until that build is idle
+    if (kind == 0) begin
+      cycles = 0;
+      do begin
+        @(posedge clk);
+        cycles++;
+        for (int d = 0; d < Builds; d++) begin
+          if (own_flush[d] && idle[d]) begin
+            own_flush[d] <= 1'b0;
+            sweep_state[d] = SweepShut;
+          end
+        end
+      end while (own_flush != '0 && cycles < 2000);
+      if (own_flush != '0) begin
+        $error("%s: not idle %0d clocks into the flush, idle %b", label, cycles, idle);
+        errors++;
+        own_flush <= '0;
+      end
+      if (cycles > sweep_latency) sweep_latency = cycles;
+      @(posedge clk);
+      forget_tiles();
+      use_job(next_first, next_end);
+      restart();
+    end
+    for (int d = 0; d < Builds; d++) sweep_state[d] = SweepChecked;
+    own_start <= '0;
+
+    sweep_rows(label);
+    check_job(label);
+    check_rows(label, 1'b0);
+    check_golden(label);
+    show_differences(label);
+  endtask
+
+  task automatic case_sweep();
+    begin_job();
+    add_visible_tile(1);
+    add_visible_tile(2);
+    add_visible_tile(1);
+    end_job();
+    swept_first = job_first;
+    swept_end   = num_tiles;
+    run_job("swept job");
+    check_job("swept job");
+
+    begin_job();
+    add_visible_tile(2);
+    add_visible_tile(1);
+    end_job();
+    next_first = job_first;
+    next_end   = num_tiles;
+    run_job("job after the sweep");
+    check_job("job after the sweep");
+    save_golden();
+
+    silent_pass = 1'b1;
+    sweep_from  = now;
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      for (int unsigned ev = 0; ev < 2; ev++) begin
+        for (int k = 0; k < SweepOffsets; k++) sweep_once(kind, ev, k);
+        $display("%s after the %s: %0d runs", SweepKind[kind], SweepEvent[ev],
+                 sweep_runs[kind][ev]);
+      end
+    end
+    silent_pass = 1'b0;
+    use_job(next_first, next_end);
+    check_job("after the swept flushes and starts");
+    $display("sweep: %0d clocks, idle %0d clocks into a flush at most", now - sweep_from,
+             sweep_latency);
+  endtask
+
   task automatic report_cover();
     string names[5] = '{"rate", "term then one", "term at end", "flush busy", "flush half"};
     int unsigned hits[5];
@@ -1188,6 +1440,24 @@ module tb_raster;
         end
       end
     end
+    for (int d = 0; d < Builds; d++) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        for (int unsigned ev = 0; ev < 2; ev++) begin
+          string counts;
+          counts = "";
+          for (int k = 0; k < SweepOffsets; k++) begin
+            counts = {counts, $sformatf(" %0d", cov_sweep[kind][ev][d][k])};
+            if (cov_sweep[kind][ev][d][k] == 0) begin
+              $error("%0d lanes: cover point %s %0d clocks after the %s not hit", LaneCount[d],
+                     SweepKind[kind], k, SweepEvent[ev]);
+              errors++;
+            end
+          end
+          $display("COVER %0d lanes: %s after the %s at 0 to %0d clocks:%s", LaneCount[d],
+                   SweepKind[kind], SweepEvent[ev], SweepOffsets - 1, counts);
+        end
+      end
+    end
     $display("COVER job start after a terminated last tile: %0d", cov_start_after_term);
     if (cov_start_after_term == 0) begin
       $error("cover point start after term not hit");
@@ -1205,6 +1475,7 @@ module tb_raster;
     case_term_at_end();
     case_flush();
     case_after_term();
+    case_sweep();
     $display("directed jobs: %0d tiles, idle %0d clocks after a job, %0d into a flush at most",
              num_tiles, idle_latency, flush_latency);
     $display("directed jobs: %0d rows dropped by flushes, idle errors %0d",
@@ -1237,6 +1508,8 @@ module tb_raster;
     for (int ch = 0; ch < 4; ch++) background[ch] = urand();
     job_start   = 1'b0;
     job_flush   = 1'b0;
+    own_start   = '0;
+    own_flush   = '0;
     splat_valid = '0;
     for (int d = 0; d < Builds; d++) begin
       for (int h = 0; h < 2; h++) splat_tok[d][h] = idle_token();
@@ -1268,6 +1541,8 @@ module tb_raster;
         drv_tile[d][h] = h;
         drv_pos[d][h]  = 0;
       end
+      drv_end[d] = num_tiles;
+      sweep_state[d] = SweepChecked;
     end
 
     repeat (4) @(posedge clk);
