@@ -123,9 +123,9 @@ Not built or not run
 Weaknesses
 ----------
 
-- A terminated tile still evaluates up to 1 + floor(43 x Lanes/256) splats
-  after the one that terminated its last pixel (44 at 256 lanes), as the
-  interface note states. The window is the 42-clock path from the array's
+- A terminated tile still evaluates up to 1 + floor(44 x Lanes/256) splats
+  after the one that terminated its last pixel (45 at 256 lanes), as the
+  interface note states. The window is the 43-clock path from the array's
   intake through setup, the distribution tree and the lane's input register
   to the lane's done flag, and the row's and the controller's done
   registers. The output is unchanged and only time is lost.
