@@ -1,11 +1,18 @@
 # Die of the blend array around its hardened rows (PRE_FLOORPLAN_TCL). The
 # rows stand in one column on the right, each PNR_ROW_GAP above the next
-# (syn/array_stack.tcl). The shell's cells at CORE_UTILIZATION fill a column
-# on their left, never narrower than PNR_BAND_ROOM, and a band above the top
-# row holds the lines of RAM macros with their halos and PNR_BAND_ROOM of
-# cells for the output buffer. The cell rows in the gaps between the rows and
-# in the band are not counted as the shell's room. The run's utilization
-# sizes the column only, so the die is given here in its place.
+# (syn/array_stack.tcl). The shell's cells fill a column on their left, and a
+# band above the top row holds the lines of RAM macros with their halos and
+# PNR_BAND_ROOM of cells for the output buffer. The cell rows in the gaps
+# between the rows and in the band are not counted as the shell's room. The
+# run's utilization sizes the column only, so the die is given here in its
+# place.
+#
+# The setup (instance PNR_SETUP_INSTANCE) is placed in a square region at the
+# left of the column, level with the middle of the stack. In a column one
+# strip wide it was spread over the height of the stack, and its pipeline
+# stages stretched with it. The rest of the shell takes a strip between the
+# region and the rows' input edge, at least PNR_BAND_ROOM wide, and the room
+# above and below the region. Both are sized at CORE_UTILIZATION.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -19,6 +26,8 @@ set utilization [expr {$::env(CORE_UTILIZATION) / 100.0}]
 set rows 0
 set cell_area 0.0
 set rams [dict create]
+set setup_registers {}
+set ends {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set width [expr {double([$master getWidth]) / $dbu}]
@@ -27,14 +36,92 @@ foreach inst [$block getInsts] {
     incr rows
     set row_width $width
     set row_height $height
+    lappend ends $inst
   } elseif {[$master isBlock]} {
     dict lappend rams [regsub -all {\\?\[[0-9]+\\?\]} [$inst getName] ""] [list $width $height]
+    lappend ends $inst
   } else {
     set cell_area [expr {$cell_area + $width * $height}]
+    if {[$master isSequential]} {
+      if {[string match "$::env(PNR_SETUP_INSTANCE).*" [$inst getName]]} {
+        lappend setup_registers $inst
+      } else {
+        lappend ends $inst
+      }
+    }
   }
 }
 if {$rows == 0} {
   error "array_die: no instance of $::env(PNR_ARRAY_MACRO)"
+}
+if {[llength $setup_registers] == 0} {
+  error "array_die: no register of $::env(PNR_SETUP_INSTANCE)"
+}
+
+# SETUP CELLS
+# Synthesis keeps the hierarchy in the register names only. The setup's
+# logic is the logic in front of its registers that reaches no other
+# register, macro or output port.
+proc net_driver {net} {
+  global drivers
+  if {![info exists drivers($net)]} {
+    set drivers($net) ""
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        set drivers($net) [$iterm getInst]
+        break
+      }
+    }
+  }
+  return $drivers($net)
+}
+
+proc input_nets {insts} {
+  set nets {}
+  foreach inst $insts {
+    foreach iterm [$inst getITerms] {
+      if {[$iterm isInputSignal] && [$iterm getNet] ne "NULL"} {
+        lappend nets [$iterm getNet]
+      }
+    }
+  }
+  return $nets
+}
+
+# Marks the logic behind nets, up to registers, macros and cells in stop
+proc mark_fanin {nets mark_name stop_name} {
+  upvar $mark_name mark $stop_name stop
+  for {set index 0} {$index < [llength $nets]} {incr index} {
+    set driver [net_driver [lindex $nets $index]]
+    if {$driver eq "" || [info exists mark($driver)] || [info exists stop($driver)]} {
+      continue
+    }
+    set master [$driver getMaster]
+    if {[$master isSequential] || [$master isBlock]} {
+      continue
+    }
+    set mark($driver) 1
+    lappend nets {*}[input_nets [list $driver]]
+  }
+}
+
+set output_nets {}
+foreach bterm [$block getBTerms] {
+  if {[$bterm getIoType] eq "OUTPUT" && [$bterm getNet] ne "NULL"} {
+    lappend output_nets [$bterm getNet]
+  }
+}
+array set shared {}
+array set setup_logic {}
+mark_fanin [concat [input_nets $ends] $output_nets] shared shared
+mark_fanin [input_nets $setup_registers] setup_logic shared
+
+set group [odb::dbGroup_create $block setup]
+set setup_area 0.0
+foreach inst [concat $setup_registers [array names setup_logic]] {
+  $group addInst $inst
+  set master [$inst getMaster]
+  set setup_area [expr {$setup_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
 
 # SIZES
@@ -49,8 +136,9 @@ dict for {key sizes} $rams {
   set band_height [expr {$band_height + $lines * ($height + 2 * $halo_y)}]
 }
 set core_height [expr {$stack_height + $band_height}]
-set column_width [expr {max($band_room, $cell_area / $utilization / $core_height)}]
-set core_width [expr {$column_width + $halo_x + $row_width}]
+set setup_side [expr {sqrt($setup_area / $utilization)}]
+set strip_width [expr {max($band_room, ($cell_area - $setup_area) / $utilization / $core_height)}]
+set core_width [expr {$setup_side + $strip_width + $halo_x + $row_width}]
 
 set die_width [expr {$core_width + 2 * $margin}]
 set die_height [expr {$core_height + 2 * $margin}]
@@ -58,5 +146,16 @@ set ::env(DIE_AREA) [list 0 0 $die_width $die_height]
 set ::env(CORE_AREA) [list $margin $margin [expr {$margin + $core_width}] [expr {$margin + $core_height}]]
 unset ::env(CORE_UTILIZATION)
 
-puts [format "array_die: %d rows of %.1f x %.1f um, shell cells %.0f um2, column %.1f um, band %.1f um, die %.1f x %.1f um" \
-  $rows $row_width $row_height $cell_area $column_width $band_height $die_width $die_height]
+# SETUP REGION
+# Placement keeps the group's cells, and the cells that repair adds among
+# them, inside the region, and every other cell out of it.
+set setup_bottom [expr {$margin + max(0.0, ($stack_height - $setup_side) / 2)}]
+set region [odb::dbRegion_create $block setup]
+odb::dbBox_create $region [expr {round($margin * $dbu)}] [expr {round($setup_bottom * $dbu)}] \
+  [expr {round(($margin + $setup_side) * $dbu)}] [expr {round(($setup_bottom + $setup_side) * $dbu)}]
+$region addGroup $group
+
+puts [format "array_die: %d rows of %.1f x %.1f um, shell cells %.0f um2, strip %.1f um, band %.1f um, die %.1f x %.1f um" \
+  $rows $row_width $row_height $cell_area $strip_width $band_height $die_width $die_height]
+puts [format "array_die: setup %d cells of %.0f um2 (%d registers) in a region of %.1f um square at y %.1f um" \
+  [llength [$group getInsts]] $setup_area [llength $setup_registers] $setup_side $setup_bottom]

@@ -8,7 +8,11 @@ export DESIGN_NAME ?= dgs_$(PNR_RUN)
 export DESIGN_NICKNAME = dgs_$(PNR_RUN)
 export PLATFORM = asap7
 
-export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_HOME)/../build/syn/$(PNR_RUN)/netlist.v)
+# The build folder is that of the make call that runs the flow (BUILD_DIR),
+# relative to the top of the tree unless it is absolute
+BUILD_DIR ?= build
+PNR_BUILD_DIR = $(if $(filter /%,$(BUILD_DIR)),$(BUILD_DIR),$(SYN_HOME)/../$(BUILD_DIR))
+export SYNTH_NETLIST_FILES ?= $(abspath $(PNR_BUILD_DIR)/syn/$(PNR_RUN)/netlist.v)
 export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(SYN_HOME)/dgs_top.sdc
 
@@ -69,6 +73,12 @@ PNR_HOLD_MARGIN_mem_port    := 20
 PNR_HOLD_MARGIN_sorter1024  := 20
 PNR_HOLD_MARGIN_sorter      := 20
 PNR_HOLD_MARGIN_tile_writer := 15
+# Without a margin the array missed hold at BC by 20.7 ps at the row inputs,
+# from the feeds' last registers. At BC the rows' clock pins and their hold
+# times at these pins ask for up to about 100 ps more than the feeds give,
+# so with this margin and 5 ps after routing the repair adds about 115,000
+# hold buffers.
+PNR_HOLD_MARGIN_raster      := 15
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_RUN)),0)
 
 # Hold repair on the routed design, with a margin in picoseconds, for the runs
@@ -77,6 +87,7 @@ PNR_ROUTE_HOLD_MARGIN_tile_writer := 2
 PNR_ROUTE_HOLD_MARGIN_sorter      := 2
 PNR_ROUTE_HOLD_MARGIN_binner      := 2
 PNR_ROUTE_HOLD_MARGIN_mem_port    := 2
+PNR_ROUTE_HOLD_MARGIN_raster      := 5
 ifneq ($(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN)),)
 export ROUTE_HOLD_MARGIN = $(PNR_ROUTE_HOLD_MARGIN_$(PNR_RUN))
 export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/../tools/route_repair.tcl
@@ -129,10 +140,12 @@ endif
 # ARRAY OF ROWS
 # The array runs place the row run's abstract as a macro (PNR_BLOCK_RESULTS,
 # from syn/pnr.mk), timed by the row run's own model of each corner. The die
-# is sized in syn/array_die.tcl and the rows are stacked by
-# syn/array_stack.tcl, with the grid of tools/pdn_array.tcl.
+# is sized in syn/array_die.tcl, which also gives the setup a region of its
+# own, and the rows are stacked by syn/array_stack.tcl, with the grid of
+# tools/pdn_array.tcl.
 ifneq ($(filter $(PNR_RUN),raster raster64),)
 export PNR_ARRAY_MACRO = dgs_raster_row
+export PNR_SETUP_INSTANCE = u_setup
 export PNR_ROW_GAP = 10
 export PNR_BAND_ROOM = 20
 export PNR_ARRAY_MARGIN = 2

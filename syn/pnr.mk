@@ -3,10 +3,16 @@ PNR_THREADS ?= 3
 
 # RUNS
 # Any synthesis run of syn/syn.mk with settings in syn/config.mk can be laid
-# out as pnr-<run>. make pnr takes the units below, and doc/timing.rst
-# ("Layout") says why the others are left out.
-PNR_RUNS := fetch ctrl mem_port splat_fetch raster_row raster sh project sorter1024 \
-  tile_writer binner_cover binner sorter
+# out as pnr-<run>. make pnr takes the units below, longest first, and
+# doc/timing.rst ("Layout") says why the others are left out.
+PNR_RUNS := binner splat_fetch project sh raster_row raster binner_cover tile_writer fetch \
+  sorter mem_port sorter1024 ctrl
+
+# Runs of make pnr at once. The binner peaked at 11.9 GB, the array at
+# 8.5 GB and every other run at up to about 6 GB. The array waits for the
+# binner (below), so three runs fit 24 GB (11.9 + 2 x 6 GB at worst) and four
+# do not.
+PNR_JOBS ?= 3
 
 # $(call pnr_results,RUN): results folder of the flow
 pnr_results = $(abspath $(PNR_DIR)/$(1)/results/asap7/dgs_$(1)/base)
@@ -60,13 +66,21 @@ endef
 # The arrays are laid out around hardened rows, below
 $(foreach run,$(filter-out raster64,$(patsubst synth-%,%,$(SYN_UNITS))),$(eval $(call pnr_unit,$(run))))
 
-# Every run, then the report of all; a run that fails does not stop the others
-.PHONY: pnr
+# Every run, PNR_JOBS at a time in the order of PNR_RUNS, then the report of
+# all. A run that fails stops none of the others. The array waits for its row
+# run, and starts also where the row misses timing, because it needs only
+# the row's layout. It also waits for the binner, so that the two largest
+# peaks of memory never meet.
+PNR_JOB_TARGETS := $(addprefix pnr-job-,$(PNR_RUNS))
+.PHONY: pnr $(PNR_JOB_TARGETS)
 pnr:
-	@for run in $(PNR_RUNS); do \
-	  $(MAKE) --no-print-directory pnr-$$run; \
-	done; \
+	@$(MAKE) --no-print-directory -j $(PNR_JOBS) -k --output-sync=target $(PNR_JOB_TARGETS); \
 	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS)
+
+$(PNR_JOB_TARGETS): pnr-job-%:
+	-@$(MAKE) --no-print-directory pnr-$*
+
+pnr-job-raster: pnr-job-raster_row pnr-job-binner
 
 # HARDENED ROWS
 # pnr-raster lays out the default array (synth-raster_shell) around 16 copies
@@ -76,6 +90,8 @@ pnr:
 # each row as a macro. Synthesis names the black-box row by its parameters,
 # and the array run names it after the abstract. The equivalence check takes
 # the synthesized name back, so that the row pins meet the reference's box.
+# The shell is synthesized without its netlist timing, whose fan-out check
+# needs the row model of make synth, because the layout times it in full.
 
 # $(call pnr_array,ARRAY,SHELL,BLOCK,MODULE): layout of ARRAY from the
 # synthesis run SHELL around the routed block run BLOCK of module MODULE
@@ -101,7 +117,7 @@ pnr-$(1):
 	@$(MAKE) --no-print-directory pnr-$(3)-abstract
 	@rm -rf $(PNR_DIR)/$(1) $(SYN_DIR)/$(2)/stages
 	@mkdir -p $(call pnr_results,$(1))
-	@$(MAKE) --no-print-directory synth-$(2) SYN_THREADS=$(PNR_THREADS) SYN_STAGES=$(abspath $(SYN_DIR)/$(2)/stages)
+	@$(MAKE) --no-print-directory synth-$(2) SYN_STA=0 SYN_THREADS=$(PNR_THREADS) SYN_STAGES=$(abspath $(SYN_DIR)/$(2)/stages)
 	@shell=$(SYN_DIR)/$(2)/netlist.v; \
 	box=$$$$(grep -o -m1 '$(4)__[0-9a-f]*' $$$$shell); \
 	if [ -z "$$$$box" ]; then echo "pnr-$(1): no black-box $(4) in $$$$shell"; exit 1; fi; \
