@@ -9,9 +9,9 @@ PNR_RUNS := binner splat_fetch project sh raster_row raster binner_cover tile_wr
   sorter mem_port sorter1024 ctrl
 
 # Runs of make pnr at once. The binner peaked at 11.9 GB, the array at
-# 8.5 GB and every other run at up to about 6 GB. The array waits for the
-# binner (below), so three runs fit 24 GB (11.9 + 2 x 6 GB at worst) and four
-# do not.
+# 8.5 GB and every other run at up to about 6 GB. The array and projection
+# wait for the binner (below), so that the binner's peak meets only smaller
+# runs, and three runs fit 24 GB where four do not.
 PNR_JOBS ?= 3
 
 # $(call pnr_results,RUN): results folder of the flow
@@ -69,8 +69,7 @@ $(foreach run,$(filter-out raster64,$(patsubst synth-%,%,$(SYN_UNITS))),$(eval $
 # Every run, PNR_JOBS at a time in the order of PNR_RUNS, then the report of
 # all. A run that fails stops none of the others. The array waits for its row
 # run, and starts also where the row misses timing, because it needs only
-# the row's layout. It also waits for the binner, so that the two largest
-# peaks of memory never meet.
+# the row's layout.
 PNR_JOB_TARGETS := $(addprefix pnr-job-,$(PNR_RUNS))
 .PHONY: pnr $(PNR_JOB_TARGETS)
 pnr:
@@ -81,6 +80,7 @@ $(PNR_JOB_TARGETS): pnr-job-%:
 	-@$(MAKE) --no-print-directory pnr-$*
 
 pnr-job-raster: pnr-job-raster_row pnr-job-binner
+pnr-job-project: pnr-job-binner
 
 # HARDENED ROWS
 # pnr-raster lays out the default array (synth-raster_shell) around 16 copies
