@@ -464,10 +464,15 @@ backpressure.
 
 The timing-critical loops are two kinds of 2-clock loop. One runs from the
 multiplier output through a three-way select (1.0, forwarded, stored) into the
-first multiplier stage. The other is the same around each of the four
-accumulator adders. The select adds one AND-OR
-level in front of the operators' first stage. The termination test is a 31-bit
-compare on the registered multiplier output feeding the done flag.
+first multiplier stage, which adds one AND-OR level in front of it. The other
+runs around each of the four accumulator adders, which read their sums a clock
+ahead of the add. The stored sum of the item's group and parity, or the sum
+written in that clock, goes into a read register. Only builds whose group
+count divides the adder latency (256 and 128 lanes) keep a two-way select
+that forwards a sum still in the adder, and with 64 lanes the adder takes its
+operand straight from the register. Each adder has its own copy of the blend
+flag. The termination test is a 31-bit compare on the registered multiplier
+output feeding the done flag.
 
 Termination
 -----------

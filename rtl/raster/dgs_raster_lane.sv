@@ -276,12 +276,12 @@ module dgs_raster_lane
   // PAIR PRODUCT OF FACTORS
   fp32_t f_cur, f_prev, pair;
   fp32_t f_prev_q[Entries];
-  logic [GroupW-1:0] group_f, group_p, group_t, group_x, group_acc;
+  logic [GroupW-1:0] group_f, group_p, group_t, group_read, group_acc;
 
   assign group_f = (Groups > 1) ? GroupW'(ctl_l[StF].phase) : '0;
   assign group_p = (Groups > 1) ? GroupW'(ctl_l[StP].phase) : '0;
   assign group_t = (Groups > 1) ? GroupW'(ctl_l[StT].phase) : '0;
-  assign group_x = (Groups > 1) ? GroupW'(ctl_l[StX].phase) : '0;
+  assign group_read = (Groups > 1) ? GroupW'(ctl_l[StX-1].phase) : '0;
   assign group_acc = (Groups > 1) ? GroupW'(ctl_l[StAcc].phase) : '0;
 
   assign f_cur = pass_f ? f_raw : FpOne;
@@ -392,8 +392,9 @@ module dgs_raster_lane
 
   // WEIGHT AND CONTRIBUTIONS
   fp32_t weight;
-  fp32_t contrib [4];
-  logic  blend_x;
+  fp32_t contrib[4];
+  logic blend_delayed;
+  (* keep *) logic [3:0] blend_x_q;  // a copy per colour sum
 
   dgs_fp32_mul u_weight (
       .clk_i (clk_i),
@@ -415,35 +416,73 @@ module dgs_raster_lane
 
   dgs_delay #(
       .Width(1),
-      .Depth(StX - StTerm)
+      .Depth(StX - StTerm - 1)
   ) u_blend_x (
       .clk_i(clk_i),
       .d_i  (blend_q),
-      .q_o  (blend_x)
+      .q_o  (blend_delayed)
   );
+
+  // The flag gates an operand of all four adders, so each adder takes its own
+  // copy, and keep stops synthesis from merging the copies
+  always_ff @(posedge clk_i) begin
+    blend_x_q <= {4{blend_delayed}};
+  end
 
   // INTERLEAVED SUMS
   // Even and odd splats sum in separate chains, joined once per tile at the output.
   fp32_t acc_q[Entries][2][4];
   fp32_t acc_in[4], acc_add[4], acc_next[4];
   acc_pair_t acc_old;
-  logic forward_acc;
 
-  assign forward_acc = ctl_l[StAcc].item && (ctl_l[StAcc].phase == ctl_l[StX].phase) &&
-      (ctl_l[StAcc].parity == ctl_l[StX].parity);
+  // SUM READ
+  // The sums of an item are selected a clock ahead of its add, with the write
+  // of that edge bypassed, so that no group select sits in front of the adder.
+  // Phases advance by one a clock, so a sum still in the adder can belong to the
+  // same group only where the adder latency is a multiple of the group count,
+  // and only those builds forward it from the adder output.
+  localparam bit SumForward = (FpAddLat % Groups) == 0;
+
+  fp32_t acc_read_q[4];
+  logic read_zero, read_hit, read_clear, sum_in_adder;
+
+  assign read_zero = ctl_l[StX-1].first || ctl_l[StX-1].second;
+  assign read_hit = ctl_l[StAcc].item && (group_acc == group_read) &&
+      (ctl_l[StAcc].parity == ctl_l[StX-1].parity);
+  assign read_clear = ctl_l[StAcc].marker && (group_acc == group_read);
+  assign sum_in_adder = ctl_l[StAcc-1].item && (ctl_l[StAcc-1].phase == ctl_l[StX-1].phase) &&
+      (ctl_l[StAcc-1].parity == ctl_l[StX-1].parity);
 
   for (genvar c = 0; c < 4; c++) begin : g_acc
-    always_comb begin
-      if (ctl_l[StX].first || ctl_l[StX].second) begin
-        acc_in[c] = '0;
-      end else if (forward_acc) begin
-        acc_in[c] = acc_next[c];
+    always_ff @(posedge clk_i) begin
+      if (read_zero) begin
+        acc_read_q[c] <= '0;
+      end else if (read_hit) begin
+        acc_read_q[c] <= acc_next[c];
+      end else if (read_clear) begin
+        acc_read_q[c] <= '0;
       end else begin
-        acc_in[c] = acc_q[group_x][ctl_l[StX].parity][c];
+        acc_read_q[c] <= acc_q[group_read][ctl_l[StX-1].parity][c];
       end
     end
 
-    assign acc_add[c] = blend_x ? contrib[c] : '0;
+    if (SumForward) begin : g_forward
+      logic forward_q;  // a copy per sum
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          forward_q <= 1'b0;
+        end else begin
+          forward_q <= sum_in_adder && !read_zero;
+        end
+      end
+
+      assign acc_in[c] = forward_q ? acc_next[c] : acc_read_q[c];
+    end else begin : g_read
+      assign acc_in[c] = acc_read_q[c];
+    end
+
+    assign acc_add[c] = blend_x_q[c] ? contrib[c] : '0;
 
     dgs_fp32_add u_acc (
         .clk_i (clk_i),
@@ -515,6 +554,7 @@ module dgs_raster_lane
   // ASSERTIONS
   `DGS_ASSERT(FirstIsEven, ctl_l[StAcc].first |-> !ctl_l[StAcc].parity, clk_i, rst_ni)
   `DGS_ASSERT(ItemLive, ctl_l[StT].item |-> ctl_l[StT].live, clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(SumInAdder, !SumForward && sum_in_adder, clk_i, rst_ni)
   `DGS_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
 
 endmodule
