@@ -22,16 +22,21 @@ commands are in ``tools/``.
   netlist timing out.
 - ``make synth`` times the default build at 256 lanes. It synthesizes the
   lane row (``synth-raster_row``), writes its timing model
-  (``synth-raster_row_model``), synthesizes the block around 16 cells of
-  that model (``synth-top_shell``) and prints the worst setup slack of the
-  two runs. It then prints the checks of the two netlists (see "Whole
-  block") and fails if any of them fails or left no report.
+  (``synth-raster_row_model``), synthesizes the array shell
+  (``synth-raster_shell``) and the block around 16 cells of that model
+  (``synth-top_shell``), and prints the worst setup slack of the block and
+  the row and the block's RAM macro count. It fails last where the timer's
+  fan-out report of the array shell lists a net (see "Array fan-out") or is
+  missing.
 - ``make pnr-<run>`` synthesizes the run, lays out its netlist as
   synthesized under the stock OpenROAD flow for ASAP7 through routing and
   the final report at both corners, and proves the routed netlist equal to
   the RTL (``make eq-<run>``), with the RAM macros compared at their pins.
-- ``make pnr`` runs every run of ``PNR_RUNS``, goes on past a run that
-  fails, and ends with ``syn/pnr_report.py`` over all of them. The report
+- ``make pnr`` runs every run of ``PNR_RUNS``, ``PNR_JOBS`` at a time (3 by
+  default) and longest first, goes on past a run that fails, and ends with
+  ``syn/pnr_report.py`` over all of them. The array waits for its row, and
+  the array and projection wait for the binner, whose memory peak is the
+  largest. The report
   fails a run on a missing report or line, a line that it cannot parse,
   negative slack, an unrouted net, a DRC violation or anything but a proof.
 - Results go to ``build/syn/<run>/`` and ``build/pnr/<run>/``.
@@ -518,15 +523,25 @@ corner that the array run takes (78 s on 4 threads).
 
 ``pnr-raster`` lays out ``synth-raster_shell`` around 16 copies of that
 abstract, through the stock flow's macro mechanism, and its equivalence
-check proves the array around black-box rows. ``syn/array_die.tcl`` sizes
-the die and ``syn/array_stack.tcl`` stacks the rows in pixel-row order on
-the right of the core, row 0 at the top, each 10 um above the next. The
-output buffer and its RAM macros take a band above row 0, one line per RAM
-spread over the rows' width, and the rest of the shell a column on the left
-(about 41 um) next to the rows' inputs. The die is about 1,392 by 1,631 um.
-The grid of ``tools/pdn_array.tcl`` drops M7 straps onto the rows' M6
-straps. Placement runs without timing rounds (``GPL_TIMING_DRIVEN``), and
-the port delays count from the clock tree.
+check proves the array around black-box rows. ``syn/array_stack.tcl`` stacks
+the rows in pixel-row order on the right of the core, row 0 at the top, each
+10 um above the next. The output buffer and its RAM macros take a band above
+row 0, one line per RAM spread over the rows' width. ``syn/array_die.tcl``
+sizes the die and gives the setup (``u_setup``) a square region of its own at
+the left edge of the core, level with the middle of the stack. Synthesis
+keeps the hierarchy only in register names, so the script takes the setup's
+registers by name and adds the logic in front of them that reaches no other
+register, macro or output port. The region is sized for these cells at the
+run's 40% utilization, and the placer keeps them inside it and every other
+cell out of it. The feeds, the controller and the rest of the shell take a
+strip between the region and the rows' input edge, and the room above and
+below the region. The grid of ``tools/pdn_array.tcl`` drops M7 straps onto
+the rows' M6 straps. Placement runs without timing rounds
+(``GPL_TIMING_DRIVEN``), and the port delays count from the clock tree. Hold
+is repaired to a margin of 15 ps before routing and of 5 ps on the routed
+design (``PNR_HOLD_MARGIN_raster``, ``PNR_ROUTE_HOLD_MARGIN_raster``),
+because at BC the rows' clock pins and their hold times at the row inputs ask
+for more than the feeds' last registers give.
 
 Both runs of the table were laid out from the tree of commit a3564b4 (RTL
 51a3875) on 5 threads. The row's first equivalence check ran out of its
