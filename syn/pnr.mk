@@ -69,7 +69,9 @@ $(foreach run,$(filter-out raster64,$(patsubst synth-%,%,$(SYN_UNITS))),$(eval $
 # Every run, PNR_JOBS at a time in the order of PNR_RUNS, then the report of
 # all. A run that fails stops none of the others. The array waits for its row
 # run, and starts also where the row misses timing, because it needs only
-# the row's layout.
+# the row's layout. Each run and the flow under it take one make job and
+# stop at their first error, because the flow's own makefile does not
+# build in parallel.
 PNR_JOB_TARGETS := $(addprefix pnr-job-,$(PNR_RUNS))
 .PHONY: pnr $(PNR_JOB_TARGETS)
 pnr:
@@ -77,7 +79,7 @@ pnr:
 	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS)
 
 $(PNR_JOB_TARGETS): pnr-job-%:
-	-@$(MAKE) --no-print-directory pnr-$*
+	-@$(MAKE) --no-print-directory -j1 -S pnr-$*
 
 pnr-job-raster: pnr-job-raster_row pnr-job-binner
 pnr-job-project: pnr-job-binner
