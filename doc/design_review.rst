@@ -24,15 +24,15 @@ known-issues list (``doc/known_issues.rst``).
    R9, "SLVERR on a record read-back gave garbage keys and status INTERNAL, and on a splat-fetch read it installed a valid cache line.", medium, "Error beats are marked and dropped by every client, and the count check is off after a memory error.", "``test-mem`` error phases, the pass-two read error of ``test-binner``, and ``test-top-mem-error`` with errors on all five clients and a clean job after. ``test-top-mem-error`` and ``test-top-spill-mem-error`` also check the stop rule from the fourth clock after the failing response."
    R10, A 256-byte combining slot at list offset 0xF40 and a 128-byte FP16 row at 0xFC0 crossed a 4 KB boundary., medium, "Every burst is aligned to its own size, slots cover 256-byte blocks, and FP16 color planes need 128-byte bases and strides.", "The memory model of every top-level test refuses a burst that crosses 4 KB or is not aligned to its size, and some scene buffers start near page ends. ``test-mem``, ``test-binner`` and ``test-writer`` check bursts at the port."
    R11, "Lists of 414 keys needed a merge pass with runs of 16, about 358 cycles per tile against 177 cycles of blending.", high, "Runs of 64 at load, so lists up to 1,024 keys need no pass, and list reads one tile ahead.", ``test-sorter`` measures cycles per list length (414 keys stream 191 clocks after the band) and runs tiles of 414 keys that terminate after 177.
-   R12, "The next tile's keys were looked up only after the current tile ended, so each terminated tile waited a full memory latency.", high, "Two tiles in flight with two merger streams, two lookup ports and a run-ahead cap of 320, with a tag store copy per stream, the current tile's stream leading and eight ways per set.", "``test-top-throughput`` gives an accept rate of 0.937 against at least 0.90 and 191,581 job cycles against 199,407 (commit 51a3875). ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is."
-   R13, "A cache model gave 0.82 misses per evaluated pair against 0.5, and the back end needed 1.38 read beats per clock.", "high, partly open", "Run-ahead cap, strip height from the reuse analysis, and the gather target read against the keys with the ratio to evaluated pairs also reported.", "``test-top-throughput``: gather bytes 1,906,688 against 3,610,992 for the keys and 2,018,768 for 16 bytes per evaluated pair (commit 51a3875)."
+   R12, "The next tile's keys were looked up only after the current tile ended, so each terminated tile waited a full memory latency.", high, "Two tiles in flight with two merger streams, two lookup ports and a run-ahead cap of 320, with a tag store copy per stream, the current tile's stream leading and eight ways per set.", "``test-top-throughput`` gives an accept rate of 0.937 against at least 0.90 and 192,104 job cycles against 200,035 (commit be5865e). ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is."
+   R13, "A cache model gave 0.82 misses per evaluated pair against 0.5, and the back end needed 1.38 read beats per clock.", "high, partly open", "Run-ahead cap, strip height from the reuse analysis, and the gather target read against the keys with the ratio to evaluated pairs also reported.", "``test-top-throughput``: gather bytes 1,911,296 against 3,610,992 for the keys and 2,027,136 for 16 bytes per evaluated pair (commit be5865e)."
    R14, "At 1440 x 1440 and 512K Gaussians every band re-reads its records and the combining buffer makes short bursts, about 30 Hz per eye.", "high, partly open", "Bands are only a fallback, and the specification asks for a spatially coherent storage order.", "``make perf-binner-full`` (outside CI): at 1440 x 1440 with 524,288 Gaussians the scatter runs at 5.73 keys per clock in Morton order and 0.22 in random order, for an estimated stereo job of 5.5 and 33 million cycles against 6.67 million. The specification asks for a spatially coherent storage order, and the random-order miss is listed."
    R15, "A 16-way tournament replays four levels of 64-bit compares per key, about 4.8 ns against 2.08 ns.", high, A tree of 15 two-input merge nodes with small FIFOs., "``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``) and on a scratch tile of one run of up to 4 keys to depth 17 (``sorter_scratch_merge``). ``sorter_path`` joins the loader and the merger at runs of 2 groups, proved to depths 20 and 26 (tiles of one run with fewer than four keys reach their end), and its cover run reaches the end of a two-run tile at step 36."
-   R16, "On a scene where every tile terminates, each clock between the terminating splat and the next tile is a lost issue slot, and the tree adds about four such clocks per tile.", medium, "The row flags go straight into the controller's termination register, and the lane's polynomial takes two stages instead of three. The tree of four registers, the lane's input register and the setup's split rebase lengthen the window by four clocks (1 + floor(44 x Lanes/256) splats, 45 at 256 lanes), because the row rebase, every lane input and the setup's constant term needed a register of their own to close in layout.", "``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (45, 23 and 12 splats). ``test-top-throughput`` gives an accept rate of 0.9371 against 0.90 and 191,581 job cycles against 199,407 (commit 51a3875)."
+   R16, "On a scene where every tile terminates, each clock between the terminating splat and the next tile is a lost issue slot, and the tree adds about four such clocks per tile.", medium, "The row flags go straight into the controller's termination register, and the lane's polynomial takes two stages instead of three. The tree of four registers, the lane's input register and the setup's split rebase lengthen the window by four clocks (1 + floor(44 x Lanes/256) splats, 45 at 256 lanes), because the row rebase, every lane input and the setup's constant term needed a register of their own to close in layout.", "``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (45, 23 and 12 splats). ``test-top-throughput`` gives an accept rate of 0.9373 against 0.90 and 192,104 job cycles against 200,035 (commit be5865e)."
    R17, "With a register on both sides of a row boundary, a pixel row takes two clocks per row it crosses, and an isolated tile drains at 8 pixels per clock.", low, "A row input goes straight into a register and a row output comes straight from one, so a hop between rows is one register, and the row needs no index.", "``test-raster`` runs short tiles back to back at 256, 128 and 64 lanes and checks that each tile leaves on 16 consecutive clocks, with tiles 16, 18 and 20 clocks apart."
    R18, "A memory error while tile t is half drained leaves t's upper pixel rows in the rows, so the next job waits for banks that never free or writes them into its first tile.", medium, "A flush reaches every row on the same clock and clears its slot control, done flag and shift enables, and the array is idle only when every row and the output buffer are empty.", "``test-top-abort-drain`` and ``test-top-error-drain`` stop a job while a tile is half drained (19 and 21 of 24 sweep points) and check the next job tile by tile. ``test-raster`` flushes while the tree holds splats and while a tile is half drained, and checks idle."
    R19, "A tile whose last splat terminates it is followed at once by the next tile, and the AND of the row flags, still high, terminates the new tile. The same happens to a job's first tile after a terminated last tile.", medium, "Each row returns its flag with the tile sequence of its slot, and the controller accepts a flag only for the current tile.", "``test-raster`` runs terminated tiles followed at once by one-splat tiles, and a job after a terminated last tile, at each lane count. ``test-top-term-next`` and ``test-top-term-next-lanes64`` start jobs after jobs whose last tiles terminated."
-   R20, "With all three planes written, each tile needs at least 225 cycles of write bursts against about 270 cycles of array time, so runs of cheap tiles stall the array.", medium, None. The measured scene with all three planes keeps the accept rate of colour alone., "``test-top-throughput`` also runs the measured scene with depth and transmittance written: accept rate 0.9371 and 191,613 job cycles, beside 0.9371 and 191,581 for colour alone (commit 51a3875)."
+   R20, "With all three planes written, each tile needs at least 225 cycles of write bursts against about 270 cycles of array time, so runs of cheap tiles stall the array.", medium, None. The measured scene with all three planes keeps the accept rate of colour alone., "``test-top-throughput`` also runs the measured scene with depth and transmittance written: accept rate 0.9373 and 192,136 job cycles, beside 0.9373 and 192,104 for colour alone (commit be5865e)."
    S1, "A 45-degree needle with variances 90,000 and 0.5 px^2 has a conic of 1.0000056, -0.9999944, 1.0000056. With 16-bit significands it becomes singular and the pixel 300 px along the axis gets 230 instead of 139.", high, "The record holds the factored conic a, r = b/a and e = 1/Syy, each computed from the covariance, and q = a(dx + r dy)^2 + e dy^2.", "``test-binner`` and ``test-binner-cover`` (the 45-degree needle), ``test-front`` and ``test-top-needles``."
    S2, "With S = 4,096, a tile of 5,000 keys streams from memory runs while the list of the next tile, read ahead into the same client's share, sits in front of the run data in in-order return, and the job hangs.", high, "When a list exceeds S, no list of a later tile is read until that tile has issued its last run read or has terminated.", "``test-sorter`` runs the shape scaled to S. ``test-top-read-ahead`` (1,250 then 100 keys at S = 1,024) and ``test-top-read-ahead-default`` (5,000 then 400 keys at S = 4,096) render the model's image under random latency and backpressure with no watchdog expiry. The sorter's rule against reading ahead is not proved formally. ``make formal`` proves the port's part of in-order return: ``mem_rd`` (the whole read side, bmc depth 10) shows that no ID in flight is issued again and that each beat fills the share slot reserved for it, and ``mem_rob`` (a 4-beat share, bmc depth 16) shows that a share drains its slots in reservation order, so a client receives its requests' beats in request order."
    S3, "Tiles of 414 keys that terminate after 177 cycles leave only 73 cycles between the first lookup of tile t+2 and its turn, against a 150-cycle miss, so the accept rate falls to 82%.", medium, "The scratch is split into four regions of S/2 keys, so tiles t+2 and t+3 load while t and t+1 stream.", The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. ``test-top-throughput`` measures the accept rate (R12).

@@ -46,17 +46,29 @@ Not built or not run
 --------------------
 
 - The default build is synthesized as the block around 16 timing-model
-  cells of the lane row and the row alone (``make synth`` on commit 5abb6fc),
-  not as one netlist. The row meets the clock by the synthesis estimate
-  (+5 ps), the row of the 64-lane build misses it by 15 ps (``make
-  synth-raster_row64``, commit 7cd23ca, at a lane's pixel group select in
-  front of an accumulator), and the block misses it by 69 ps inside SH, from
-  a RAM wrapper's forward register through its read select into a
-  multiplier's first stage. Netlist timing of the block fails on unbuffered
-  nets (the reset synchronizer's), so only the estimate and the layout runs
-  count there. Every unit's RTL has changed since its layout run, because
-  each unit registers the job at its port, and only the lane row's run was
-  made again on the latest RTL.
+  cells of the lane row and the row alone (``make synth`` on commit
+  253be0f), not as one netlist. The row meets the clock by the synthesis
+  estimate (+2 ps). The row of the 64-lane build misses it by 5 ps (``make
+  synth-raster_row64``, commit 253be0f), from a lane's colour product
+  through the blend gate into an accumulator adder's first stage, after two
+  attempts in the lane (the group select in front of the adder, -15 ps
+  before, is gone). The block misses it by 42 ps in the tile writer, from a
+  transmittance copy into the first stage of a binary32 adder, with no logic
+  of the writer on the path. What is left of all three paths is the first
+  stage of the shared binary32 adder, which was not changed. Netlist timing
+  of the block fails on unbuffered nets, so only the estimate and the
+  layout runs count there.
+- ``make synth`` fails its fan-out check of the blend array's shell: 2,529
+  nets have more than 16 loads (commit 253be0f). 154 of them come from
+  registers, the controller's two stream selects (``cur_tile_q``,
+  ``nxt_tile_q``, up to 83 loads), 133 operand registers of the setup's
+  binary32 operators and delay lines (up to 43) and the job field
+  ``k_sigma_q`` (up to 40). The other 2,375 are gates, most of them inside
+  the setup's operators and the token record select, up to 182 loads. The
+  feeds, the flush path and the output buffer have no register in the list,
+  but the output buffer's read row counter drives 44 loads behind an
+  inverter. The check counts one net at a time, so loads split between a
+  register's output and an inverter behind it are not summed.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units, and the array around its
   rows misses timing (see "Missed targets").
@@ -86,11 +98,11 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,235 s on 8 cores on a clean clone of commit 6bbf81e
+- ``.ci/run`` took 1,531 s on 8 cores on a clean clone of commit 275ce10
   with an empty HOME, alone on the machine, within the half hour aimed at.
   On 2 cores it was measured only on commit 42d9c7c (3,820 s, ``taskset -c
-  0,1``), not on a later commit. Later commits add five top-level tests and
-  two coverage runs.
+  0,1``), not on a later commit, which adds top-level tests, coverage runs
+  and the raster flush sweep.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the
@@ -175,12 +187,10 @@ Weaknesses
 - The SDC marks as registered only the unit ports listed in
   ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
   Ports that we did not trace to a register keep the pessimistic budget.
-  ``make synth`` (``borders.txt``, commit 5abb6fc) confirms the 250 ps for
-  the job ports of every unit (89 to 96 ps, one register in each unit), the
-  memory port, the sorter and SH. ``term_seq_i`` into splat fetch arrives in
-  188 ps but misses by 256.1 ps behind the port on the netlist, which has no
-  buffer trees, and was not traced. The output figures of ``mem_err_*`` and ``rd_beat_o`` include the
-  capture enable, and their data bits were not separated.
+  ``make synth`` no longer checks on the netlist that a port marked as
+  registered meets one register, so only the unit layout runs hold these
+  ports to their budgets, and no layout of the whole block checks that the
+  far side keeps within the rest of the clock.
 - If the repair after routing undoes its last round, the DRC report of the
   run describes the undone round, not the design that was kept. In the
   binner's run the last round was kept.
@@ -198,10 +208,10 @@ Weaknesses
   shapes (the binner's counters) use. Both must be checked against the real
   macros.
 - The wrappers' own write, forward and hold registers add about 35,000 flops
-  to the default build. Where a unit never reads the word that it writes in
-  the same clock, an assertion of that would let its two-port wrappers drop
-  both the write and the forward register, but no unit has been checked for
-  it.
+  to the default build. A two-port wrapper whose user never reads a word in
+  the clock after its write can leave out the forward (``Forward``), which an
+  assertion then checks. Only the blend array's output buffer does so; the
+  other units have not been checked for it.
 - Macros hold unused bits. The binner's 341 macros leave 234,976 bits unused
   (``make synth-binner``, commit 114ce44), and the worst shape left is the
   binner's read-back buffer (531 words). ``doc/timing.rst`` gives the
@@ -260,13 +270,9 @@ Weaknesses
 - The bind modules of the formal properties in ``dv/unit/sorter`` and
   ``dv/unit/mem`` hold three to five modules per file, so that each unit's
   file list takes one more line.
-- The array's flush (job start or flush) clears the setup's and the shell's
-  own control pipelines and the output buffer from one gate, which drives
-  several hundred loads inside the shell; only the feeds take it through a
-  register and a copy each. ``make synth`` lists it among the shell's
-  registers and nets not held to the limit of 16 loads. Inside a row the
-  registered flush clears the control pipeline from one register (505
-  pins).
+- Inside a lane row the registered flush clears the control pipeline from
+  one register (505 pins). The row's ports are registered and the row is
+  laid out alone, so that net stays inside the row.
 - Every lane registers its inputs once more, so that a register of the row
   drives wires only, which adds 7,144 registers to a row (``make
   synth-raster_row``, 49,819 against 42,675) and about 114,000 to the

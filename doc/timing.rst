@@ -140,12 +140,12 @@ Blend array
    :header: "Make target", "RTL commit", "Cells", "Registers", "Area", "Setup (ps)", "Hold (ps)", "Notes"
    :widths: 16, 8, 8, 8, 7, 6, 6, 41
 
-   ``synth-raster_row``, 5abb6fc, "376,868", "49,819", "52,548", +5, +8.2, "row of 16 lanes of the 256-lane build, every lane input registered in the lane"
-   ``synth-raster_row64``, 7cd23ca, "506,327", "82,155", "70,407", -15, +8.2, "row of the 64-lane build; the netlist meets setup by 83 ps with ideal clocks; a lane's copy of the slot control through the group select into an accumulator's first stage"
+   ``synth-raster_row``, 253be0f, "380,864", "52,007", "53,138", +2, +8.2, "row of 16 lanes of the 256-lane build; ``coef_q`` to ``base_q``, the column term"
+   ``synth-raster_row64``, 253be0f, "505,105", "84,249", "70,553", -5, n/a, "row of the 64-lane build; a lane's colour product through the blend gate into an accumulator's first stage"
    ``synth-raster_lane``, 630184f, "26,305", "2,860", "3,541", +7, +8.2, "lane of the 256-lane build, before the row"
    ``synth-raster_lane64``, 114ce44, "33,410", "4,879", "4,623", +11, +8.2, "lane of the 64-lane build, before the row"
-   ``synth-raster_setup``, , "33,677", "6,062", "4,645", +54, +8, "``u_d_p1`` delay line to ``u_p1w.part_hi_q``, multiplier stage 1"
-   ``synth-raster_shell``, d7e96e9, "196,110", "40,370", "38,160", -30, -20.8, "16 rows as black boxes, before the two-stage row rebase, not run again; ``u_setup.u_y0`` to ``u_setup.u_h``, multiplier stage 1"
+   ``synth-raster_setup``, 078c3aa, "42,310", "9,570", "6,189", +53, n/a, "``rebase1_q`` to ``rebase2_q``, a 44-bit subtract of three operands; netlist not timed"
+   ``synth-raster_shell``, 253be0f, "196,662", "45,969", "38,708", -161, -22.2, "16 rows as black boxes; ``u_setup.u_y0`` to ``u_setup.u_ry``, multiplier stage 1"
    ``synth-raster64_shell``, d7e96e9, "168,348", "27,931", "33,310", -29, -20.8, "4 rows as black boxes; ``u_setup.ctl_q`` through the pixel-group select to a feed's ``coef_b_q``"
 
 The row runs, both shells and the block runs keep registers that equal
@@ -194,7 +194,7 @@ Whole block
 -----------
 
 The default build does not fit the machine as one flat run: its 16 rows
-alone hold 16 x 363,521 cells. We synthesize one lane row
+alone hold 16 x 380,864 cells. We synthesize one lane row
 (``synth-raster_row``) and write a timing model from its netlist
 (``synth-raster_row_model``), one Liberty cell per corner with the row's
 port arcs, setup and hold checks and pin loads. The block run
@@ -202,130 +202,73 @@ port arcs, setup and hold checks and pin loads. The block run
 the block, those across the row boundary included, is timed in one run. The
 model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
 
-.. csv-table:: Default build at 256 lanes, ``make synth`` on commit 5abb6fc
+.. csv-table:: Default build at 256 lanes, ``make synth`` on commit 253be0f
    :header: "Figure", "Value", "Make target"
    :widths: 30, 40, 30
 
-   "Worst setup slack, estimate of layout", "-69 ps (block with row models -69, row alone +5)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
-   Cells, "2,519,173 with 16 row cells, and 16 x 376,868 in the rows", "``synth-top_shell``, ``synth-raster_row``"
-   "Cell area, macros and rows included", "1,392,603 um2 (16 x 52,548 in the rows)", ``synth-top_shell``
-   Registers, "1,323,690 (the block 526,586 and 16 x 49,819)", "``synth-top_shell``, ``synth-raster_row``"
-   "Worst hold slack on the netlist, fast corner, ideal clocks", "-21.5 ps (block), +8.2 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
+   "Worst setup slack, estimate of layout", "-42 ps (block with row models -42, row alone +2)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
+   Cells, "2,478,068 with 16 row cells, and 16 x 380,864 in the rows", "``synth-top_shell``, ``synth-raster_row``"
+   "Cell area, macros and rows included", "1,397,666 um2 (16 x 53,138 in the rows)", ``synth-top_shell``
+   Registers, "1,358,205 (the block 526,093 and 16 x 52,007)", "``synth-top_shell``, ``synth-raster_row``"
+   "RAM macros", 823, "``synth-top_shell`` (``make synth`` prints it)"
+   "Worst hold slack on the netlist, fast corner, ideal clocks", "-22.2 ps (block), +8.2 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
+   "Nets of the array shell over 16 loads", "2,529", "``synth-raster_shell`` (see "Array fan-out")"
 
-``make synth SYN_THREADS=3`` took 5 min 38 s in one call. The row meets the
-clock in the estimate. The block misses it by 69 ps, inside SH, from a RAM
-wrapper's forward register (``u_sh.g_basis.u_coef_ram``) through its read
-select into the first stage of a multiplier. No failing path of the block
-lies on the row boundary. The miss is listed in the known issues, and the
-clock stays at 2,080 ps.
+``make synth SYN_THREADS=2`` took about 12 minutes beside a layout run. The
+row meets the clock in the estimate. The block misses it by 42 ps in the
+tile writer, from a transmittance copy (``trans_copy_q``) into the first
+stage of the ``1 - T`` adder, a path with no logic of the writer in it. SH's
+coefficient RAM, the block's latest path before (-69 ps), now has its read
+data registered. The miss is listed in the known issues, and the clock stays
+at 2,080 ps.
 
-Netlist timing of the block misses setup by 5,091 ps, from the reset
-synchronizer (``u_rst_sync.sync_q``), whose net reaches its loads
-unbuffered. The netlist holds no buffer trees, which layout builds, so this
-figure is no measure of the design. Hold fails on the netlist by
-up to 21.5 ps where a register drives a macro pin with no logic between,
-which layout repairs with hold buffers.
+Netlist timing of the block misses setup by 28,648 ps on unbuffered nets.
+The netlist holds no buffer trees on the nets that synthesis leaves to
+layout (448 of them, up to 301 register pins), so this figure is no measure
+of the design. Hold fails on the netlist by up to 22.2 ps where a register
+drives a macro pin with no logic between, which layout repairs with hold
+buffers.
 
-Row boundary
-~~~~~~~~~~~~
+Array fan-out
+~~~~~~~~~~~~~
 
-Every net into a row comes from a register of its feed with at most an
-inverter between, and the rows hand the drain chain to each other directly.
-The netlist figures of these paths, which have no wires, therefore stand for
-the design up to the wire between two registers. Row 0's chain outputs go
-into the output buffer's join adders.
+``make synth`` holds every net of the blend array's shell to 16 loads with
+the timer's own check. The netlist of ``synth-raster_shell`` (the default
+array with its 16 rows as black boxes) is timed with the row's timing models
+and a LEF abstract of the row in place of the boxes, so that row pins count
+as loads and row outputs as drivers. Both come from
+``synth-raster_row_model``. The abstract is taken from an unplaced floorplan
+of the row netlist and serves only to link the shell with LEF views.
+Synthesis leaves buffers on some wide nets, which would hide the loads
+behind them, so the run removes them first (``remove_buffers``). It then
+sets ``set_max_fanout 16`` on the design and writes the timer's
+``report_check_types -max_fanout -violators`` and its count of violations to
+``fanout.txt`` in the run's folder. ``make synth`` fails when the report
+lists a net or when the report or its count is missing. Clock nets are left
+out by the timer. The reset input is held inactive with
+``set_case_analysis``, which makes its net a constant, and the timer leaves
+constant nets out as well.
 
-.. csv-table:: Paths at the row boundary, netlist timing (``make synth``, commit 5abb6fc)
-   :header: "Paths", "Worst slack (ps)", "Net at the row pin"
-   :widths: 30, 15, 55
+.. csv-table:: Nets of the array shell over 16 loads (``make synth``, commit 253be0f)
+   :header: "Drivers", "Nets", "Worst fan-out"
+   :widths: 50, 15, 15
 
-   "Into a row, setup, slow corner", "+1,862.9", "fan-out 1, ``sum_chain_i`` from the row below"
-   "Out of a row, setup, slow corner", +179.8, "fan-out 5, ``sum_chain_o`` of row 0 into the output join adders"
-   "Into a row, hold, fast corner", +8.2, "fan-out 1, ``alpha_cap_i``"
-   "Out of a row, hold, fast corner", +10.8, "fan-out 1, ``done_seq_o``"
+   "Controller, the stream select of the current and next tile (``cur_tile_q``, ``nxt_tile_q``)", 2, 83
+   "Setup, operand registers of its binary32 operators and delay lines", 133, 43
+   "Job field ``k_sigma_q``, an operand of the setup", 19, 40
+   "Logic gates, most inside the setup's operators and the token record select", "2,375", 182
 
-The rows take 76,385 nets: 7,264 from registers of the feed, 69,120 from the
-row below (the drain chain) and one constant (the chain input of the last
-row). Every one of them but the constant has exactly one load, the row's own
-pin.
-
-Checks of the netlists
-~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth`` runs four checks in ``syn/sta.tcl`` on the netlists of its
-runs and fails if one fails or leaves no report. They count loads behind
-buffers and inverters, and leave out clock pins and the asynchronous set and
-clear pins of registers.
-
-.. csv-table:: Checks of ``make synth``, commit 5abb6fc
-   :header: "Check", "Netlist", "Rule", "Result"
-   :widths: 22, 16, 52, 10
-
-   "Registered unit ports (``borders.txt``)", ``synth-top_shell``, every port that takes 250 ps has a timed path in the block, pass
-   "Row ports (``row_ports.txt``)", ``synth-raster_row``, "every input bit of the row reaches the data pin of exactly one register, straight or through gates that reach no other end point, or is unread", pass
-   "Array fan-out (``shell_fanout.txt``)", ``synth-top_shell``, "every net into the distribution tree, and every register of it, has at most 16 loads", pass
-   "Job ports (``job_ports.txt``)", ``synth-top_shell``, "every bit of the control unit's ``job_q`` reaches, in each unit, the data pin of at most one register and no logic", pass
-
-Of the row's 5,062 input bits, 427 go straight into one register and 4,635
-through a select (slot control, drain shifts and drain chain), and
-``flush_i`` reaches only ``flush_q``. All 4,625 output bits come straight
-from registers. The check cannot tell a select from other logic. Behind the
-row's input registers each drives its 16 lanes' input registers, and only
-``flush_q`` drives more (505 pins).
-
-The distribution tree is taken from the netlist: the shell registers that
-drive a row pin, the registers behind their data pins, and the nets into
-both. All 15,232 of these registers and 15,166 nets have at most 16 loads (7
-and 5 at the worst). The report lists two groups without holding them to the
-limit. The setup's registers and the job register ``k_sigma_q`` drive up to
-91 loads (288 of them more than 16) as operands of the floating-point
-operators. The shell's control and output buffer have 40 registers over 16,
-up to 4,112 loads at the write-valid stage of the output buffer's RAM, among
-them the job start and flush gate. Neither group carries a net to the rows.
-
-The control unit's ``job_q`` drives nothing but the job registers at the
-unit ports. Each of its 2,648 bits reaches up to 5 units, at one register in
-each, and the hold gate of its own enable is not counted.
-
-.. csv-table:: Job bits that enter each unit at one register (``make synth``, commit 5abb6fc)
-   :header: "Unit", "Bits", "Unit", "Bits"
-   :widths: 25, 25, 25, 25
-
-   fetch, 65, sorter, 147
-   projection, "1,722", splat fetch, 89
-   SH, 770, blend array, 128
-   binner, 234, tile writer, 586
-
-Registered unit ports
-~~~~~~~~~~~~~~~~~~~~~
-
-The netlist timing of the block also times the paths behind the ports that
-take 250 ps in the unit runs (``borders.txt``). On an input the figure is the
-arrival after the source register and its buffers and inverters. On an output
-it is the delay from the last pin before the buffers, inverters and one
-enable cell to the capture register, with its setup time. Each is the worst
-of 200 paths, on a netlist with no wires and no buffer trees.
-
-.. csv-table:: Registered unit ports in the block, netlist timing (``make synth``, commit 5abb6fc)
-   :header: "Port", "Unit", "Figure (ps)", "Fan-out of the net", "Worst path slack (ps)"
-   :widths: 30, 22, 14, 16, 18
-
-   ``job_i``, "fetch, SH, splat fetch", "88.7, 91.3, 88.7", "3, 4, 3", "+1,911.5, +1,908.9, +1,911.5"
-   ``job_i``, "projection, binner, sorter, tile writer", 95.7, 5, "+1,904.3"
-   ``job_i``, blend array, 92.2, 4, "+1,908.0"
-   "``rd_weight_i``, ``wr_weight_i``", memory port, "102.4, 101.6", "5, 5", "+818.7, +952.9"
-   "``rd_req_i`` (clients 0 and 2)", memory port, "139.4, 100.0", "12, 8", "+642.7, +616.9"
-   ``term_seq_i``, "splat fetch, sorter", "187.9, 189.6", "19, 19", "-256.1, +779.3"
-   "``mem_err_o``", memory port, 308.4, 45, "+1,415.5"
-   ``rd_beat_o`` (client 0), memory port, 329.5, 3, "+1,325.0"
-   ``perf_gather_o``, splat fetch, 189.4, 5, "+1,124.8"
-
-The inputs arrive in 89 to 190 ps, which leaves 60 to 161 ps of the 250 ps
-for the tree across the block. The memory port reads no job field. The path
-behind ``term_seq_i`` inside splat fetch misses by 256.1 ps on this netlist
-and was not traced. The figures of ``mem_err_*`` and ``rd_beat_o`` run
-through the capture enable, which comes from ports that keep 600 ps, and
-their data bits were not separated.
+The check fails on this commit. No register of the feeds, the flush path or
+the output buffer is listed. The registers that are listed are operands of
+multipliers and adders inside one operator of the setup, or the select of
+the token record into the setup, and most of the gates are the operators'
+own partial-product and alignment logic. The check counts the pins of one
+net, so the loads behind an inverter count on the inverter's net, among the
+gates (the output buffer's read row counter drives 44 loads behind one), and
+a register whose loads are split between its output and an inverter can have
+more than 16 loads in all while each net passes. The ports of the rows and units
+are held by the port budgets of the layout runs (``syn/dgs_top.sdc``,
+``syn/config.mk``) and are not checked on the netlist.
 
 Macros
 ------
