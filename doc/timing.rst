@@ -536,27 +536,24 @@ smoke scene. ``make synth-top_gl`` joins the block around black-box rows
 on it unchanged. The simulator takes the platform's cell models with delays
 and timing checks off and the macro models of ``rtl/macros``.
 
-.. csv-table:: ``make synth-top_gl``, commit d18d0c0 (RTL commit d7e96e9)
-   :header: "Make target", "Cells", "Registers", "Area (um2)", "Setup estimate (ps)", "Netlist setup / hold (ps)"
-   :widths: 30, 12, 12, 12, 14, 20
+.. csv-table:: ``make synth-top_gl SYN_STA=0``, RTL of commit 275ce10
+   :header: "Make target", "Cells", "Registers", "Area (um2)", "Setup estimate (ps)"
+   :widths: 34, 16, 16, 16, 18
 
-   "``synth-top_gl_shell``, 4 rows as black boxes", "2,494,918", "506,458", "530,016", -131, not timed
-   ``synth-raster_row64``, "490,425", "75,683", "68,201", -34, "+122.8 / +1.1 (``sta-raster_row64``)"
-   "``synth-top_gl``, the shell and 4 rows", "4,456,614", "809,190", "802,820", , not timed
+   "``synth-top_gl_shell``, 4 rows as black boxes", "2,454,206", "508,096", "526,566", -1
+   ``synth-raster_row64``, "505,105", "84,249", "70,553", -5
 
-``make synth-top_gl SYN_STA=0 SYN_THREADS=3`` took 4 min 48 s, with a peak
-of 7.4 GB. The netlist timing of the shell was left out for memory, and the
-joined netlist was not timed. The shell's estimate misses by 131 ps inside
-the setup, from the delay line ``u_d_pivot`` to ``j_c11_q``. For the tests
-below, ``make synth-top_gl SYN_STA=0`` was run again on commit caf3b3b and
-took 124 s for the shell.
+``make synth-top_gl SYN_STA=0 SYN_THREADS=2`` took 390 s for the shell and
+60 s for the row beside a layout run. The netlist timing was left out for
+memory, and the joined netlist was not timed. The shell's estimate misses by
+1 ps and the row's by 5 ps (see "Whole block" for the row's path).
 
-.. csv-table:: Gate-level tests on the netlist of commit caf3b3b
+.. csv-table:: Gate-level tests on the netlist of the RTL of commit 275ce10
    :header: "Make target", "Start", "Checks", "Result"
    :widths: 18, 18, 40, 24
 
-   ``test-gl-reset-x``, "unknown values, reset held 8 clocks", "every bit of valid, ready and last of every channel of both ports, of both response codes and of the interrupt, at each of the 200 clocks after reset; one unknown bit fails the test", "pass, no control output unknown at the end of reset and 14 known for the 200 clocks after it"
-   ``test-gl-smoke``, unknown values, ``test-top-smoke``'s scene and checks against the model, "pass, 100% of 32,768 RGBA8 channels within 1 LSB, a job of 6,045 clocks"
+   ``test-gl-reset-x``, "unknown values, reset held 8 clocks", "every bit of valid, ready and last of every channel of both ports, of both response codes and of the interrupt, at each of the 200 clocks after reset; one unknown bit fails the test", "pass (netlist of commit 253be0f), no control output unknown at the end of reset and 14 known for the 200 clocks after it"
+   ``test-gl-smoke``, unknown values, ``test-top-smoke``'s scene and checks against the model, "pass (netlist of commit be5865e), 100% of 32,768 RGBA8 channels within 1 LSB, a job of 5,976 clocks"
 
 The gate-level build leaves the blend array's port unwatched
 (``DGS_GATE_LEVEL`` in ``dv/top/tb_gl.f``), because the flat netlist has no
