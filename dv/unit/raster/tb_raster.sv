@@ -846,11 +846,9 @@ module tb_raster;
   endtask
 
   // Start the job, wait for its last row, then for idle
-  task automatic run_job(input string label);
-    int unsigned cycles;
-    bit all_rows;
-    wait_idle(label);
-    restart();
+  // Clocks until every build has delivered the rows of the running job, at most limit
+  task automatic wait_rows(input int unsigned limit, output int unsigned cycles,
+                           output bit all_rows);
     cycles = 0;
     do begin
       @(posedge clk);
@@ -858,7 +856,15 @@ module tb_raster;
       all_rows = 1'b1;
       for (int d = 0; d < Builds; d++)
       if (rows_seen[d] < 16 * (num_tiles - job_first)) all_rows = 1'b0;
-    end while (!all_rows && cycles < Watchdog);
+    end while (!all_rows && cycles < limit);
+  endtask
+
+  task automatic run_job(input string label);
+    int unsigned cycles;
+    bit all_rows;
+    wait_idle(label);
+    restart();
+    wait_rows(Watchdog, cycles, all_rows);
     if (!all_rows) begin
       $fatal(1, "%s: watchdog, rows %0d %0d %0d of %0d", label, rows_seen[0], rows_seen[1],
              rows_seen[2], 16 * (num_tiles - job_first));
@@ -1244,14 +1250,7 @@ module tb_raster;
   task automatic sweep_rows(input string label);
     int unsigned cycles;
     bit all_rows;
-    cycles = 0;
-    do begin
-      @(posedge clk);
-      cycles++;
-      all_rows = 1'b1;
-      for (int d = 0; d < Builds; d++)
-      if (rows_seen[d] < 16 * (num_tiles - job_first)) all_rows = 1'b0;
-    end while (!all_rows && cycles < SweepWatchdog);
+    wait_rows(SweepWatchdog, cycles, all_rows);
     if (!all_rows) begin
       $error("%s: rows %0d %0d %0d of %0d after %0d clocks", label, rows_seen[0], rows_seen[1],
              rows_seen[2], 16 * (num_tiles - job_first), cycles);
