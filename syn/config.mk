@@ -73,6 +73,8 @@ PNR_HOLD_MARGIN_mem_port    := 20
 PNR_HOLD_MARGIN_sorter1024  := 20
 PNR_HOLD_MARGIN_sorter      := 20
 PNR_HOLD_MARGIN_tile_writer := 15
+# Projection missed hold at BC by 3.8 ps at commit be5865e without a margin
+PNR_HOLD_MARGIN_project     := 10
 # Without a margin the array missed hold at BC by 20.7 ps at the row inputs,
 # from the feeds' last registers. At BC the rows' clock pins and their hold
 # times at these pins ask for up to about 100 ps more than the feeds give,

@@ -78,13 +78,15 @@ pnr:
 	@$(MAKE) --no-print-directory -j $(PNR_JOBS) -k --output-sync=target $(PNR_JOB_TARGETS); \
 	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS)
 
-# Once a run of make pnr has ended, the flow's intermediate databases, GDS
-# and DEF and the equivalence inputs are removed, because all runs together
-# outgrow the disk. The final database, netlist, constraints and parasitics
-# stay for the reports and the row's abstract. PNR_KEEP=1 keeps everything.
+# Once a run of make pnr has ended, the flow's intermediate databases, the
+# DEF and the equivalence inputs are removed, because all runs together
+# outgrow the disk. The final database, GDS, netlist, constraints and
+# parasitics stay for the reports, and for the row's abstract and the GDS
+# that the array merges. PNR_KEEP=1 keeps everything.
 PNR_KEEP ?= 0
 pnr_clean = find $(call pnr_results,$(1)) -maxdepth 1 -type f ! -name '6_final.odb' ! -name '6_final.v' \
-  ! -name '6_final.sdc' ! -name '6_final.spef' ! -name '*.lef' ! -name '*.lib' -delete; \
+  ! -name '6_final.gds' ! -name '6_final.sdc' ! -name '6_final.spef' ! -name '*.lef' ! -name '*.lib' \
+  -delete; \
   rm -rf $(PNR_DIR)/$(1)/eq/in
 
 $(PNR_JOB_TARGETS): pnr-job-%:
