@@ -22,26 +22,17 @@ Missed targets
   spatially coherent storage order, because meeting random order needs about
   8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
   The job estimates rest on the back-end rate of the measured scene.
-- Timing of the tile writer: the synthesis estimate misses by 55 ps with its
-  RAM built from macros (``make synth-tile_writer``, commit 630184f), on a
-  path from the background copy into a colour multiplier's first stage. Its
-  layout meets setup and hold (``make pnr-tile_writer``).
+- Timing of the tile writer: the synthesis estimate misses by 53 ps with its
+  RAM built from macros (``make synth-tile_writer`` inside ``make pnr``,
+  commit be5865e), and by 42 ps inside the block (``make synth``), from a
+  transmittance copy into the first stage of the ``1 - T`` adder. The path
+  holds no logic of the writer, and swapping the adder's operands gave the
+  same miss, so what is left is the first stage of the shared binary32
+  adder. The writer's layout meets setup and hold (``make pnr-tile_writer``).
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
   run.
-- Layout of the default blend array around 16 hardened lane rows (``make
-  pnr-raster``, tree of commit a3564b4, RTL 51a3875): every net routes with
-  no DRC violation and the array is proved equal to its RTL, but setup at WC
-  misses by 255.5 ps (TNS -207,893.3 ps) and hold at BC by 20.7 ps. The
-  worst paths are inside the setup (``rebase1_q`` to
-  ``half10_q``) and from the ``job_flush_i`` port into the setup's and the
-  shell's control pipelines, and the hold misses are at the row inputs. The
-  row itself (``make pnr-raster_row``) meets setup and hold at both corners.
-  The next steps are a register on the job start and flush inputs, a
-  compact place for the setup beside the stack, and a hold margin at the
-  row inputs (``doc/timing.rst``, "Lane row and array of rows").
-
 Not built or not run
 --------------------
 
@@ -70,8 +61,8 @@ Not built or not run
   inverter. The check counts one net at a time, so loads split between a
   register's output and an inverter behind it are not summed.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
-  whole block is laid out only through its units, and the array around its
-  rows misses timing (see "Missed targets").
+  whole block is laid out only through its units and the array around its
+  16 hardened rows.
 - The gate-level runs pass on a netlist of the 64-lane, 1,024-entry build
   with the RTL of commit 275ce10, joined from two synthesis runs (``make
   synth-top_gl``), not on the default build: ``make test-gl-smoke`` renders
@@ -273,6 +264,17 @@ Weaknesses
 - Inside a lane row the registered flush clears the control pipeline from
   one register (505 pins). The row's ports are registered and the row is
   laid out alone, so that net stays inside the row.
+- The blend array meets WC setup by 6.8 ps (``make pnr-raster``, commit
+  4876099), in the setup's operand register into a multiplier, and meets
+  hold at the row inputs only through about 73,000 hold buffers, because the
+  rows' own clock tree reaches their registers later than the shell's and
+  their models ask about 390 ps of hold at BC. Balancing the top clock tree
+  against the rows' insertion delay was not tried.
+- ``make pnr`` in one call on commit be5865e did not pass whole: projection
+  missed hold at BC by 3.8 ps, and the array's GDS merge stopped because the
+  call had removed the row's GDS. Both were mended on commit 4876099 and
+  those three runs passed there, but ``make pnr`` has not run again in one
+  call, and ``.ci/run`` was not timed on 2 cores on today's commit.
 - Every lane registers its inputs once more, so that a register of the row
   drives wires only, which adds 7,144 registers to a row (``make
   synth-raster_row``, 49,819 against 42,675) and about 114,000 to the

@@ -171,22 +171,23 @@ note gives them with their commit.
 
    ``synth-sorter_node``, , 709, 132, 91, +29, +21, "``b_key_i`` (port) to ``b_pop_o`` (port), key compare"
    ``synth-sorter_merger``, , "41,996", "10,665", "6,054", +30, +12, "``read_leaf_q`` to ``g_leaf[14].u_words.count_q``"
-   ``synth-sorter``, 743eefe, "210,705", n/a, n/a, -111, n/a, "52 macros; the layout meets setup"
-   ``synth-sorter1024``, 7829d32, "212,129", n/a, n/a, -76, n/a, "46 macros; ``job_flush_i`` (port) to ``u_spill.drop_q``, and the layout meets setup; 212,356 cells on RTL e8a677f"
-   ``synth-mem_port``, , "56,106", "13,498", "21,477", +64, n/a, "49 macros, measured before the wrappers' write registers; 70,170 cells on RTL 001255f"
-   ``synth-fetch``, , "26,043", "6,059", "3,540", +1, +14, "``mem_rd_req_ready_i`` (port) to ``req_addr_q``"
-   ``synth-project``, , "315,200", "40,985", "44,370", +16, -19.5, "RAM as macros; ``u_meta_out`` delay line to a multiplier's stage 1; hold fails at the output buffer's macro pins; 312,221 cells and 4 macros on RTL 7829d32"
-   ``synth-sh``, , "202,350", "20,504", "26,652", +56, +2, "coefficient RAM as a black box; 210,481 cells and 36 macros on RTL 7829d32"
-   ``synth-binner_cover``, , "190,145", "46,653", "30,390", +39, +8, "``g_lane[0].u_row.c12_q`` to ``g_lane[3].u_row.s_r_part_q``; 229,765 cells on RTL e8a677f"
-   ``synth-binner``, 114ce44, "736,500", "172,989", n/a, +8, n/a, "341 macros, the binner's RTL of commit c0d7f5d"
+   ``synth-sorter``, be5865e, "210,082", "53,015", "62,346", -41, -21.5, "52 macros; ``read_leaf_q`` of a merger to a spill ring RAM's forward register; the layout meets setup"
+   ``synth-sorter1024``, be5865e, "211,665", "52,953", "45,833", -68, -21.5, "46 macros; ``job_flush_i`` (port) to ``u_spill.drop_q``; the layout meets setup"
+   ``synth-mem_port``, be5865e, "66,083", "16,474", "22,994", +33, -21.5, "49 macros; ``rd_req_i`` (port) to ``rd_req_ready_o`` (port)"
+   ``synth-fetch``, be5865e, "26,156", "6,124", "3,569", +41, +11.4, "``job_start_i`` (port) to ``req_addr_q``"
+   ``synth-project``, be5865e, "309,242", "40,985", "43,760", +2, -21.5, "4 macros; ``u_cov`` product register into an adder's first stage; hold fails at macro pins, which layout repairs"
+   ``synth-sh``, be5865e, "207,899", "26,134", "31,520", +26, -21.5, "36 macros; a basis delay line to a multiplier's stage 1; the coefficient RAM's read data is registered"
+   ``synth-binner_cover``, be5865e, "229,702", "53,661", "37,454", +29, -22.2, "``g_lane[0].u_row.c12_q`` to ``s_l_part_q``"
+   ``synth-binner``, be5865e, "726,821", "172,137", "199,277", +10, -22.2, "341 macros; ``u_cover.g_lane[3].u_row.c8_q`` to a neighbour lane's ``t_l_part_q``"
    ``synth-splat_lookup``, , "1,453", 0, 168, -26, +92, "``issued_i`` (port) to ``tags_next_o`` (port), combinational, run alone under two port budgets"
-   ``synth-splat_fetch``, , "59,043", "10,221", "45,003", +5, -5.7, "RAMs as macros; meets a 1,980 ps clock with 33 ps; hold on the queue pointer to the queue RAM address; 268 macros on RTL 001255f"
-   ``synth-tile_writer``, 630184f, "372,917", n/a, n/a, -55, n/a, "the writer's RTL of commit 4eff040; background copy into a colour multiplier's stage 1; the layout meets setup"
-   ``synth-ctrl``, 743eefe, "48,732", n/a, n/a, n/a, n/a, "20 macros; an earlier run gave netlist hold -7.2 ps, which layout repairs"
+   ``synth-splat_fetch``, be5865e, "102,398", "24,153", "51,675", +5, -10.4, "268 macros; ``read_set_q`` to ``slot_state_q``"
+   ``synth-tile_writer``, be5865e, "372,265", "67,461", "53,172", -53, -21.5, "13 macros; ``trans_copy_q`` into the ``1 - T`` adder's first stage; the layout meets setup"
+   ``synth-ctrl``, be5865e, "47,944", "11,373", "8,675", +98, -21.5, "20 macros; ``u_seq.state_q`` to the queue RAM's write register"
 
 The estimate misses the clock in ``synth-sorter``, ``synth-sorter1024`` and
 ``synth-tile_writer``, and each of these meets setup in its layout (see
-"Layout results"). ``synth-splat_lookup`` is a combinational module run
+"Layout results"). The runs of commit be5865e are those of ``make pnr``,
+with 3 threads. ``synth-splat_lookup`` is a combinational module run
 alone, and inside ``synth-splat_fetch`` it meets timing. The clock stays at
 2,080 ps, and failing paths are to be fixed in the RTL.
 
@@ -402,49 +403,39 @@ reference holds x (a read past the end of an array or a constant) and the
 proof takes it as any value of the netlist.
 
 .. csv-table::
-   :header: "Make target", "Commit", "Cells", "Area", "Macros", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Unrouted nets, DRC", "Equivalence", "Time (s)"
-   :widths: 12, 7, 7, 8, 5, 9, 6, 9, 6, 8, 11, 8
+   :header: "Make target", "Commit", "Cells", "Area", "Macros", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Unrouted nets, DRC", "Equivalence", "Time (s)", "Peak (GB)"
+   :widths: 12, 7, 7, 8, 5, 8, 6, 8, 6, 7, 11, 8, 5
 
-   ``pnr-fetch``, 1256976, "32,647", "4,086", 0, "+23.4, 0", +50.8, "+664.4, 0", +12.0, "0, 0", proved, "1,348 + 83"
-   ``pnr-raster_lane``, 743eefe, "31,780", "3,983.2", 0, "+67.8, 0", +39.5, "+764.9, 0", +6.9, "0, 0", proved, 98 + 17
-   ``pnr-ctrl``, 743eefe, "58,730", "10,015.4", 20, "+672.9, 0", +47.4, "+1,058.0, 0", +8.1, "0, 0", "proved, x as any value", 247 + 115
-   ``pnr-mem_port``, 743eefe, "119,759", "28,255.2", 49, "+74.6, 0", +66.8, "+469.3, 0", +12.1, "0, 0", proved, 504 + 48
-   ``pnr-splat_fetch``, f3eda4e, "176,725", "62,239.1", 268, "+70.5, 0", +19.2, "+466.2, 0", +11.5, "0, 0", "proved, x as any value", "3,548 + 279"
-   ``pnr-sh``, 7829d32, "255,869", "36,158", 36, "+52.5, 0", +38.0, "+533.0, 0", +5.0, "0, 0", "proved, x as any value", "2,289 + 387"
-   ``pnr-project``, 7829d32, "356,036", "48,139", 4, "+77.8, 0", +19.6, "+514.2, 0", +1.4, "0, 0", proved, "2,332 + 716"
-   ``pnr-sorter1024``, 743eefe, "234,502", "48,622.9", 46, "+187.8, 0", +25.0, "+555.4, 0", +6.1, "0, 0", "proved, x as any value", 492 + 104
-   ``pnr-tile_writer``, 630184f, "479,910", "62,840.1", 13, "+59.0, 0", +15.7, "+539.9, 0", +6.0, "0, 0", "proved, x as any value", "1,372 + 238"
-   ``pnr-binner_cover``, e8a677f, "257,464", "40,363.1", 20, "+154.6, 0", +21.3, "+529.1, 0", +4.3, "0, 0", proved, "1,375 + 405"
-   ``pnr-raster_lane64``, 865efe3, "47,908", "5,816.4", 0, "+26.5, 0", +37.1, "+740.5, 0", +0.4, "0, 0", proved, 142 + 22
-   ``pnr-sorter``, 743eefe, "251,232", "66,929.9", 52, "+9.6, 0", +33.5, "+487.5, 0", +2.4, "0, 0", "proved, x as any value", "1,035 + 157"
-   ``pnr-binner``, 114ce44, "851,849", "212,760.2", 341, "+96.8, 0", +25.6, "+545.7, 0", +6.6, "0, 0", "proved, x as any value", "2,197 + 555"
-   ``pnr-raster64``, , "154,279 and 64 lanes", n/a, 64 lanes, "missed, best -2,771.5, -18,908,822", "+6.0", not reached, not reached, not routed, not run, n/a
-   ``pnr-raster_row``, 51a3875, "410,470", "55,516.0", 0, "+50.8, 0", +15.7, "+121.5, 0", +6.1, "0, 0", proved, 454 + 131
-   ``pnr-raster``, 51a3875, "433,874 and 16 rows", "1,976,495.2", "16 rows, 40", "-255.5, -207,893.3", +22.9, "+498.0, 0", -20.7, "0, 0", "proved, x as any value", 479 + 59
+   ``pnr-fetch``, be5865e, "33,042", "4,131.2", 0, "+200.7, 0.0", +58.4, "+660.3, 0.0", +12.6, "0, 0", "proved", "60 + 5", 0.6
+   ``pnr-ctrl``, be5865e, "57,269", "9,823.5", 20, "+638.9, 0.0", +54.8, "+1,049.5, 0.0", +9.7, "0, 0", "proved, x as any value", "128 + 66", 1.1
+   ``pnr-mem_port``, be5865e, "111,660", "27,350.3", 49, "+45.0, 0.0", +33.0, "+464.6, 0.0", +14.1, "0, 0", "proved", "286 + 24", 1.9
+   ``pnr-splat_fetch``, be5865e, "176,405", "61,838.5", 268, "+51.6, 0.0", +22.4, "+495.4, 0.0", +7.7, "0, 0", "proved, x as any value", "579 + 65", 3.6
+   ``pnr-sh``, be5865e, "252,984", "36,311.0", 36, "+122.8, 0.0", +25.0, "+520.2, 0.0", +3.3, "0, 0", "proved, x as any value", "449 + 119", 3.2
+   ``pnr-project``, 4876099, "373,223", "49,436.8", 4, "+97.4, 0.0", +31.2, "+515.1, 0.0", +6.4, "0, 0", "proved", "588 + 205", 4.4
+   ``pnr-sorter1024``, be5865e, "231,783", "48,234.6", 46, "+180.3, 0.0", +16.6, "+601.0, 0.0", +14.8, "0, 0", "proved, x as any value", "382 + 91", 3.6
+   ``pnr-tile_writer``, be5865e, "481,792", "63,159.1", 13, "+66.2, 0.0", +23.6, "+500.2, 0.0", +6.0, "0, 0", "proved, x as any value", "867 + 176", 5.5
+   ``pnr-binner_cover``, be5865e, "278,119", "42,037.2", 20, "+104.6, 0.0", +30.8, "+520.2, 0.0", +6.7, "0, 0", "proved", "453 + 140", 3.5
+   ``pnr-sorter``, be5865e, "258,929", "67,560.6", 52, "+79.5, 0.0", +50.7, "+514.6, 0.0", +16.7, "0, 0", "proved, x as any value", "562 + 93", 3.9
+   ``pnr-binner``, be5865e, "841,374", "210,932.0", 341, "+86.5, 0.0", +20.3, "+483.2, 0.0", +5.5, "0, 0", "proved, x as any value", "2,184 + 521", 11.6
+   ``pnr-raster_row``, 4876099, "415,097", "56,029.7", 0, "+44.7, 0.0", +9.3, "+129.2, 0.0", +3.5, "0, 0", "proved", "605 + 176", 5.3
+   ``pnr-raster``, 4876099, "450,715", "1,997,277.1", 56, "+6.8, 0.0", +16.6, "+481.0, 0.0", +5.3, "0, 0", "proved, x as any value", "899 + 64", 8.1
 
-The commit is that of the RTL laid out, or of the tree for
-``pnr-raster_lane64`` and ``pnr-binner``, whose RTL is that of commits
-630184f and c0d7f5d. The rows of commit 743eefe were laid out from the trees
-of commits 5e711ca to 6903a8e, and the tile writer's RTL is that of commit
-4eff040. Every unit's RTL has changed since its run, because each unit now
-registers the job at its port.
-``pnr-raster64`` is a run of an earlier 64-lane array around 64 lane macros
-(see "Lane row and array of rows"), whose RTL commit is not recorded, and its
-figures are those after the clock tree, on estimated wires.
+Every run is of the RTL of commit 275ce10. The runs of commit be5865e are
+those of one ``make pnr`` call, three runs at a time on 8 cores with 3
+threads each, which took 68 minutes. In that call projection missed hold at
+BC by 3.8 ps, with no margin, and the array's GDS merge stopped because the
+call had removed the row's GDS. Commit 4876099 gives projection a hold
+margin of 10 ps and keeps each run's GDS, and ``make pnr-project``,
+``pnr-raster_row`` and ``pnr-raster`` ran again on it. The array ran on 4
+threads. The 64-lane array (``pnr-raster64``) and the lanes alone
+(``pnr-raster_lane``, ``pnr-raster_lane64``) were not laid out.
 
-- Every finished unit run routes every net with no DRC violation and meets
-  setup and hold at both corners. Most hold buffers sit at input ports whose
-  minimum delay counts from the ideal edge. With ``PNR_IO_TREE_<run>`` the
-  binner took 1,577 after clock tree synthesis and 13,866 after global
-  routing, and the 1,024-entry sorter 3,298 and 1,664.
-- The binner took 2,197 s of layout on 5 threads with a peak of 11.9 GB, and
-  its 341 macros leave 234,976 of 2,587,136 bits unused. The 4,096-entry
-  sorter took a peak of 3.6 GB.
-- ``pnr-raster_lane64`` routes signals up to M6 only, so that the lane's
-  abstract leaves M7 free for the array's power grid.
-- The worst WC setup paths of the memory port start at splat fetch's request
-  length (``rd_req_i[148]``), a constant in the block. That of the 4,096-entry
-  sorter (+9.6 ps) runs from ``mem_rd_beat_i`` to a table entry register.
+- Every run routes every net with no DRC violation, meets setup and hold at
+  both corners and is proved equal to its RTL. Most hold buffers sit at input
+  ports whose minimum delay counts from the ideal edge. The runs with
+  ``PNR_IO_TREE_<run>`` (the binner, the 1,024-entry sorter, the row and the
+  array) count them from their own clock tree.
+- The binner's 341 macros leave 234,976 of 2,587,136 bits unused.
 
 Lane row and array of rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -486,36 +477,40 @@ design (``PNR_HOLD_MARGIN_raster``, ``PNR_ROUTE_HOLD_MARGIN_raster``),
 because at BC the rows' clock pins and their hold times at the row inputs ask
 for more than the feeds' last registers give.
 
-Both runs of the table were laid out from the tree of commit a3564b4 (RTL
-51a3875) on 5 threads. The row's first equivalence check ran out of its
-budget while the disk was full, and ``make eq-raster_row`` on the same
-results proved it. ``syn/pnr_report.py`` printed::
+The row and the array of the table were laid out on commit 4876099, with
+the RTL of commit 275ce10, on 4 threads. The same layouts ran in ``make pnr``
+on commit be5865e with the same figures for the row, and there the array's
+final report gave WC setup +6.8 ps and hold +16.6 ps, BC setup +481.0 ps and
+hold +5.3 ps with every net routed, but the GDS merge stopped because the
+call had already removed the row's GDS, so that run has no equivalence
+check. ``syn/pnr_report.py`` printed for the two runs of the table::
 
     pnr-raster_row
-      cells 410470, area 55516.0 um2, macros 0
-      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 50.8 ps, worst hold 15.7 ps
-      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 121.5 ps, worst hold 6.1 ps
+      cells 415097, area 56029.7 um2, macros 0
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 44.7 ps, worst hold 9.3 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 129.2 ps, worst hold 3.5 ps
       unrouted nets 0, DRC 0, equivalence proved
-      time: layout 454 s, equivalence 131 s, peak memory 5.3 GB (5_2_route)
+      time: layout 605 s, equivalence 176 s, peak memory 5.3 GB (5_2_route)
       pass
 
     pnr-raster
-      cells 433874, area 1976495.2 um2, macros 56
-      WC: WNS -255.5 ps, TNS -207893.3 ps, worst setup -255.5 ps, worst hold 22.9 ps
-      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 498.0 ps, worst hold -20.7 ps
+      cells 450715, area 1997277.1 um2, macros 56
+      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 6.8 ps, worst hold 16.6 ps
+      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 481.0 ps, worst hold 5.3 ps
       unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
-      time: layout 479 s, equivalence 59 s, peak memory 5.6 GB (5_2_route)
-      FAIL: setup at WC, hold at BC
+      time: layout 899 s, equivalence 64 s, peak memory 8.1 GB (5_2_route)
+      pass
 
-The worst WC path of the array runs inside the setup, from ``rebase1_q`` to
-``half10_q`` (a multiply and subtract of one stage, +54 ps when the setup is
-synthesized alone), followed by the ``job_flush_i`` port into the setup's and
-the shell's control pipelines (-233.7 ps), whose gate drives several hundred
-loads. The BC hold misses are at the row inputs, from the feeds' last
-registers (``fields_r_q``, ``coef_r_q``). The next steps we see are in the
-shell: a register on the job start and flush inputs in front of those
-pipelines, the setup kept compact rather than spread along the column beside
-the stack, and a hold margin at the row inputs.
+The array's worst WC path runs inside the setup, from the operand register
+``u_setup.u_y0.y_q`` into a multiplier's first stage (``u_setup.u_h``). Its
+worst BC hold path runs from a feed's last register (``fields_r_q``) into a
+row's input, where the row's model asks about 390 ps of hold at BC, because
+its own clock tree reaches its registers later than the shell's do. The hold
+repair closes it with about 73,000 hold buffers (59,408 after the clock tree
+and 13,759 after global routing in the ``make pnr`` run), which is the cost of
+the margins. Before the flush was registered, with the same settings on the
+RTL of commit 51a3875, the array missed WC setup by 480.8 ps, from the
+``job_flush_i`` port into the output buffer.
 
 ``pnr-raster64`` lays out the 64-lane array (``synth-raster64_shell``)
 around 4 rows of the 64-lane build (``pnr-raster_row64``) with the same
@@ -572,11 +567,8 @@ Not run
   ``make synth`` times the default block with the row model instead.
 - The unit synthesis runs with macros, but for those with a commit in the
   tables above.
-- A layout of the blend array around its rows (``pnr-raster``) that meets
-  timing. Its latest run misses setup at WC by 255.5 ps and hold at BC by
-  20.7 ps.
-- The 64-lane array around its rows (``pnr-raster64``).
+- The 64-lane array around its rows (``pnr-raster64``), and the lanes alone
+  (``pnr-raster_lane``, ``pnr-raster_lane64``) on today's RTL.
 - Layout of the sorter at 2,048 entries.
-- ``make pnr`` as one call on one commit. Its runs were made one by one on
-  the commits of the layout table, and every unit's RTL has changed since
-  its run.
+- A second ``make pnr`` in one call after commit 4876099. Three runs of the
+  call on commit be5865e were made again on it (see "Layout results").

@@ -43,12 +43,12 @@ target in ASAP7.
 ## Status
 
 This is not a release. Every feature is built and runs at the top level in
-`make test`, and `.ci/run` passes on a clean clone. The blend array is built
-as a tree of registers with a 16-lane row as its unit. The row's layout
-meets setup and hold at both corners, but the array around 16 hardened rows
-does not yet meet timing (see Layout), so the block does not pass `make
-pnr`. Every unit's RTL has changed since its own layout run, and `make pnr`
-has not been run as one call on one commit.
+`make test`, and `.ci/run` passes on a clean clone. Every unit run of `make
+pnr`, the lane row and the blend array around 16 hardened rows among them,
+routes clean, meets setup and hold at both corners and is proved equal to
+its RTL (see Layout), but `make pnr` has not yet passed as one call on one
+commit, `make synth` misses the clock by 42 ps in its estimate and fails its
+fan-out check of the array shell, and the known issues list missed targets.
 
 ## Features
 
@@ -117,31 +117,30 @@ the rest.
 `make pnr` lays the block out unit by unit, because it is far past the size
 of one layout run, and the blend array as 16 hardened lane rows around its
 shell. Slacks are in picoseconds at the slow (WC) and fast (BC) corners.
-Every finished run routes every net with no DRC violation and is proved
-equal to its RTL. The commit is that of the RTL laid out, or of the tree for
-`pnr-raster_lane64` and `pnr-binner`. Every unit's RTL has changed since its
-run, because each unit registers the job at its port. In the array laid out
-on commit 51a3875 only the output buffer's row address has changed since, to
-an equivalent bit rotation (caf3b3b). `doc/timing.rst` gives the areas, times
-and settings.
+Every run routes every net with no DRC violation and is proved equal to its
+RTL. All runs are of the RTL of commit 275ce10. `make pnr` ran as one call on
+commit be5865e (68 minutes, three runs at a time on 8 cores). In that call
+projection missed hold at BC by 3.8 ps and the array's GDS merge stopped for
+want of the row's GDS, which the call had removed, so `make pnr-project`,
+`pnr-raster_row` and `pnr-raster` ran again on commit 4876099, which gives
+projection a hold margin and keeps each run's GDS. `doc/timing.rst` gives the
+areas, times and settings.
 
 | Run | Commit | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|
-| `pnr-fetch` | 1256976 | +23.4 / +50.8 | +664.4 / +12.0 | met |
-| `pnr-ctrl` | 743eefe | +672.9 / +47.4 | +1,058.0 / +8.1 | met |
-| `pnr-mem_port` | 743eefe | +74.6 / +66.8 | +469.3 / +12.1 | met |
-| `pnr-splat_fetch` | f3eda4e | +70.5 / +19.2 | +466.2 / +11.5 | met |
-| `pnr-sh` | 7829d32 | +52.5 / +38.0 | +533.0 / +5.0 | met |
-| `pnr-project` | 7829d32 | +77.8 / +19.6 | +514.2 / +1.4 | met |
-| `pnr-tile_writer` | 630184f | +59.0 / +15.7 | +539.9 / +6.0 | met |
-| `pnr-binner_cover` | e8a677f | +154.6 / +21.3 | +529.1 / +4.3 | met |
-| `pnr-binner` | 114ce44 | +96.8 / +25.6 | +545.7 / +6.6 | met |
-| `pnr-sorter` | 743eefe | +9.6 / +33.5 | +487.5 / +2.4 | met |
-| `pnr-sorter1024` | 743eefe | +187.8 / +25.0 | +555.4 / +6.1 | met |
-| `pnr-raster_row`, lane row | 51a3875 | +50.8 / +15.7 | +121.5 / +6.1 | met |
-| `pnr-raster`, array of 16 rows | 51a3875 | -255.5 / +22.9 | +498.0 / -20.7 | missed, routed and proved |
-| `pnr-raster_lane`, lane before the row | 743eefe | +67.8 / +39.5 | +764.9 / +6.9 | met, outside `make pnr` |
-| `pnr-raster_lane64` | 865efe3 | +26.5 / +37.1 | +740.5 / +0.4 | met, outside `make pnr` |
+| `pnr-fetch` | be5865e | +200.7 / +58.4 | +660.3 / +12.6 | met |
+| `pnr-ctrl` | be5865e | +638.9 / +54.8 | +1,049.5 / +9.7 | met |
+| `pnr-mem_port` | be5865e | +45.0 / +33.0 | +464.6 / +14.1 | met |
+| `pnr-splat_fetch` | be5865e | +51.6 / +22.4 | +495.4 / +7.7 | met |
+| `pnr-sh` | be5865e | +122.8 / +25.0 | +520.2 / +3.3 | met |
+| `pnr-project` | 4876099 | +97.4 / +31.2 | +515.1 / +6.4 | met |
+| `pnr-tile_writer` | be5865e | +66.2 / +23.6 | +500.2 / +6.0 | met |
+| `pnr-binner_cover` | be5865e | +104.6 / +30.8 | +520.2 / +6.7 | met |
+| `pnr-binner` | be5865e | +86.5 / +20.3 | +483.2 / +5.5 | met |
+| `pnr-sorter` | be5865e | +79.5 / +50.7 | +514.6 / +16.7 | met |
+| `pnr-sorter1024` | be5865e | +180.3 / +16.6 | +601.0 / +14.8 | met |
+| `pnr-raster_row`, lane row | 4876099 | +44.7 / +9.3 | +129.2 / +3.5 | met |
+| `pnr-raster`, array of 16 rows | 4876099 | +6.8 / +16.6 | +481.0 / +5.3 | met |
 
 ## Known issues
 
