@@ -213,7 +213,7 @@ model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
    Registers, "1,358,205 (the block 526,093 and 16 x 52,007)", "``synth-top_shell``, ``synth-raster_row``"
    "RAM macros", 823, "``synth-top_shell`` (``make synth`` prints it)"
    "Worst hold slack on the netlist, fast corner, ideal clocks", "-22.2 ps (block), +8.2 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
-   "Nets of the array shell over 16 loads", "2,529", "``synth-raster_shell`` (see "Array fan-out")"
+   "Nets of the array shell over 16 loads", "2,529", "``synth-raster_shell``, see Array fan-out"
 
 ``make synth SYN_THREADS=2`` took about 12 minutes beside a layout run. The
 row meets the clock in the estimate. The block misses it by 42 ps in the
