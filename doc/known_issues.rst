@@ -26,13 +26,14 @@ Missed targets
   RAM built from macros (``make synth-tile_writer`` inside ``make pnr``,
   commit be5865e), and by 42 ps inside the block (``make synth``), from a
   transmittance copy into the first stage of the ``1 - T`` adder. The path
-  holds no logic of the writer, and swapping the adder's operands gave the
-  same miss, so what is left is the first stage of the shared binary32
+  holds no logic of the writer, and swapping the adder's operands gave a
+  miss of 68 ps, so what is left is the first stage of the shared binary32
   adder. The writer's layout meets setup and hold (``make pnr-tile_writer``).
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
   run.
+
 Not built or not run
 --------------------
 
