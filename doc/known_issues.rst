@@ -24,7 +24,7 @@ Missed targets
   The job estimates rest on the back-end rate of the measured scene.
 - Timing of the tile writer: the synthesis estimate misses by 53 ps with its
   RAM built from macros (``make synth-tile_writer`` inside ``make pnr``,
-  commit be5865e), and by 42 ps inside the block (``make synth``), from a
+  commit bef9bf9), and by 42 ps inside the block (``make synth``), from a
   transmittance copy into the first stage of the ``1 - T`` adder. The path
   holds no logic of the writer, and swapping the adder's operands gave a
   miss of 68 ps, so what is left is the first stage of the shared binary32
@@ -33,6 +33,18 @@ Missed targets
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
   run.
+- ``make synth`` fails its fan-out check of the blend array's shell, against
+  the plan's limit of 16 loads: 2,529 nets have more than 16 loads (commit
+  253be0f). 154 of them come from registers, the controller's two stream
+  selects (``cur_tile_q``, ``nxt_tile_q``, up to 83 loads), 133 operand
+  registers of the setup's binary32 operators and delay lines (up to 43) and
+  the job field ``k_sigma_q`` (up to 40). The other 2,375 are gates, most of
+  them inside the setup's operators and the token record select, up to 182
+  loads. The feeds, the flush path and the output buffer have no register in
+  the list, but the output buffer's read row counter drives 44 loads behind
+  an inverter. The check counts one net at a time, so loads split between a
+  register's output and an inverter behind it are not summed. The array's
+  layout meets timing (``make pnr-raster``).
 
 Not built or not run
 --------------------
@@ -50,17 +62,6 @@ Not built or not run
   stage of the shared binary32 adder, which was not changed. Netlist timing
   of the block fails on unbuffered nets, so only the estimate and the
   layout runs count there.
-- ``make synth`` fails its fan-out check of the blend array's shell: 2,529
-  nets have more than 16 loads (commit 253be0f). 154 of them come from
-  registers, the controller's two stream selects (``cur_tile_q``,
-  ``nxt_tile_q``, up to 83 loads), 133 operand registers of the setup's
-  binary32 operators and delay lines (up to 43) and the job field
-  ``k_sigma_q`` (up to 40). The other 2,375 are gates, most of them inside
-  the setup's operators and the token record select, up to 182 loads. The
-  feeds, the flush path and the output buffer have no register in the list,
-  but the output buffer's read row counter drives 44 loads behind an
-  inverter. The check counts one net at a time, so loads split between a
-  register's output and an inverter behind it are not summed.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units and the array around its
   16 hardened rows.
@@ -265,17 +266,12 @@ Weaknesses
 - Inside a lane row the registered flush clears the control pipeline from
   one register (505 pins). The row's ports are registered and the row is
   laid out alone, so that net stays inside the row.
-- The blend array meets WC setup by 6.8 ps (``make pnr-raster``, commit
-  4876099), in the setup's operand register into a multiplier, and meets
-  hold at the row inputs only through about 73,000 hold buffers, because the
-  rows' own clock tree reaches their registers later than the shell's and
-  their models ask about 390 ps of hold at BC. Balancing the top clock tree
+- The blend array meets WC setup by 6.8 ps (``make pnr-raster`` inside
+  ``make pnr``, commit bef9bf9), in the setup's operand register into a
+  multiplier, and meets hold at the row inputs only through about 73,000
+  hold buffers, because the rows' own clock tree reaches their registers
+  later than the shell's and their models ask about 390 ps of hold at BC. Balancing the top clock tree
   against the rows' insertion delay was not tried.
-- ``make pnr`` in one call on commit be5865e did not pass whole: projection
-  missed hold at BC by 3.8 ps, and the array's GDS merge stopped because the
-  call had removed the row's GDS. Both were mended on commit 4876099 and
-  those three runs passed there, but ``make pnr`` has not run again in one
-  call, and ``.ci/run`` was not timed on 2 cores on today's commit.
 - Every lane registers its inputs once more, so that a register of the row
   drives wires only, which adds 7,144 registers to a row (``make
   synth-raster_row``, 49,819 against 42,675) and about 114,000 to the

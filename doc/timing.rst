@@ -171,22 +171,22 @@ note gives them with their commit.
 
    ``synth-sorter_node``, , 709, 132, 91, +29, +21, "``b_key_i`` (port) to ``b_pop_o`` (port), key compare"
    ``synth-sorter_merger``, , "41,996", "10,665", "6,054", +30, +12, "``read_leaf_q`` to ``g_leaf[14].u_words.count_q``"
-   ``synth-sorter``, be5865e, "210,082", "53,015", "62,346", -41, -21.5, "52 macros; ``read_leaf_q`` of a merger to a spill ring RAM's forward register; the layout meets setup"
-   ``synth-sorter1024``, be5865e, "211,665", "52,953", "45,833", -68, -21.5, "46 macros; ``job_flush_i`` (port) to ``u_spill.drop_q``; the layout meets setup"
-   ``synth-mem_port``, be5865e, "66,083", "16,474", "22,994", +33, -21.5, "49 macros; ``rd_req_i`` (port) to ``rd_req_ready_o`` (port)"
-   ``synth-fetch``, be5865e, "26,156", "6,124", "3,569", +41, +11.4, "``job_start_i`` (port) to ``req_addr_q``"
-   ``synth-project``, be5865e, "309,242", "40,985", "43,760", +2, -21.5, "4 macros; ``u_cov`` product register into an adder's first stage; hold fails at macro pins, which layout repairs"
-   ``synth-sh``, be5865e, "207,899", "26,134", "31,520", +26, -21.5, "36 macros; a basis delay line to a multiplier's stage 1; the coefficient RAM's read data is registered"
-   ``synth-binner_cover``, be5865e, "229,702", "53,661", "37,454", +29, -22.2, "``g_lane[0].u_row.c12_q`` to ``s_l_part_q``"
-   ``synth-binner``, be5865e, "726,821", "172,137", "199,277", +10, -22.2, "341 macros; ``u_cover.g_lane[3].u_row.c8_q`` to a neighbour lane's ``t_l_part_q``"
+   ``synth-sorter``, bef9bf9, "210,082", "53,015", "62,346", -41, -21.5, "52 macros; ``read_leaf_q`` of a merger to a spill ring RAM's forward register; the layout meets setup"
+   ``synth-sorter1024``, bef9bf9, "211,665", "52,953", "45,833", -68, -21.5, "46 macros; ``job_flush_i`` (port) to ``u_spill.drop_q``; the layout meets setup"
+   ``synth-mem_port``, bef9bf9, "66,083", "16,474", "22,994", +33, -21.5, "49 macros; ``rd_req_i`` (port) to ``rd_req_ready_o`` (port)"
+   ``synth-fetch``, bef9bf9, "26,156", "6,124", "3,569", +41, +11.4, "``job_start_i`` (port) to ``req_addr_q``"
+   ``synth-project``, bef9bf9, "309,242", "40,985", "43,760", +2, -21.5, "4 macros; ``u_cov`` product register into an adder's first stage; hold fails at macro pins, which layout repairs"
+   ``synth-sh``, bef9bf9, "207,899", "26,134", "31,520", +26, -21.5, "36 macros; a basis delay line to a multiplier's stage 1; the coefficient RAM's read data is registered"
+   ``synth-binner_cover``, bef9bf9, "229,702", "53,661", "37,454", +29, -22.2, "``g_lane[0].u_row.c12_q`` to ``s_l_part_q``"
+   ``synth-binner``, bef9bf9, "726,821", "172,137", "199,277", +10, -22.2, "341 macros; ``u_cover.g_lane[3].u_row.c8_q`` to a neighbour lane's ``t_l_part_q``"
    ``synth-splat_lookup``, , "1,453", 0, 168, -26, +92, "``issued_i`` (port) to ``tags_next_o`` (port), combinational, run alone under two port budgets"
-   ``synth-splat_fetch``, be5865e, "102,398", "24,153", "51,675", +5, -10.4, "268 macros; ``read_set_q`` to ``slot_state_q``"
-   ``synth-tile_writer``, be5865e, "372,265", "67,461", "53,172", -53, -21.5, "13 macros; ``trans_copy_q`` into the ``1 - T`` adder's first stage; the layout meets setup"
-   ``synth-ctrl``, be5865e, "47,944", "11,373", "8,675", +98, -21.5, "20 macros; ``u_seq.state_q`` to the queue RAM's write register"
+   ``synth-splat_fetch``, bef9bf9, "102,398", "24,153", "51,675", +5, -10.4, "268 macros; ``read_set_q`` to ``slot_state_q``"
+   ``synth-tile_writer``, bef9bf9, "372,265", "67,461", "53,172", -53, -21.5, "13 macros; ``trans_copy_q`` into the ``1 - T`` adder's first stage; the layout meets setup"
+   ``synth-ctrl``, bef9bf9, "47,944", "11,373", "8,675", +98, -21.5, "20 macros; ``u_seq.state_q`` to the queue RAM's write register"
 
 The estimate misses the clock in ``synth-sorter``, ``synth-sorter1024`` and
 ``synth-tile_writer``, and each of these meets setup in its layout (see
-"Layout results"). The runs of commit be5865e are those of ``make pnr``,
+"Layout results"). The runs of commit bef9bf9 are those of ``make pnr``,
 with 3 threads. ``synth-splat_lookup`` is a combinational module run
 alone, and inside ``synth-splat_fetch`` it meets timing. The clock stays at
 2,080 ps, and failing paths are to be fixed in the RTL.
@@ -406,29 +406,25 @@ proof takes it as any value of the netlist.
    :header: "Make target", "Commit", "Cells", "Area", "Macros", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Unrouted nets, DRC", "Equivalence", "Time (s)", "Peak (GB)"
    :widths: 12, 7, 7, 8, 5, 8, 6, 8, 6, 7, 11, 8, 5
 
-   ``pnr-fetch``, be5865e, "33,042", "4,131.2", 0, "+200.7, 0.0", +58.4, "+660.3, 0.0", +12.6, "0, 0", "proved", "60 + 5", 0.6
-   ``pnr-ctrl``, be5865e, "57,269", "9,823.5", 20, "+638.9, 0.0", +54.8, "+1,049.5, 0.0", +9.7, "0, 0", "proved, x as any value", "128 + 66", 1.1
-   ``pnr-mem_port``, be5865e, "111,660", "27,350.3", 49, "+45.0, 0.0", +33.0, "+464.6, 0.0", +14.1, "0, 0", "proved", "286 + 24", 1.9
-   ``pnr-splat_fetch``, be5865e, "176,405", "61,838.5", 268, "+51.6, 0.0", +22.4, "+495.4, 0.0", +7.7, "0, 0", "proved, x as any value", "579 + 65", 3.6
-   ``pnr-sh``, be5865e, "252,984", "36,311.0", 36, "+122.8, 0.0", +25.0, "+520.2, 0.0", +3.3, "0, 0", "proved, x as any value", "449 + 119", 3.2
-   ``pnr-project``, 4876099, "373,223", "49,436.8", 4, "+97.4, 0.0", +31.2, "+515.1, 0.0", +6.4, "0, 0", "proved", "588 + 205", 4.4
-   ``pnr-sorter1024``, be5865e, "231,783", "48,234.6", 46, "+180.3, 0.0", +16.6, "+601.0, 0.0", +14.8, "0, 0", "proved, x as any value", "382 + 91", 3.6
-   ``pnr-tile_writer``, be5865e, "481,792", "63,159.1", 13, "+66.2, 0.0", +23.6, "+500.2, 0.0", +6.0, "0, 0", "proved, x as any value", "867 + 176", 5.5
-   ``pnr-binner_cover``, be5865e, "278,119", "42,037.2", 20, "+104.6, 0.0", +30.8, "+520.2, 0.0", +6.7, "0, 0", "proved", "453 + 140", 3.5
-   ``pnr-sorter``, be5865e, "258,929", "67,560.6", 52, "+79.5, 0.0", +50.7, "+514.6, 0.0", +16.7, "0, 0", "proved, x as any value", "562 + 93", 3.9
-   ``pnr-binner``, be5865e, "841,374", "210,932.0", 341, "+86.5, 0.0", +20.3, "+483.2, 0.0", +5.5, "0, 0", "proved, x as any value", "2,184 + 521", 11.6
-   ``pnr-raster_row``, 4876099, "415,097", "56,029.7", 0, "+44.7, 0.0", +9.3, "+129.2, 0.0", +3.5, "0, 0", "proved", "605 + 176", 5.3
-   ``pnr-raster``, 4876099, "450,715", "1,997,277.1", 56, "+6.8, 0.0", +16.6, "+481.0, 0.0", +5.3, "0, 0", "proved, x as any value", "899 + 64", 8.1
+   ``pnr-fetch``, bef9bf9, "33,042", "4,131.2", 0, "+200.7, 0.0", +58.4, "+660.3, 0.0", +12.6, "0, 0", "proved", "87 + 9", 0.6
+   ``pnr-ctrl``, bef9bf9, "57,269", "9,823.5", 20, "+638.9, 0.0", +54.8, "+1,049.5, 0.0", +9.7, "0, 0", "proved, x as any value", "114 + 62", 1.1
+   ``pnr-mem_port``, bef9bf9, "111,660", "27,350.3", 49, "+45.0, 0.0", +33.0, "+464.6, 0.0", +14.1, "0, 0", "proved", "308 + 25", 1.9
+   ``pnr-splat_fetch``, bef9bf9, "176,405", "61,838.5", 268, "+51.6, 0.0", +22.4, "+495.4, 0.0", +7.7, "0, 0", "proved, x as any value", "547 + 75", 3.6
+   ``pnr-sh``, bef9bf9, "252,984", "36,311.0", 36, "+122.8, 0.0", +25.0, "+520.2, 0.0", +3.3, "0, 0", "proved, x as any value", "430 + 134", 3.2
+   ``pnr-project``, bef9bf9, "373,223", "49,436.8", 4, "+97.4, 0.0", +31.2, "+515.1, 0.0", +6.4, "0, 0", "proved", "583 + 192", 4.4
+   ``pnr-sorter1024``, bef9bf9, "231,783", "48,234.6", 46, "+180.3, 0.0", +16.6, "+601.0, 0.0", +14.8, "0, 0", "proved, x as any value", "408 + 77", 3.6
+   ``pnr-tile_writer``, bef9bf9, "481,792", "63,159.1", 13, "+66.2, 0.0", +23.6, "+500.2, 0.0", +6.0, "0, 0", "proved, x as any value", "1,100 + 196", 5.5
+   ``pnr-binner_cover``, bef9bf9, "278,119", "42,037.2", 20, "+104.6, 0.0", +30.8, "+520.2, 0.0", +6.7, "0, 0", "proved", "492 + 169", 3.5
+   ``pnr-sorter``, bef9bf9, "258,929", "67,560.6", 52, "+79.5, 0.0", +50.7, "+514.6, 0.0", +16.7, "0, 0", "proved, x as any value", "660 + 97", 3.9
+   ``pnr-binner``, bef9bf9, "841,374", "210,932.0", 341, "+86.5, 0.0", +20.3, "+483.2, 0.0", +5.5, "0, 0", "proved, x as any value", "2,510 + 532", 11.7
+   ``pnr-raster_row``, bef9bf9, "415,097", "56,029.7", 0, "+44.7, 0.0", +9.3, "+129.2, 0.0", +3.5, "0, 0", "proved", "898 + 244", 5.3
+   ``pnr-raster``, bef9bf9, "450,715", "1,997,277.1", 56, "+6.8, 0.0", +16.6, "+481.0, 0.0", +5.3, "0, 0", "proved, x as any value", "1,341 + 104", 8.0
 
-Every run is of the RTL of commit 275ce10. The runs of commit be5865e are
-those of one ``make pnr`` call, three runs at a time on 8 cores with 3
-threads each, which took 68 minutes. In that call projection missed hold at
-BC by 3.8 ps, with no margin, and the array's GDS merge stopped because the
-call had removed the row's GDS. Commit 4876099 gives projection a hold
-margin of 10 ps and keeps each run's GDS, and ``make pnr-project``,
-``pnr-raster_row`` and ``pnr-raster`` ran again on it. The array ran on 4
-threads. The 64-lane array (``pnr-raster64``) and the lanes alone
-(``pnr-raster_lane``, ``pnr-raster_lane64``) were not laid out.
+Every run is of the RTL of commit 275ce10 and comes from one ``make pnr``
+call on commit bef9bf9, three runs at a time on 8 cores with 3 threads each,
+which took 81 minutes and passed all 13 runs. The 64-lane array
+(``pnr-raster64``) and the lanes alone (``pnr-raster_lane``,
+``pnr-raster_lane64``) were not laid out.
 
 - Every run routes every net with no DRC violation, meets setup and hold at
   both corners and is proved equal to its RTL. Most hold buffers sit at input
@@ -453,7 +449,7 @@ shell and done ports are held within 250 ps of their pins
 (``ROW_PORTS_NEAR``). The row's port delays count from its own clock tree,
 which reaches its registers 755 to 771 ps after the edge. ``make
 pnr-raster_row-abstract`` writes the LEF view and the timing model per
-corner that the array run takes (78 s on 4 threads).
+corner that the array run takes (120 s on 3 threads in ``make pnr``).
 
 ``pnr-raster`` lays out ``synth-raster_shell`` around 16 copies of that
 abstract, through the stock flow's macro mechanism, and its equivalence
@@ -477,20 +473,14 @@ design (``PNR_HOLD_MARGIN_raster``, ``PNR_ROUTE_HOLD_MARGIN_raster``),
 because at BC the rows' clock pins and their hold times at the row inputs ask
 for more than the feeds' last registers give.
 
-The row and the array of the table were laid out on commit 4876099, with
-the RTL of commit 275ce10, on 4 threads. The same layouts ran in ``make pnr``
-on commit be5865e with the same figures for the row, and there the array's
-final report gave WC setup +6.8 ps and hold +16.6 ps, BC setup +481.0 ps and
-hold +5.3 ps with every net routed, but the GDS merge stopped because the
-call had already removed the row's GDS, so that run has no equivalence
-check. ``syn/pnr_report.py`` printed for the two runs of the table::
+``syn/pnr_report.py`` printed for the two runs in ``make pnr``::
 
     pnr-raster_row
       cells 415097, area 56029.7 um2, macros 0
       WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 44.7 ps, worst hold 9.3 ps
       BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 129.2 ps, worst hold 3.5 ps
       unrouted nets 0, DRC 0, equivalence proved
-      time: layout 605 s, equivalence 176 s, peak memory 5.3 GB (5_2_route)
+      time: layout 898 s, equivalence 244 s, peak memory 5.3 GB (5_2_route)
       pass
 
     pnr-raster
@@ -498,7 +488,7 @@ check. ``syn/pnr_report.py`` printed for the two runs of the table::
       WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 6.8 ps, worst hold 16.6 ps
       BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 481.0 ps, worst hold 5.3 ps
       unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
-      time: layout 899 s, equivalence 64 s, peak memory 8.1 GB (5_2_route)
+      time: layout 1341 s, equivalence 104 s, peak memory 8.0 GB (5_2_route)
       pass
 
 The array's worst WC path runs inside the setup, from the operand register
@@ -507,7 +497,7 @@ worst BC hold path runs from a feed's last register (``fields_r_q``) into a
 row's input, where the row's model asks about 390 ps of hold at BC, because
 its own clock tree reaches its registers later than the shell's do. The hold
 repair closes it with about 73,000 hold buffers (59,408 after the clock tree
-and 13,759 after global routing in the ``make pnr`` run), which is the cost of
+and 13,759 after global routing), which is the cost of
 the margins. Before the flush was registered, with the same settings on the
 RTL of commit 51a3875, the array missed WC setup by 480.8 ps, from the
 ``job_flush_i`` port into the output buffer.
@@ -570,5 +560,3 @@ Not run
 - The 64-lane array around its rows (``pnr-raster64``), and the lanes alone
   (``pnr-raster_lane``, ``pnr-raster_lane64``) on today's RTL.
 - Layout of the sorter at 2,048 entries.
-- A second ``make pnr`` in one call after commit 4876099. Three runs of the
-  call on commit be5865e were made again on it (see "Layout results").

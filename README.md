@@ -43,12 +43,14 @@ target in ASAP7.
 ## Status
 
 This is not a release. Every feature is built and runs at the top level in
-`make test`, and `.ci/run` passes on a clean clone. Every unit run of `make
-pnr`, the lane row and the blend array around 16 hardened rows among them,
-routes clean, meets setup and hold at both corners and is proved equal to
-its RTL (see Layout), but `make pnr` has not yet passed as one call on one
-commit, `make synth` misses the clock by 42 ps in its estimate and fails its
-fan-out check of the array shell, and the known issues list missed targets.
+`make test`, and `.ci/run` passes on a clean clone. `make pnr` passed as one
+call on commit bef9bf9: every unit run, the lane row and the blend array
+around 16 hardened rows among them, routes clean, meets setup and hold at
+both corners and is proved equal to its RTL, and the gate-level runs pass.
+What keeps the block from release 1.0 is `make synth` of the full-size
+design: its estimate misses the clock by 42 ps in the tile writer, whose
+layout meets it, and its fan-out check of the blend array's shell fails.
+The known issues list both with the other missed targets.
 
 ## Features
 
@@ -117,30 +119,26 @@ the rest.
 `make pnr` lays the block out unit by unit, because it is far past the size
 of one layout run, and the blend array as 16 hardened lane rows around its
 shell. Slacks are in picoseconds at the slow (WC) and fast (BC) corners.
-Every run routes every net with no DRC violation and is proved equal to its
-RTL. All runs are of the RTL of commit 275ce10. `make pnr` ran as one call on
-commit be5865e (68 minutes, three runs at a time on 8 cores). In that call
-projection missed hold at BC by 3.8 ps and the array's GDS merge stopped for
-want of the row's GDS, which the call had removed, so `make pnr-project`,
-`pnr-raster_row` and `pnr-raster` ran again on commit 4876099, which gives
-projection a hold margin and keeps each run's GDS. `doc/timing.rst` gives the
-areas, times and settings.
+`make pnr` ran as one call on commit bef9bf9, with the RTL of commit
+275ce10, three runs at a time on 8 cores, and took 81 minutes. Every run
+routes every net with no DRC violation and is proved equal to its RTL.
+`doc/timing.rst` gives the areas, times and settings.
 
 | Run | Commit | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|
-| `pnr-fetch` | be5865e | +200.7 / +58.4 | +660.3 / +12.6 | met |
-| `pnr-ctrl` | be5865e | +638.9 / +54.8 | +1,049.5 / +9.7 | met |
-| `pnr-mem_port` | be5865e | +45.0 / +33.0 | +464.6 / +14.1 | met |
-| `pnr-splat_fetch` | be5865e | +51.6 / +22.4 | +495.4 / +7.7 | met |
-| `pnr-sh` | be5865e | +122.8 / +25.0 | +520.2 / +3.3 | met |
-| `pnr-project` | 4876099 | +97.4 / +31.2 | +515.1 / +6.4 | met |
-| `pnr-tile_writer` | be5865e | +66.2 / +23.6 | +500.2 / +6.0 | met |
-| `pnr-binner_cover` | be5865e | +104.6 / +30.8 | +520.2 / +6.7 | met |
-| `pnr-binner` | be5865e | +86.5 / +20.3 | +483.2 / +5.5 | met |
-| `pnr-sorter` | be5865e | +79.5 / +50.7 | +514.6 / +16.7 | met |
-| `pnr-sorter1024` | be5865e | +180.3 / +16.6 | +601.0 / +14.8 | met |
-| `pnr-raster_row`, lane row | 4876099 | +44.7 / +9.3 | +129.2 / +3.5 | met |
-| `pnr-raster`, array of 16 rows | 4876099 | +6.8 / +16.6 | +481.0 / +5.3 | met |
+| `pnr-fetch` | bef9bf9 | +200.7 / +58.4 | +660.3 / +12.6 | met |
+| `pnr-ctrl` | bef9bf9 | +638.9 / +54.8 | +1,049.5 / +9.7 | met |
+| `pnr-mem_port` | bef9bf9 | +45.0 / +33.0 | +464.6 / +14.1 | met |
+| `pnr-splat_fetch` | bef9bf9 | +51.6 / +22.4 | +495.4 / +7.7 | met |
+| `pnr-sh` | bef9bf9 | +122.8 / +25.0 | +520.2 / +3.3 | met |
+| `pnr-project` | bef9bf9 | +97.4 / +31.2 | +515.1 / +6.4 | met |
+| `pnr-tile_writer` | bef9bf9 | +66.2 / +23.6 | +500.2 / +6.0 | met |
+| `pnr-binner_cover` | bef9bf9 | +104.6 / +30.8 | +520.2 / +6.7 | met |
+| `pnr-binner` | bef9bf9 | +86.5 / +20.3 | +483.2 / +5.5 | met |
+| `pnr-sorter` | bef9bf9 | +79.5 / +50.7 | +514.6 / +16.7 | met |
+| `pnr-sorter1024` | bef9bf9 | +180.3 / +16.6 | +601.0 / +14.8 | met |
+| `pnr-raster_row`, lane row | bef9bf9 | +44.7 / +9.3 | +129.2 / +3.5 | met |
+| `pnr-raster`, array of 16 rows | bef9bf9 | +6.8 / +16.6 | +481.0 / +5.3 | met |
 
 ## Known issues
 
