@@ -91,11 +91,11 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,531 s on 8 cores on a clean clone of commit 275ce10
-  with an empty HOME, alone on the machine, within the half hour aimed at.
-  On 2 cores it was measured only on commit 42d9c7c (3,820 s, ``taskset -c
-  0,1``), not on a later commit, which adds top-level tests, coverage runs
-  and the raster flush sweep.
+- ``.ci/run`` took 1,445 s on 8 cores and 4,499 s on 2 cores (``taskset -c
+  0,1``) on a clean clone of commit bef9bf9 with an empty HOME, alone on
+  the machine, within the half hour aimed at and the 120-minute limit. On
+  2 cores ``make coverage`` is the last target to end, and each top-level
+  test added to the suite or to coverage lengthens that run.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the

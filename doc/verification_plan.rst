@@ -576,8 +576,8 @@ client with the address of its oldest open write.
 ``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
 described in the splat fetch unit note. With the cover runs, ``make formal``
 holds 29 proofs, and all of them passed in the ``.ci/run`` of commit
-6bbf81e. In the 8-core ``.ci/run`` of commit 54cb9b5 ``make formal`` took
-342 s on four jobs beside the mutant rows.
+bef9bf9, in 195 s on four jobs beside the mutant rows on 8 cores and in
+827 s on one job on 2 cores.
 
 What the proofs do not cover:
 
@@ -665,13 +665,14 @@ unit folders) from a snapshot of the tree, ``MUTANT_JOBS`` at a time. It
 fails on a row that is neither killed, equivalent, gone nor unbuildable,
 unless ``doc/known_issues.rst`` lists it.
 
-The table has 59 rows. In the ``.ci/run`` of commit 6bbf81e, ``make
-mutants`` killed 45 of them and passed. The other 14 rows have lost their
-lines (among them ``M05``, ``M07``, ``M08``, ``M21``, ``M26`` and ``M29``),
-do not build (``M47``), are proved equivalent (``M35``, ``M53``) or are
-waived in the known issues (``M34``, ``M56``). On commit 54cb9b5, 21 of the
-40 live rows were control lines by the draw script's rule, which meets the
-requirement of 30 live rows, half in control logic.
+The table has 59 rows. In the ``.ci/run`` of commit bef9bf9, ``make
+mutants`` killed 44 of them and passed. The other 15 rows have lost their
+lines (``M05``, ``M07``, ``M08``, ``M17``, ``M21``, ``M26``, ``M29``,
+``M38``, ``M58``), do not build (``M47``, ``M60``), are proved equivalent
+(``M35``, ``M53``) or are waived in the known issues (``M34``, ``M56``).
+On commit 54cb9b5, 21 of the 40 live rows were control lines by the draw
+script's rule, which meets the requirement of 30 live rows, half in control
+logic.
 
 The baselines are taken from the ``make test`` run before it. The raster and
 sorter testbenches end the run at the first watchdog expiry, so a stall row
@@ -775,40 +776,38 @@ exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 Results
 ~~~~~~~
 
-In the ``.ci/run`` of commit 6bbf81e, ``make coverage`` passed with 99.8% of
-lines, 99.0% of branches and 72 of the 73 cover points, against 90% of lines
-and of branches. The per-unit figures below are those of the 8-core
-``.ci/run`` of commit 2f36c99, the latest run whose per-unit figures are
-recorded, with the twelve runs of ``COV_LEFT_OUT`` left out.
+In the ``.ci/run`` of commit bef9bf9, ``make coverage`` passed with 99.8% of
+lines, 99.4% of branches and 72 of the 73 cover points, against 90% of lines
+and of branches, with the twelve runs of ``COV_LEFT_OUT`` left out. Its
+runs on 8 and on 2 cores gave the same figures per unit.
 
-.. csv-table:: Coverage of commit 2f36c99
+.. csv-table:: Coverage of commit bef9bf9
    :header: "Unit", "Lines", "Branches"
 
-   binner, 261 of 263 (99.2%), 428 of 434 (98.6%)
-   common, 22 of 22 (100.0%), 56 of 56 (100.0%)
+   binner, 263 of 265 (99.2%), 430 of 434 (99.1%)
+   common, 22 of 22 (100.0%), 54 of 54 (100.0%)
    ctrl, 93 of 93 (100.0%), 130 of 130 (100.0%)
    fp, 318 of 318 (100.0%), 58 of 58 (100.0%)
-   front, 98 of 98 (100.0%), 68 of 70 (97.1%)
+   front, 101 of 101 (100.0%), 66 of 68 (97.1%)
    macros, 10 of 10 (100.0%), 28 of 28 (100.0%)
    mem, 60 of 60 (100.0%), 100 of 100 (100.0%)
-   raster, 148 of 149 (99.3%), 129 of 130 (99.2%)
-   sorter, 173 of 174 (99.4%), 340 of 340 (100.0%)
+   raster, 196 of 197 (99.5%), 163 of 164 (99.4%)
+   sorter, 175 of 175 (100.0%), 340 of 340 (100.0%)
    splat, 70 of 70 (100.0%), 109 of 110 (99.1%)
-   writer, 45 of 45 (100.0%), 54 of 56 (96.4%)
-   total, "1,298 of 1,302 (99.7%)", "1,500 of 1,512 (99.2%)"
+   writer, 46 of 46 (100.0%), 54 of 56 (96.4%)
+   total, "1,354 of 1,357 (99.8%)", "1,532 of 1,542 (99.4%)"
 
 The rows ``common`` and ``macros`` are the shared modules, not units. The
 report (``coverage/report.txt`` in the build folder) lists every uncovered
 point, and ``verilator_coverage --annotate`` writes the annotated sources to
 ``coverage/annotated``.
 
-The 15 points left uncovered on commit 2f36c99 are these:
+The 13 points left uncovered on commit bef9bf9 are these:
 
-- In the binner, eight: the band plan that ends with no band left (one
-  branch), the carry of the level sum in the coverage datapath (two), the
-  rank-table function of the combining buffer, which is evaluated for a
-  localparam and whose body Verilator counts but never runs (four), and the
-  state address of the last tile column (one), which only the wide job of
+- In the binner, six: the band plan that ends with no band left (one
+  branch), the rank-table function of the combining buffer, which is
+  evaluated for a localparam and whose body Verilator counts but never runs
+  (four), and the state address of the last tile column (one), which only the wide job of
   ``test-binner`` reaches.
 - In the projection's radius rounding, a radius with a zero fraction and a
   radius at the limit (two).
@@ -853,7 +852,7 @@ at the termination stage is compared with the splats the tile took and with
 the way it ended. ``make cov-run-top-term-points`` (seed 77) alone hit each
 of the three once.
 
-In the ``.ci/run`` of commit 6bbf81e, 72 of the 73 cover points were hit.
+In the ``.ci/run`` of commit bef9bf9, 72 of the 73 cover points were hit.
 The one left over is listed in ``dv/coverage/exclusions.txt`` with its
 reason and the stimulus it needs: a list that needs two spill passes (256 S
 + 1 keys), whose top-level scene would take over an hour.
@@ -925,13 +924,11 @@ HOME, alone on the machine, and passed.
 .. csv-table::
    :header: "Cores", "Commit", "Wall time", "Limit or aim"
 
-   8, 6bbf81e, "1,235 s (21 minutes)", aim 30 minutes
-   "2 (``taskset -c 0,1``, so that ``nproc`` gives 2)", 42d9c7c, "3,820 s (64 minutes)", limit 120 minutes
+   8, bef9bf9, "1,445 s (24 minutes)", aim 30 minutes
+   "2 (``taskset -c 0,1``, so that ``nproc`` gives 2)", bef9bf9, "4,499 s (75 minutes)", limit 120 minutes
 
-The two-core time was not measured on a later commit, which adds five
-top-level tests and two coverage runs. In the 8-core run of commit 54cb9b5,
-``make test`` ran its 86 tests in 4,583 s of processor time and the 29
-proofs passed in 342 s.
+In the 8-core run ``make test`` ran its 91 tests in 2,747 s of processor
+time, and in the 2-core run in 2,766 s.
 
 Limits
 ------

@@ -84,13 +84,12 @@ The test command is `make test`. `.ci/run` installs its packages and the
 Python environment (`make venv`), runs `make lint`, `make test` and `make
 elab`, then `make formal` beside `make mutants`, with `make coverage` in the
 background at a lower priority. Every job count follows `nproc` and the
-memory. On a clean clone of commit 275ce10 (the RTL and tests of today;
-later commits change scripts and documents) with an empty HOME, alone on the
-machine, it passed in 1,531 s on 8 cores (aim 30 minutes): 91 tests, 29
-proofs, 44 of 59 mutant rows killed and the rest line-gone, not building,
-proved equivalent or waived as the known issues list. On 2 cores it was last
-measured on commit 42d9c7c (3,820 s with `taskset -c 0,1`, against the CI
-limit of 120 minutes), and not on today's commit.
+memory. On a clean clone of commit bef9bf9 (later commits change documents
+only) with an empty HOME, alone on the machine, it passed in 1,445 s on 8
+cores (aim 30 minutes) and in 4,499 s on 2 cores (`taskset -c 0,1`, limit
+120 minutes): 91 tests, 29 proofs, 44 of 59 mutant rows killed and the rest
+line-gone, not building, proved equivalent or waived as the known issues
+list.
 
 `make synth` and `make pnr` run outside CI. The tool commands and versions
 are in `tools/`, and `tools/README.rst` says which tool runs each step.
@@ -110,7 +109,7 @@ the rest.
 | Job cycles, measured scene | 192,104 against 200,035 (commit be5865e) | `test-top-throughput` | 1.2 x (pairs + projections) |
 | Record-gather bytes, measured scene | 1,911,296 against 3,610,992 (commit be5865e) | `test-top-throughput` | at most keys x 32 / 2 |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
-| Line and branch coverage, cover points | 99.8%, 99.4%, 72 of 73 points (commit 275ce10) | `coverage` | 90% each, and the plan's cover points |
+| Line and branch coverage, cover points | 99.8%, 99.4%, 72 of 73 points (commit bef9bf9) | `coverage` | 90% each, and the plan's cover points |
 | Setup slack, default build, synthesis estimate | -42 ps in the tile writer, row +2 ps (commit 253be0f) | `synth` | 480 MHz (2,080 ps) |
 | Nets of the blend array's shell over 16 loads | 2,529, of them 154 from registers of the setup and controller and the job field `k_sigma` (commit 253be0f) | `synth` | none, by the plan's limit of 16 loads |
 
