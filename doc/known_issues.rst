@@ -149,30 +149,24 @@ Weaknesses
   write data pins only with a margin or a repair after routing in the
   memory port, splat fetch, the sorter, the tile writer and the binner,
   where the router took back up to 17 ps.
-- The memory port meets setup at WC with 74.6 ps to spare (``make
-  pnr-mem_port``, commit 743eefe), on a path from the length of splat fetch's
-  read request, a port that is constant in the block, to that client's share
-  allocation pointer. The binner's request
-  length, which is not constant, has a path of the same form to its own
-  share.
-- The 4,096-entry sorter meets setup at WC with 9.6 ps to spare (``make
-  pnr-sorter``, commit 743eefe), from ``mem_rd_beat_i`` to a register of its
-  table.
+- The memory port meets setup at WC with 45.0 ps to spare (``make
+  pnr-mem_port`` inside ``make pnr``, commit bef9bf9), on a path from the
+  write order FIFO's read pointer to a register of the write data FIFO. Only
+  the array (6.8 ps) and the lane row (44.7 ps) have less.
 - In every unit run but those of the binner, the 1,024-entry sorter and the
   blend array's rows and arrays, the port delays count from the ideal clock
   edge, while the registers behind a unit input sit behind the built
   clock tree (about 670 ps at WC in ``make pnr-splat_fetch``). Layout closes
-  hold at the inputs with hold buffers. In splat fetch the repair after clock
-  tree synthesis stopped at 34,640 buffers with hold missed by up to
-  455.7 ps at ``mem_rd_beat_i``, and the repair after global routing closed
-  it with 7,013 more. In the memory port the two repairs inserted 20,282 and
-  8,950. In the block the register that drives the input sits behind the
-  same tree, so we expect most of these buffers to be unneeded there (not
-  measured), and the outputs of those runs are timed against a budget that
-  the tree's latency shortens. The registered-port rule of the SDC sets only
-  maximum delays. Counting from its own tree (``PNR_IO_TREE_<run>``), the
-  binner took 1,577 and 13,866 hold buffers and the 1,024-entry sorter 3,298
-  and 1,664. The other unit runs were not laid out that way. That rule
+  hold at the inputs with hold buffers: in the one call of ``make pnr`` on
+  commit bef9bf9 the hold repairs of splat fetch inserted 43,081 in all and
+  those of the memory port 30,451. In the block the register that drives the
+  input sits behind the same tree, so we expect most of these buffers to be
+  unneeded there (not measured), and the outputs of those runs are timed
+  against a budget that the tree's latency shortens. The registered-port rule
+  of the SDC sets only maximum delays. Counting from its own tree
+  (``PNR_IO_TREE_<run>``), the binner took 13,811 hold buffers and the
+  1,024-entry sorter 2,734 in the same call.
+  The other unit runs were not laid out that way. That rule
   assumes that the far register's clock
   arrives with the same latency as the reference pin, within the 50 ps of
   setup and 20 ps of hold uncertainty, which no layout of the whole block

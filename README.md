@@ -46,7 +46,8 @@ This is not a release. Every feature is built and runs at the top level in
 `make test`, and `.ci/run` passes on a clean clone. `make pnr` passed as one
 call on commit bef9bf9: every unit run, the lane row and the blend array
 around 16 hardened rows among them, routes clean, meets setup and hold at
-both corners and is proved equal to its RTL, and the gate-level runs pass.
+both corners and is proved equal to its RTL, and the gate-level runs pass
+on a netlist of the 64-lane build.
 What keeps the block from release 1.0 is `make synth` of the full-size
 design: its estimate misses the clock by 42 ps in the tile writer, whose
 layout meets it, and its fan-out check of the blend array's shell fails.
