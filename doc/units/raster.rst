@@ -71,12 +71,12 @@ tag arrives, ``TokEnd`` included.
 
 The stream bit of each tile (bit 0 of its sequence number) selects between the
 two stream heads, and the controller keeps copies of it so that no copy
-drives the whole token. ``cur_select_q`` (current tile) and ``nxt_select_q``
-(next tile) hold one copy per six bits of the token and one more, which in
-``cur_select_q`` serves the rest of the current stream's control.
-``want_stream_q`` holds three copies of bit 0 of ``want_seq_q``, one for the
-start control and one per half of the tile information that a ``TokStart``
-brings. Assertions check every copy against the tile it belongs to.
+drives the whole token. ``cur_select_q`` (current tile), ``nxt_select_q``
+(next tile) and ``want_select_q`` (the tile whose ``TokStart`` is awaited, bit
+0 of ``want_seq_q``) hold one copy per six bits of the token and one more,
+which serves the rest of that stream's control. One select function picks the
+token of each from the two heads slice by slice. Assertions check every copy
+against the tile it belongs to.
 
 Setup
 -----

@@ -136,21 +136,15 @@ module dgs_raster_ctrl
   logic parity_q;
   logic [1:0] disc_valid_q;
   tile_seq_t [1:0] disc_seq_q;
-  // Copies of the stream bit of each tile, for the token selects and the last
-  // for the rest of the current stream's control
-  logic [TokSlices:0] cur_select_q, nxt_select_q;
-  // Copies of the wanted stream, bit 0 of want_seq_q: one for the start
-  // control and one per half of the captured tile
-  localparam int unsigned TileW = $bits(tile_t);
-  localparam int unsigned TileHalfW = TileW / 2;
-  logic [2:0] want_stream_q;
-  logic [TileW-1:0] nxt_tile_bits;
+  // Copies of the stream bit of each tile and of the wanted stream (bit 0 of
+  // want_seq_q), one per token slice and the last for the rest of the control
+  logic [TokSlices:0] cur_select_q, nxt_select_q, want_select_q;
 
   // STREAM HEADS
   logic [1:0] drop;
   logic cur_stream, nxt_stream;
   logic cur_item, cur_end, start_cap;
-  splat_tok_t cur_tok, nxt_tok;
+  splat_tok_t cur_tok, nxt_tok, want_tok;
 
   for (genvar h = 0; h < 2; h++) begin : g_drop
     assign drop[h] = splat_valid_i[h] && disc_valid_q[h] && !clear_q[1] &&
@@ -158,13 +152,10 @@ module dgs_raster_ctrl
   end
 
   assign cur_stream = cur_select_q[TokSlices];
-  assign nxt_stream = want_stream_q[0];
-  assign nxt_tile_bits[TileHalfW-1:0] = want_stream_q[1] ? splat_tok_i[1].tile[TileHalfW-1:0] :
-      splat_tok_i[0].tile[TileHalfW-1:0];
-  assign nxt_tile_bits[TileW-1:TileHalfW] = want_stream_q[2] ?
-      splat_tok_i[1].tile[TileW-1:TileHalfW] : splat_tok_i[0].tile[TileW-1:TileHalfW];
+  assign nxt_stream = want_select_q[TokSlices];
   assign cur_tok = select_tok(splat_tok_i, cur_select_q[TokSlices-1:0]);
   assign nxt_tok = select_tok(splat_tok_i, nxt_select_q[TokSlices-1:0]);
+  assign want_tok = select_tok(splat_tok_i, want_select_q[TokSlices-1:0]);
   assign cur_item = cur_active_q && !term_pending_q && splat_valid_i[cur_stream] &&
       !drop[cur_stream] && (cur_tok.kind == TokItem);
   assign cur_end = cur_active_q && !term_pending_q && splat_valid_i[cur_stream] &&
@@ -249,7 +240,7 @@ module dgs_raster_ctrl
 
       if (start_cap) begin
         nxt_valid_q <= 1'b1;
-        nxt_tile_q  <= tile_t'(nxt_tile_bits);
+        nxt_tile_q  <= want_tok.tile;
       end
 
       if (term_now) begin
@@ -298,13 +289,13 @@ module dgs_raster_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_seq_q    <= '0;
-      want_stream_q <= '0;
+      want_select_q <= '0;
     end else if (clear_q[0]) begin
       want_seq_q    <= '0;
-      want_stream_q <= '0;
+      want_select_q <= '0;
     end else if (start_cap) begin
       want_seq_q    <= want_seq_q + 1'b1;
-      want_stream_q <= ~want_stream_q;
+      want_select_q <= ~want_select_q;
     end
   end
 
@@ -443,7 +434,7 @@ module dgs_raster_ctrl
   assign perf_term_o = term_now;
 
   logic unused_ctl;
-  assign unused_ctl = ^{slot_tile.view, slot_tile.last, cur_tok.tile};
+  assign unused_ctl = ^{slot_tile.view, slot_tile.last, cur_tok.tile, want_tok.kind, want_tok.rec};
 
   // ASSERTIONS
   `DGS_ASSERT(ItemSeq, take_item |-> (splat_tok_i[cur_stream].tile.seq == cur_tile_q.seq), clk_i,
@@ -460,7 +451,7 @@ module dgs_raster_ctrl
       SelectCopies,
       (cur_select_q == {(TokSlices + 1) {cur_tile_q.seq[0]}}) && (nxt_select_q == {(TokSlices + 1) {nxt_tile_q.seq[0]}}),
       clk_i, rst_ni)
-  `DGS_ASSERT(WantStreamCopies, want_stream_q == {3{want_seq_q[0]}}, clk_i, rst_ni)
+  `DGS_ASSERT(WantSelectCopies, want_select_q == {(TokSlices + 1) {want_seq_q[0]}}, clk_i, rst_ni)
   `DGS_ASSERT(TermOnce, term_now |=> !term_now, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(FinishWithoutSpace, finish && !out_space_i, clk_i, rst_ni)
   `DGS_ASSERT(EndsSpaced, finish |=> !finish [* EndSpacing - 1], clk_i, rst_ni)
