@@ -267,7 +267,9 @@ module dgs_raster_setup
   fp32_t [OutCopies-1:0] p1, h, w, g;
   float24_copies_t r_ry, r_p1, r_p1r;
   fp32_t x0_w, el_c02, h_c01, hy_c00;
-  fp32_copies_t y0_ry, y0_h, y0_hy, el_h, al_p1, al_g, p1_p1r, p1_p1w;
+  fp32_copies_t y0_ry, y0_hy, al_p1, al_g, p1_p1r, p1_p1w;
+  // One copy beyond the multiplier's own feeds the next delay line
+  fp32_t [OutCopies-1:0] y0_h, el_h;
 
   dgs_delay #(
       .Width (Float24W),
@@ -307,7 +309,7 @@ module dgs_raster_setup
   dgs_delay #(
       .Width (32),
       .Depth (TH0 - TX),
-      .Copies(Copies)
+      .Copies(OutCopies)
   ) u_d_y0_h (
       .clk_i(clk_i),
       .d_i  (y0[Copies]),
@@ -319,13 +321,13 @@ module dgs_raster_setup
       .Copies(Copies)
   ) u_d_y0_hy (
       .clk_i(clk_i),
-      .d_i  (y0_h[0]),
+      .d_i  (y0_h[Copies]),
       .q_o  (y0_hy)
   );
   dgs_delay #(
       .Width (32),
       .Depth (TH0 - TL),
-      .Copies(Copies)
+      .Copies(OutCopies)
   ) u_d_el_h (
       .clk_i(clk_i),
       .d_i  (e_l),
@@ -336,7 +338,7 @@ module dgs_raster_setup
       .Depth(TP1R - TH0)
   ) u_d_el_c02 (
       .clk_i(clk_i),
-      .d_i  (el_h[0]),
+      .d_i  (el_h[Copies]),
       .q_o  (el_c02)
   );
   dgs_delay #(
@@ -379,7 +381,7 @@ module dgs_raster_setup
   assign p1_p1r = p1[Copies-1:0];
 
   // PRODUCTS AND SUMS
-  fp32_copies_t w_p1w;
+  fp32_t [OutCopies-1:0] w_p1w;
   fp32_t p1w_c01, gw_c00;
 
   dgs_fp32_mul #(
@@ -407,8 +409,8 @@ module dgs_raster_setup
   ) u_h (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .a_i(el_h),
-      .b_i(y0_h),
+      .a_i(el_h[Copies-1:0]),
+      .b_i(y0_h[Copies-1:0]),
       .y_o(h)
   );
   dgs_fp32_add #(
@@ -459,7 +461,7 @@ module dgs_raster_setup
   dgs_delay #(
       .Width (32),
       .Depth (TP1W0 - TW),
-      .Copies(Copies)
+      .Copies(OutCopies)
   ) u_d_w_p1w (
       .clk_i(clk_i),
       .d_i  (w[Copies]),
@@ -472,7 +474,7 @@ module dgs_raster_setup
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .a_i(p1_p1w),
-      .b_i(w_p1w),
+      .b_i(w_p1w[Copies-1:0]),
       .y_o(p1w)
   );
 
@@ -501,7 +503,7 @@ module dgs_raster_setup
       .Copies(Copies)
   ) u_d_w_gw (
       .clk_i(clk_i),
-      .d_i  (w_p1w[0]),
+      .d_i  (w_p1w[Copies]),
       .q_o  (w_gw)
   );
 
