@@ -130,6 +130,7 @@ module dgs_binner_cover_row
   cf_t s_r_q, s_l_q;
   logic [6:0] inner_r_pipe_q, inner_l_pipe_q;
   cf_t rd_r_pipe_q[6], rd_l_pipe_q[6];
+  cf_t r_l_6q;  // copy of c6_q.r for the left product
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -138,11 +139,12 @@ module dgs_binner_cover_row
       inner_r_6q <= inner_r_q;
       inner_l_6q <= inner_l_q;
       c6_q <= c5_q;
+      r_l_6q <= c5_q.r;
 
       sq_r_part_q <= cf_mul_part(ed_r_q, ed_r_q);
       sq_l_part_q <= cf_mul_part(ed_l_q, ed_l_q);
       rd_r_part_q <= cf_mul_part(c6_q.r, ed_r_q);
-      rd_l_part_q <= cf_mul_part(c6_q.r, ed_l_q);
+      rd_l_part_q <= cf_mul_part(r_l_6q, ed_l_q);
       inner_r_7q <= inner_r_6q;
       inner_l_7q <= inner_l_6q;
       c7_q <= c6_q;

@@ -106,7 +106,9 @@ module dgs_binner_table
   assign offset = table_bytes + running_q;
 
   logic [63:0] entries_q[GroupEntries];
-  logic [31:0] group_q;     // 256-byte groups already written
+  // A band's table holds at most 2^14 entries, so its groups fit in GroupW bits
+  localparam int unsigned GroupW = $bits(tiles_i) - $clog2(GroupEntries) + 1;
+  logic [GroupW-1:0] group_q;  // 256-byte groups already written
   logic all_in;
 
   assign all_in = (received_q == tiles_i);
