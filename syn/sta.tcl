@@ -137,6 +137,14 @@ report_tns -min >> $outdir/sta_summary.txt
 # Only nets driven by a register are held to the limit. Layout buffers and
 # repairs the gate nets, which are counted apart. A net behind an inverter or
 # buffer whose input a register drives counts as that register's net.
+#
+# A register net whose whole fan-out cone ends in the first stage of one
+# binary32 multiplier is an operand net and takes the wider limit of
+# STA_OPERAND_MAX_FANOUT, because each operand bit spreads across the other
+# operand's width inside the partial products by construction. The gates
+# carry no instance path, so the registers that they reach tell the class.
+set operand_stage_pattern \
+  {^(.+)\.(exp_q|sign_q|zero_q|inf_q|nan_q|g_halves\.part_hi_q|g_halves\.part_lo_q|g_split\.slice_q)(\[[0-9]+\])*(\$.*)?$}
 
 # $pin: the driver of a violating net; "register", "gate" or "other" (ports,
 # macros and the row's cells), and the register it counts for
@@ -168,7 +176,62 @@ proc fanout_driver_kind {pin} {
   return [list gate {}]
 }
 
+# $pin: the driver of a register net; the multiplier instance in whose first
+# stage every register reached through its gates lies, or "" where one lies
+# elsewhere or a port or a cell without a timing arc is reached first
+proc fanout_operand_of {pin} {
+  set instance ""
+  set seen [dict create]
+  set nets [get_nets -of_objects $pin]
+  while {[llength $nets] > 0} {
+    set next {}
+    foreach net $nets {
+      if {[llength [get_ports -quiet -of_objects $net]] > 0} {
+        return ""
+      }
+      foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+        set cell [get_cells -of_objects $load]
+        set name [get_full_name $cell]
+        if {[dict exists $seen $name]} {
+          continue
+        }
+        dict set seen $name 1
+        if {[dict size $seen] > 20000} {
+          return ""
+        }
+        if {[llength [get_cells -quiet -filter is_sequential $cell]] == 1} {
+          if {![regexp $::operand_stage_pattern $name -> prefix]} {
+            return ""
+          }
+          if {$instance eq ""} {
+            set instance $prefix
+          } elseif {$instance ne $prefix} {
+            return ""
+          }
+          continue
+        }
+        if {[llength [get_lib_cells -quiet -of_objects $cell]] != 1 ||
+            [get_property $cell is_memory]} {
+          return ""
+        }
+        foreach output [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+          lappend next [get_nets -quiet -of_objects $output]
+        }
+      }
+    }
+    set nets [concat {*}$next]
+  }
+  if {$instance eq ""} {
+    error "fan-out: no register behind [get_full_name $pin]"
+  }
+  return $instance
+}
+
 if {[info exists ::env(STA_MAX_FANOUT)]} {
+  if {![info exists ::env(STA_OPERAND_MAX_FANOUT)]} {
+    error "fan-out: STA_OPERAND_MAX_FANOUT is not set"
+  }
+  set operand_limit $::env(STA_OPERAND_MAX_FANOUT)
   remove_buffers
   set_case_analysis 1 [get_ports rst_ni]
   set_max_fanout $::env(STA_MAX_FANOUT) [current_design]
@@ -179,8 +242,10 @@ if {[info exists ::env(STA_MAX_FANOUT)]} {
   set channel [open $outdir/fanout.txt r]
   set lines [split [read $channel] "\n"]
   close $channel
-  set counts [dict create register 0 gate 0 other 0]
+  set counts [dict create register 0 gate 0 other 0 operand 0 operand_over 0]
+  set largest [dict create register 0 gate 0 other 0 operand 0]
   set register_lines {}
+  set operand_lines {}
   set parsed 0
   foreach line $lines {
     if {![string match "*VIOLATED*" $line]} {
@@ -197,9 +262,21 @@ if {[info exists ::env(STA_MAX_FANOUT)]} {
       error "fan-out: driver $name of the report not found"
     }
     lassign [fanout_driver_kind $pin] kind register
-    dict incr counts $kind
     if {$kind eq "register"} {
-      lappend register_lines [format "%-60s %-60s %6d" $register $name $loads]
+      set multiplier [fanout_operand_of $pin]
+      if {$multiplier ne ""} {
+        set kind operand
+        lappend operand_lines [format "%-60s %-60s %-24s %6d" $register $name $multiplier $loads]
+        if {$loads > $operand_limit} {
+          dict incr counts operand_over
+        }
+      } else {
+        lappend register_lines [format "%-60s %-60s %6d" $register $name $loads]
+      }
+    }
+    dict incr counts $kind
+    if {$loads > [dict get $largest $kind]} {
+      dict set largest $kind $loads
     }
     incr parsed
   }
@@ -215,9 +292,21 @@ if {[info exists ::env(STA_MAX_FANOUT)]} {
     puts $channel $line
   }
   puts $channel ""
+  puts $channel "Operand nets of one multiplier"
+  puts $channel [format "%-60s %-60s %-24s %6s" Register Driver Multiplier Fanout]
+  foreach line $operand_lines {
+    puts $channel $line
+  }
+  puts $channel ""
   puts $channel "max fanout violations $violations"
   puts $channel "register nets over the limit [dict get $counts register]"
   puts $channel "gate nets over the limit [dict get $counts gate]"
   puts $channel "other nets over the limit [dict get $counts other]"
+  puts $channel "operand nets over the register limit [dict get $counts operand]"
+  puts $channel "operand nets over the limit [dict get $counts operand_over]"
+  foreach kind {register gate other operand} {
+    puts $channel "largest $kind fanout [dict get $largest $kind]"
+  }
+  puts $channel "operand limit $operand_limit"
   close $channel
 }

@@ -176,12 +176,15 @@ synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_ROW_MODEL)_fast.lib
 # The default array is timed with the row's abstract and models in place of
 # its black boxes. Every net of the shell that a register drives, straight or
 # through one inverter or buffer, is held to 16 loads, and so are the nets of
-# its ports, RAM macros and rows, whose drivers are registers too. Gate nets
-# are counted for information, since layout buffers them.
+# its ports, RAM macros and rows, whose drivers are registers too. A register
+# net whose loads all end in the first stage of one binary32 multiplier is an
+# operand net, held to 32. Gate nets are counted for information, since
+# layout buffers them.
 SYN_FANOUT := $(SYN_DIR)/raster_shell/fanout.txt
 synth-raster_shell sta-raster_shell: SYN_STA_BOX := dgs_raster_row
 synth-raster_shell sta-raster_shell: export STA_BLOCK := $(abspath $(SYN_ROW_MODEL))
 synth-raster_shell sta-raster_shell: export STA_MAX_FANOUT := 16
+synth-raster_shell sta-raster_shell: export STA_OPERAND_MAX_FANOUT := 32
 
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
@@ -230,17 +233,25 @@ synth:
 	if [ -z "$$macros" ]; then echo "synth: no cell usage of the block"; exit 1; fi; \
 	echo "synth: block with row models, $$macros RAM macros"
 	@test -s $(SYN_FANOUT) || { echo "synth: no fan-out report of the array ($(SYN_FANOUT))"; exit 1; }
-	@count() { sed -n "s/^$$1 nets over the limit \([0-9][0-9]*\)$$/\1/p" $(SYN_FANOUT); }; \
-	registers=$$(count register); gates=$$(count gate); others=$$(count other); \
-	for n in "$$registers" "$$gates" "$$others"; do \
+	@count() { sed -n "s/^$$1 \([0-9][0-9]*\)$$/\1/p" $(SYN_FANOUT); }; \
+	registers=$$(count 'register nets over the limit'); gates=$$(count 'gate nets over the limit'); \
+	others=$$(count 'other nets over the limit'); operands=$$(count 'operand nets over the register limit'); \
+	operands_over=$$(count 'operand nets over the limit'); \
+	largest_register=$$(count 'largest register fanout'); largest_operand=$$(count 'largest operand fanout'); \
+	largest_gate=$$(count 'largest gate fanout'); \
+	for n in "$$registers" "$$gates" "$$others" "$$operands" "$$operands_over" \
+	  "$$largest_register" "$$largest_operand" "$$largest_gate"; do \
 	  case "$$n" in ''|*[!0-9]*) echo "synth: a count of $(SYN_FANOUT) is missing or unparsed"; exit 1;; esac; \
 	done; \
-	echo "synth: array shell gate nets over 16 loads: $$gates, left to layout"; \
-	if [ "$$registers" -ne 0 ] || [ "$$others" -ne 0 ]; then \
+	echo "synth: array shell gate nets over 16 loads: $$gates (largest $$largest_gate), left to layout"; \
+	echo "synth: array shell multiplier operand nets over 16 loads: $$operands (largest $$largest_operand," \
+	  "limit 32), other register nets over 16 loads: $$registers (largest $$largest_register)"; \
+	if [ "$$registers" -ne 0 ] || [ "$$others" -ne 0 ] || [ "$$operands_over" -ne 0 ]; then \
 	  sed -n '/^Register nets over the limit$$/,/^$$/p' $(SYN_FANOUT) | head -n 22; \
-	  echo "synth: array shell nets over 16 loads from $$registers registers and $$others ports, macros or rows, see $(SYN_FANOUT)"; \
+	  echo "synth: array shell nets over their limit from $$registers registers, $$operands_over multiplier" \
+	    "operands and $$others ports, macros or rows, see $(SYN_FANOUT)"; \
 	  exit 1; \
 	fi; \
-	echo "synth: no net of the array shell from a register, port, macro or row over 16 loads"
+	echo "synth: no register, port, macro or row net of the array shell over 16 loads, and no multiplier operand net over 32"
 
 include syn/pnr.mk
