@@ -4,7 +4,7 @@ SYN_THREADS ?= 4
 # The log stays in OUTDIR, and summary.txt keeps the result notes (cells, area, slack).
 syn_run = SYN_LIBS="$(SYN_SLOW_LIBS)" SYN_LEFS="$(SYN_LEFS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
   SYN_BLACKBOXES="$(6)" SYN_LOOPS="$(7)" SYN_MEMORY_MAX_BITS="$(SYN_MEMORY_MAX_BITS)" SYN_STAGES="$(SYN_STAGES)" \
-  SYN_KEEP_REGISTERS="$(SYN_KEEP_REGISTERS)" \
+  SYN_KEEP_REGISTERS="$(SYN_KEEP_REGISTERS)" SYN_LATE_DERATE="$(SYN_LATE_DERATE)" \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_THREADS) $(5) > $(4)/synth.log 2>&1; status=$$?; \
   sed -n 's/^Note: \[FLOW-04[0-2]\] //p' $(4)/synth.log > $(4)/summary.txt; \
   grep '^ERROR' $(4)/synth.log; \

@@ -84,6 +84,12 @@ read_rtl {*}$options {*}$files
 
 read_sdc $sdc
 
+# Synthesis aims past the clock by a late derate of its own, because it trades
+# all spare time for area and layout takes back tens of picoseconds
+if {[info exists env(SYN_LATE_DERATE)] && $env(SYN_LATE_DERATE) ne ""} {
+  set_timing_derate -late $env(SYN_LATE_DERATE)
+}
+
 # Stages guide the equivalence check of the netlist and leave it unchanged
 if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
   synthesize -stages $env(SYN_STAGES)
