@@ -134,7 +134,10 @@ operand, one per partial product and one for the exponent and special cases
 (``u_y0``, ``u_w``, ``u_a_l``, ``u_p1``, ``u_h`` and ``u_g``) keep four copies
 of their result register, three for the multiplier and one for the delay
 lines, and the delay lines in front of the multipliers keep three copies of
-their last stage (the ``Copies`` parameter of ``dgs_delay``). A product that
+their last stage (the ``Copies`` parameter of ``dgs_delay``). A line that
+also feeds a later line (``y0``, ``e*L`` and ``w``) keeps a fourth copy for
+it, so that every copy of a multiplier operand loads that multiplier alone,
+which the fan-out check of ``make synth`` requires. A product that
 reads ``y0`` or ``w`` through a delay line starts at least a clock after the
 adder, so that it reads the line's copies and not the adder's result
 register. The other two multipliers, ``u_k_level`` and ``u_a_l``, take one
