@@ -178,7 +178,7 @@ proc fanout_driver_kind {pin} {
 
 # $pin: the driver of a register net; the multiplier instance in whose first
 # stage every register reached through its gates lies, or "" where one lies
-# elsewhere or a port or a cell without a timing arc is reached first
+# elsewhere or a port, a macro or a cell of no library is reached first
 proc fanout_operand_of {pin} {
   set instance ""
   set seen [dict create]
