@@ -23,49 +23,64 @@ Missed targets
   8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
   The job estimates rest on the back-end rate of the measured scene.
 - Timing of the tile writer run alone: the synthesis estimate of ``make
-  synth-tile_writer`` misses by 49 ps (commit 7e83740), from the depth-sum
-  delay line into the first stage of the depth multiplier. Inside the block
-  the writer meets the clock with 35 ps to spare (``make synth``, commit
-  92f845b). The writer's adders now have an align stage and its multipliers a
-  split stage, which removed the ``1 - T`` adder path (53 ps) but left the
-  miss moving between 49 and 116 ps with small changes of the writer, and a
-  second multiplier form with a carry-save first stage gave 64 ps and a
-  build at high synthesis effort 98 ps. The
-  reciprocal's Newton step has only a few picoseconds in the same run. The
-  next step is copies of the delay-line outputs per multiplier slice and a
-  stage of its own for the reciprocal's multiply.
+  synth-tile_writer`` misses by 103 ps under the late derate of synthesis
+  (commit 5ed0d76, in ``make pnr``) and missed by 49 ps without it (commit
+  7e83740), from the background and depth delay lines into the first stage
+  of a split multiplier. Its layout meets WC setup with 129.0 ps to spare
+  (``make pnr``, commit 5ed0d76). The
+  writer's adders have an align stage and its multipliers a split stage,
+  which removed the ``1 - T`` adder path (53 ps) but left the miss moving
+  between 49 and 116 ps with small changes of the writer, and a second
+  multiplier form with a carry-save first stage gave 64 ps and a build at
+  high synthesis effort 98 ps. The next step is copies of the delay-line
+  outputs per multiplier slice and a stage of its own for the reciprocal's
+  multiply.
+- Layout of the blend array: ``make pnr-raster`` misses WC setup by 670.0 ps
+  (TNS -63,114.7 ps) in the one ``make pnr`` call on commit 5ed0d76, where
+  the other 12 runs pass. The worst paths run from a token port through
+  about 700 ps of buffers and the token select into the setup's pivot
+  registers, and from a feed's coefficient register into its rebase
+  product (-627.8 ps). The call on commit 92f845b missed by 894.7 ps on the
+  token path. The region rule of commit 9e35925, which keeps the cells that
+  a port drives out of the setup's region, made ``make pnr-raster`` alone
+  pass with +7.3 ps on that RTL, its best figure, but did not hold in the
+  call on commit 5ed0d76. The array's token port is not registered, and the
+  pivot logic takes the selected token in the same clock. The next step is a
+  register on the token ports and one between a feed's constant products and
+  their sum, which lengthen the termination window.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
   run.
-- ``make synth`` fails its fan-out check of the blend array's shell, against
-  the plan's limit of 16 loads on registers: 156 register nets have 17 to 24
-  loads (commit 92f845b), and every one feeds a binary32 multiplier of the
-  setup (133 operand registers and their copies, and 23 copies of
-  ``k_sigma_q``). With three operand copies per multiplier, one bit of the
-  multiplicand still drives about 25 loads within one 24 x 12 partial
-  product, and the lowest bits of each multiplier half drive every column of
-  their half. Two attempts (copies of the stream selects, job fields, read
-  address and operands, then a copy per partial product) brought the count
-  from 391 to 156. The next step is a first stage of four products with a copy
-  of both operands each. The timing notes ("Array fan-out") give the rule and
-  the table.
+- Timing of the default build by the synthesis estimate: ``make synth``
+  misses the clock by 41 ps on commit 5ed0d76 (block with row models -41
+  ps, row alone +17 ps), in the first stage of binary32 multipliers (an SH
+  coefficient into a partial product, -34 ps, and the setup's ``u_p1``
+  result into ``u_p1r``, -30 ps). Commit 92f845b met it by 16 ps. Two
+  attempts were made on the way to commit 5ed0d76. The first narrowed the
+  binner table's group count, whose 40-bit group base adder missed by 22 ps,
+  and copied a radius operand of the binner's slice products (-7 ps), after
+  which a feed's row rebase missed by 23 ps (summary -53 ps). The second put
+  every synthesis run under a late derate of 3%, which gave -41 ps under the
+  derate. The paths that miss change from run to run with changes elsewhere
+  in the block, and each lies within a few tens of picoseconds of the clock.
+  The next step is the split first stage (``SplitStage``) in the SH and
+  setup multipliers and a register between a feed's constant products and
+  their sum, each of which adds a clock to its pipeline and, in the setup
+  and the feeds, to the termination window.
 
 Not built or not run
 --------------------
 
 - The default build is synthesized as the block around 16 timing-model
   cells of the lane row and the row alone (``make synth`` on commit
-  92f845b), not as one netlist. Both meet the clock by the synthesis
-  estimate (block +19 ps, row +16 ps), and so does the row of the 64-lane
-  build (+20 ps, ``make synth-raster_row64``, commit 9d8bf10). Netlist timing
-  of the block fails on unbuffered nets, so only the estimate and the layout
-  runs count there.
+  5ed0d76), not as one netlist. Netlist timing of the block fails on
+  unbuffered nets, so only the estimate and the layout runs count there.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units and the array around its
   16 hardened rows.
 - The gate-level runs pass on a netlist of the 64-lane, 1,024-entry build
-  with the RTL of commit 92f845b, joined from two synthesis runs (``make
+  of commit 5ed0d76, joined from two synthesis runs (``make
   synth-top_gl``), not on the default build: ``make test-gl-smoke`` renders
   the smoke scene with 100% of RGBA8 channels within 1 LSB in 5,987 cycles,
   and ``make test-gl-reset-x`` leaves reset with no control output unknown.
@@ -90,11 +105,14 @@ Not built or not run
   3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
   a band of one tile only, and a band of two tiles reaches no band end
   within a cover run of depth 24.
-- ``.ci/run`` took 1,445 s on 8 cores and 4,499 s on 2 cores (``taskset -c
-  0,1``) on a clean clone of commit bef9bf9 with an empty HOME, alone on
-  the machine, within the half hour aimed at and the 120-minute limit. On
-  2 cores ``make coverage`` is the last target to end, and each top-level
-  test added to the suite or to coverage lengthens that run.
+- ``.ci/run`` took 2,461 s on 8 cores on a clean clone of commit 6612da7
+  with an empty HOME, alone on the machine, past the half hour aimed at,
+  with 4,909 s of test processor time against 2,747 s on commit bef9bf9 for
+  nearly the same suite, for a reason not traced. On 2 cores (``taskset -c
+  0,1``) it took 4,499 s on commit bef9bf9, within the 120-minute limit, and
+  was not run on today's RTL. On 2 cores ``make coverage`` is the last
+  target to end, and each top-level test added to the suite or to coverage
+  lengthens that run.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the
@@ -149,18 +167,17 @@ Weaknesses
   write data pins only with a margin or a repair after routing in the
   memory port, splat fetch, the sorter, the tile writer and the binner,
   where the router took back up to 17 ps.
-- The lane row meets setup at WC with 5.2 ps to spare (``make
-  pnr-raster_row`` inside ``make pnr``, commit 92f845b), on a lane's table
-  product (``diff_q`` to ``lin_q``, the same path as the row's synthesis
-  estimate), against 44.7 ps on commit bef9bf9.
+- The lane row meets setup at WC with 38.8 ps to spare (``make
+  pnr-raster_row`` inside ``make pnr``, commit 5ed0d76), against 5.2 ps on
+  commit 92f845b and 44.7 ps on commit bef9bf9.
 - Every layout run counts its port delays from its own clock tree
   (``PNR_IO_TREE``), which assumes that the far register's clock arrives with
   the same latency as the reference pin, within the 50 ps of setup and 20 ps
   of hold uncertainty. No layout of the whole block has checked that. In the
-  one call of ``make pnr`` on commit 92f845b the memory port took 998 hold
-  buffers and splat fetch 2,423, against 30,451 and 43,081 on commit bef9bf9,
-  where they counted from the ideal edge. The tile writer still takes 40,425
-  and the projection 19,284, most of them after the clock tree, where they
+  one call of ``make pnr`` on commit 5ed0d76 the memory port took 2,655 hold
+  buffers and splat fetch 1,514, against 30,451 and 43,081 on commit bef9bf9,
+  where they counted from the ideal edge. The tile writer still takes 43,086
+  and the projection 17,752, most of them after the clock tree, where they
   sit was not traced, and their counts before were not taken.
 - The SDC marks as registered only the unit ports listed in
   ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
@@ -251,18 +268,11 @@ Weaknesses
 - Inside a lane row the registered flush clears the control pipeline from
   one register (505 pins). The row's ports are registered and the row is
   laid out alone, so that net stays inside the row.
-- The blend array meets WC setup by 7.3 ps (``make pnr-raster`` alone,
-  commit 9e35925), from a register of the setup's pivot offset into the
-  ``y0`` adder, and meets hold at the row inputs only through about 101,500
-  hold buffers. Clock tree synthesis already balances the shell's tree
-  against the rows' insertion delay, which the row models carry, but gives
-  the rows about 85% of it, and the rows ask about 430 ps of hold at BC. In
-  the one ``make pnr`` call on commit 92f845b the array missed WC setup by
-  894.7 ps, because the setup's region took in the token select that the
-  ports drive, and the region rule was changed for it. The other 12 runs
-  of that call were not run again on commit 9e35925, whose change touches
-  only the array's layout script, so no single call of ``make pnr`` has
-  passed all 13 runs on today's RTL.
+- The blend array meets hold at the row inputs only through about 118,000
+  hold buffers (``make pnr``, commit 5ed0d76). Clock tree synthesis already
+  balances the shell's tree against the rows' insertion delay, which the
+  row models carry, but gives the rows about 85% of it, and the rows ask
+  about 430 ps of hold at BC.
 - Every lane registers its inputs once more, so that a register of the row
   drives wires only, which adds 7,144 registers to a row (``make
   synth-raster_row``, 49,819 against 42,675) and about 114,000 to the
@@ -312,9 +322,10 @@ Weaknesses
   RTL: the 256-lane row's forward select path went from -5 to -163 to +16 ps
   over three versions of the lane, and the array shell's from +2 to -53 ps
   between runs of the same kind. The array shell alone reports a miss of
-  300 ps in its summary while its worst listed path has -11.6 ps (``make
-  synth-raster_shell``, commit 92f845b), and the block that holds the same
-  shell meets the clock.
+  53 ps in its summary (``make synth-raster_shell``, commit 5ed0d76), and
+  the block's summary gives a larger miss than its worst listed path (-41
+  against -34 ps). A late derate of 3% in synthesis did not keep the block's
+  estimate from missing.
 - The runs that keep equal registers apart (``SYN_KEEP_REGISTERS``) also keep
   registers that hold constants, which costs area and can add loads. Only the
   setup's conic terms were cut to their used width.

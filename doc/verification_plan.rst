@@ -924,21 +924,20 @@ HOME, alone on the machine, and passed.
 .. csv-table::
    :header: "Cores", "Commit", "Wall time", "Limit or aim"
 
+   8, 6612da7, "2,461 s (41 minutes)", aim 30 minutes
    8, bef9bf9, "1,445 s (24 minutes)", aim 30 minutes
    "2 (``taskset -c 0,1``, so that ``nproc`` gives 2)", bef9bf9, "4,499 s (75 minutes)", limit 120 minutes
 
-In the 8-core run ``make test`` ran its 91 tests in 2,747 s of processor
-time, and in the 2-core run in 2,766 s.
-
-On commit 9e35925, ``.ci/run`` of a clean clone with an empty HOME passed in
-1,640 s on five cores (``taskset -c 0-4``), while an array layout ran on the
-other three, so that time is not comparable with the table. ``make test``
-ran its 92 tests in 1,890 s of processor time, ``make formal`` passed 29 of
-29 proofs, ``make mutants`` killed 44 of 59 rows with the same rows gone,
+On commit 6612da7 ``make test`` ran its 92 tests in 4,909 s of processor
+time, against 2,747 s for 91 tests on commit bef9bf9, and the top-level
+build of ``make coverage`` formed the tail of the run. The tests and the
+RTL they run changed little between the two commits, and the cause of the
+slower run was not traced. ``make formal`` passed 29 of 29 proofs in 387
+s, ``make mutants`` killed 44 of 59 rows with the same rows gone,
 unbuildable, equivalent and waived as on commit bef9bf9, and ``make
-coverage`` passed with 1,375 of 1,378 lines (99.8%), 1,540 of 1,550
-branches (99.4%) and 72 of 73 cover points. The runs on two and eight cores
-alone were not made on this commit.
+coverage`` passed with 1,375 of 1,378 lines (99.8%), 1,536 of 1,546
+branches (99.4%) and 72 of 73 cover points. The two-core run was not made
+on this commit.
 
 Limits
 ------
