@@ -26,8 +26,9 @@ commands are in ``tools/``.
   (``synth-raster_shell``) and the block around 16 cells of that model
   (``synth-top_shell``), and prints the worst setup slack of the block and
   the row and the block's RAM macro count. It fails last where the timer's
-  fan-out report of the array shell lists a net (see "Array fan-out") or is
-  missing.
+  fan-out report of the array shell lists a net over its limit (see "Array
+  fan-out") or is missing, a check that ``make synth-fanout-check`` runs
+  alone on the last shell run.
 - ``make pnr-<run>`` synthesizes the run, lays out its netlist as
   synthesized under the stock OpenROAD flow for ASAP7 through routing and
   the final report at both corners, and proves the routed netlist equal to

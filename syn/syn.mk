@@ -186,8 +186,10 @@ synth-top_shell sta-top_shell: SYN_FAST_LIBS += $(SYN_ROW_MODEL)_fast.lib
 SYN_FANOUT := $(SYN_DIR)/raster_shell/fanout.txt
 synth-raster_shell sta-raster_shell: SYN_STA_BOX := dgs_raster_row
 synth-raster_shell sta-raster_shell: export STA_BLOCK := $(abspath $(SYN_ROW_MODEL))
-synth-raster_shell sta-raster_shell: export STA_MAX_FANOUT := 16
-synth-raster_shell sta-raster_shell: export STA_OPERAND_MAX_FANOUT := 32
+SYN_FANOUT_LIMIT := 16
+SYN_OPERAND_FANOUT_LIMIT := 32
+synth-raster_shell sta-raster_shell: export STA_MAX_FANOUT := $(SYN_FANOUT_LIMIT)
+synth-raster_shell sta-raster_shell: export STA_OPERAND_MAX_FANOUT := $(SYN_OPERAND_FANOUT_LIMIT)
 
 # Whole block for gate-level simulation
 # The smallest build that runs the smoke scene: 64 lanes and 1,024 sort entries. SH keeps
@@ -235,6 +237,11 @@ synth:
 	@macros=$$($(call syn_cell_count,$(SYN_DIR)/top_shell,$(SYN_MACROS))); \
 	if [ -z "$$macros" ]; then echo "synth: no cell usage of the block"; exit 1; fi; \
 	echo "synth: block with row models, $$macros RAM macros"
+	@$(MAKE) --no-print-directory synth-fanout-check
+
+# Array fan-out of the last synth-raster_shell, against both limits
+.PHONY: synth-fanout-check
+synth-fanout-check:
 	@test -s $(SYN_FANOUT) || { echo "synth: no fan-out report of the array ($(SYN_FANOUT))"; exit 1; }
 	@count() { sed -n "s/^$$1 \([0-9][0-9]*\)$$/\1/p" $(SYN_FANOUT); }; \
 	registers=$$(count 'register nets over the limit'); gates=$$(count 'gate nets over the limit'); \
@@ -246,15 +253,18 @@ synth:
 	  "$$largest_register" "$$largest_operand" "$$largest_gate"; do \
 	  case "$$n" in ''|*[!0-9]*) echo "synth: a count of $(SYN_FANOUT) is missing or unparsed"; exit 1;; esac; \
 	done; \
-	echo "synth: array shell gate nets over 16 loads: $$gates (largest $$largest_gate), left to layout"; \
-	echo "synth: array shell multiplier operand nets over 16 loads: $$operands (largest $$largest_operand," \
-	  "limit 32), other register nets over 16 loads: $$registers (largest $$largest_register)"; \
+	echo "synth: array shell gate nets over $(SYN_FANOUT_LIMIT) loads: $$gates (largest $$largest_gate), left to layout"; \
+	echo "synth: array shell multiplier operand nets over $(SYN_FANOUT_LIMIT) loads: $$operands (largest $$largest_operand," \
+	  "limit $(SYN_OPERAND_FANOUT_LIMIT)), other register nets over $(SYN_FANOUT_LIMIT) loads: $$registers (largest $$largest_register)"; \
 	if [ "$$registers" -ne 0 ] || [ "$$others" -ne 0 ] || [ "$$operands_over" -ne 0 ]; then \
 	  sed -n '/^Register nets over the limit$$/,/^$$/p' $(SYN_FANOUT) | head -n 22; \
+	  awk -v limit=$(SYN_OPERAND_FANOUT_LIMIT) '/^Operand nets of one multiplier$$/ { on = 1; next } \
+	    /^$$/ { on = 0 } on && NF == 4 && $$4 ~ /^[0-9]+$$/ && $$4 > limit' $(SYN_FANOUT) | head -n 20; \
 	  echo "synth: array shell nets over their limit from $$registers registers, $$operands_over multiplier" \
 	    "operands and $$others ports, macros or rows, see $(SYN_FANOUT)"; \
 	  exit 1; \
 	fi; \
-	echo "synth: no register, port, macro or row net of the array shell over 16 loads, and no multiplier operand net over 32"
+	echo "synth: no register, port, macro or row net of the array shell over $(SYN_FANOUT_LIMIT) loads," \
+	  "and no multiplier operand net over $(SYN_OPERAND_FANOUT_LIMIT)"
 
 include syn/pnr.mk
