@@ -637,7 +637,9 @@ line the first fault of its operator list that applies. A line counts as
 control when it holds ``if`` or ``case``, a valid, ready, state, count,
 pointer, credit, last, done, idle, flush, start, grant or request name, or a
 register assigned from a register. Later draws only add rows, and the seed
-of each draw is given in the commit that added it.
+of each draw is given in the commit that added it. A draw for a changed unit
+can be limited to its files (``DRAW_UNITS``, ``DRAW_FILES``) and to the lines
+added or changed since a commit (``DRAW_SINCE``).
 
 ``dv/mutants/run.sh`` applies a row to a copy of the tree and runs the row's
 test in that copy. It first runs the same test once on an unmutated copy,

@@ -2,7 +2,8 @@
 # Draws mutant lines from the unit RTL and appends them to table.tsv.
 # Usage: draw.sh COUNT SEED  (half of COUNT from control lines, half from datapath lines)
 # DRAW_UNITS limits the draw to some unit folders, and DRAW_FILES to some
-# files of them, for lines added to one unit.
+# files of them, for lines added to one unit. DRAW_SINCE keeps only the lines
+# added or changed since that commit.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
@@ -28,6 +29,19 @@ for dir in ${DRAW_UNITS:-ctrl mem fp front binner sorter splat raster writer}; d
       | sed "s|^|$dir\t$file\t|" || true
   done
 done > "$work/all"
+
+# Lines added or changed since DRAW_SINCE, as unit, file and line number
+if [ -n "${DRAW_SINCE:-}" ]; then
+  git diff -U0 "$DRAW_SINCE" -- rtl | awk '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ { split($3, range, ","); start = substr(range[1], 2) + 0
+            count = (range[2] == "") ? 1 : range[2] + 0
+            for (n = start; n < start + count; n++) print file "\t" n }' > "$work/changed"
+  awk -F'\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next }
+               { split($3, a, ":"); if (($2 "\t" a[1]) in keep) print }' \
+    "$work/changed" "$work/all" > "$work/all.changed"
+  mv "$work/all.changed" "$work/all"
+fi
 
 # Control lines steer flow: conditions, handshakes, states and counters
 grep -P "\t[0-9]+:.*(\bif\b|\bcase\b|valid|ready|state|count|ptr|credit|_q\b.*<=.*_q|last|done|idle|flush|start|grant|req)" "$work/all" > "$work/control" || true
