@@ -833,4 +833,8 @@ module tb_top;
     $finish;
   end
 
+  // The probe's process is declared after MAIN, so that MAIN and the processes ahead of it keep
+  // the random seeds, and so the memory timing, that they had without it.
+  `include "tb_top_wait.svh"
+
 endmodule

@@ -398,8 +398,10 @@ task automatic test_throughput(input int seed);
   reg_write(RegIrqEnable, IrqJobDone);
   load_scene("throughput", seed, 0);
   memory_plain(150);
+  tile_wait_arm();
   run_one(-1, 1, id);
   read_perf();
+  report_tile_wait(id);
   if (perf[PerfWork] == 0 || perf[PerfCycles] == 0) begin
     fail("performance counters read zero, so no figure can be measured");
     $display("METRIC accept_rate nan 0.90 miss");
@@ -426,6 +428,7 @@ task automatic test_throughput(input int seed);
   load_scene("throughput", seed, 1);
   run_one(-1, 1, id);
   read_perf();
+  report_tile_wait(id);
   if (perf[PerfWork] == 0 || perf[PerfCycles] == 0) begin
     fail("performance counters read zero with all planes written");
     $display("METRIC accept_rate_all_planes nan 0.90 miss");
