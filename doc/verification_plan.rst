@@ -310,6 +310,38 @@ clocks, so ``accept_rate`` cannot exceed 0.25 there and the lines of that
 build are measurements only. One run took 392 s on the shared 8-core machine,
 so the target is outside ``TOP_TESTS``.
 
+Wait at tile changes
+~~~~~~~~~~~~~~~~~~~~
+
+Beside the PERF line of each job, the throughput targets print the clocks in
+which the blend array waits for the next tile::
+
+   WAIT job N: tile changes C, wait clocks W (mean M, largest X)
+
+The figure has no target. A probe in ``tb_top_wait.svh`` takes it from the
+ports of ``u_raster`` (``splat_valid_i``, ``splat_ready_o``, ``splat_tok_i``,
+``term_valid_o`` and ``term_seq_o``). We define it as follows:
+
+- A tile finishes in the clock in which the array takes its TokEnd or names
+  it on ``term_valid_o``, whichever comes first.
+- The head of a tile is the first item that the array takes from it, or its
+  TokEnd when the tile is empty. TokStart is not a head, because the array
+  takes the next tile's TokStart while the current tile runs.
+- Every tile of a job after its first is a tile change. Its wait is the
+  number of clocks after the clock in which the tile before it finished, up
+  to and including the clock of its own head. A head taken in the clock of
+  that finish, or earlier, gives a wait of 0.
+- W is the sum of the waits of the job, M is W / C and X is the largest wait.
+
+Tokens of a terminated tile that the array still takes are ignored, as the
+array drops them. The test fails when the probe cannot parse a stream: an
+item or TokEnd outside a tile started on its stream, a TokStart while the
+stream's tile is open and not terminated, a tile on the stream of the other
+parity, or a head out of sequence-tag order. It also fails when the probe
+counts other than PERF_TILES tiles, or other than one change fewer. The
+probe is armed only by the throughput test, so no other test runs these
+stream checks, and the gate-level build has no array instance to probe.
+
 The measured scene and the performance targets of the units gave these
 figures, on the default build unless a row says otherwise. A missed target is
 also in the known issues.
@@ -327,6 +359,7 @@ also in the known issues.
    "Job cycles, measured scene", "192,104 against 200,035 (commit be5865e); 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", 1.2 x (pairs + projections)
    "Record-gather bytes, measured scene", "1,911,296 bytes against 3,610,992 (keys) and 2,027,136 (evaluated pairs), commit be5865e", ``test-top-throughput``, at most keys x 32 / 2
    "Pass one, measured scene", "40,336 cycles", ``test-top-throughput``, "(plan: G = 40,000)"
+   "Blend array wait at tile changes, measured scene", "781 clocks over 511 tile changes (mean 1.53, largest 127) in both jobs, RTL of commit 0db29c8", ``test-top-throughput``, "none, a measurement"
    "Binner pass two, measured scene", "7.58 keys per clock, view 0 scattered in 15,405 cycles", ``perf-binner``, (plan: two records per clock)
    "Scatter at 1440 x 1440, 524,288 Gaussians", "5.73 keys per clock in Morton order, 0.22 in random order", ``perf-binner-full``, "stereo job within 6.67 million cycles (met in Morton order only)"
    "Stream of a 20,000-key list from memory runs, 150-cycle memory", 1.000 key per clock, ``perf-sorter-long``, one key per clock
