@@ -74,7 +74,6 @@ sorter/dgs_sorter_pkg.sv
 sorter/dgs_sorter_seq.sv
 sorter/dgs_sorter_merge_core.sv
 sorter/dgs_sorter_merge4.sv
-sorter/dgs_sorter_pass.sv
 sorter/dgs_sorter_merge_node.sv
 sorter/dgs_sorter_merger.sv
 sorter/dgs_sorter_run_writer.sv

@@ -53,12 +53,14 @@ module dgs_sorter #(
   localparam int unsigned ListBeatsW = $clog2(SortEntries / 8 + 1);
   localparam int unsigned EntriesShift = $clog2(SortEntries);
   localparam int unsigned LeafW = $clog2(MergeWays);
+  localparam int unsigned RunGroups = run_groups(SortEntries);
 
   // SUPPORTED SIZES
-  // Below the smallest size the list read of a chunk never ends, so such a
-  // build must not elaborate.
+  // Below the smallest size the list read of a chunk never ends. Runs hold min(256, S/2)
+  // keys, and above the largest size a list of S keys would need more than sixteen.
   if ((SortEntries < MinSortEntries) || (SortEntries > MaxSortEntries) ||
-      ((SortEntries & (SortEntries - 1)) != 0)) begin : g_size_check
+      ((SortEntries & (SortEntries - 1)) != 0) ||
+      (SortEntries > MergeWays * 4 * RunGroups)) begin : g_size_check
     $fatal(
         1,
         "dgs_sorter: SortEntries = %0d is not supported, use a power of two from %0d to %0d",
@@ -430,14 +432,12 @@ module dgs_sorter #(
   assign err_spill_o = long_refused;
 
   // SCRATCH LOAD
-  logic load_valid, load_ready, alloc_valid, write_valid, write_grant, write_bank;
-  logic done_valid, done_ready, load_busy;
-  logic pass_read_valid, pass_read_grant, pass_read_bank;
+  logic load_valid, load_ready, alloc_valid, done_valid, done_ready, load_busy;
+  logic [1:0] write_valid, write_grant;
   group_t [1:0] bank_data;
-  logic [BankAddrW-1:0] pass_read_addr;
   logic [Regions-1:0] region_busy_q, alloc_mask;
-  logic [BankAddrW-1:0] write_addr;
-  group_t write_data;
+  logic [1:0][BankAddrW-1:0] write_addr;
+  group_t [1:0] write_data;
   sort_tile_t load_head;
   slot_tile_t done_tile;
 
@@ -458,7 +458,8 @@ module dgs_sorter #(
   );
 
   dgs_sorter_load #(
-      .SortEntries(SortEntries)
+      .SortEntries(SortEntries),
+      .RunGroups  (RunGroups)
   ) u_load (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -474,17 +475,11 @@ module dgs_sorter #(
       .beat_i       (mem_rd_beat_i),
       .write_valid_o(write_valid),
       .write_grant_i(write_grant),
-      .write_bank_o (write_bank),
       .write_addr_o (write_addr),
       .write_data_o (write_data),
       .done_valid_o (done_valid),
       .done_ready_i (done_ready),
       .done_o       (done_tile),
-      .read_valid_o (pass_read_valid),
-      .read_grant_i (pass_read_grant),
-      .read_bank_o  (pass_read_bank),
-      .read_addr_o  (pass_read_addr),
-      .bank_data_i  (bank_data),
       .busy_o       (load_busy)
   );
 
@@ -576,7 +571,8 @@ module dgs_sorter #(
     assign run_ready[p]  = spill_key_ready && (spill_parity == 1'(p));
 
     dgs_sorter_merger #(
-        .SortEntries(SortEntries)
+        .SortEntries(SortEntries),
+        .RunGroups  (RunGroups)
     ) u_merger (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -628,27 +624,22 @@ module dgs_sorter #(
     end
   end
 
-  // SCRATCH BANKS, stream reads ahead of pass reads and scratch writes
+  // SCRATCH BANKS, merger reads ahead of load writes
   logic [1:0] merger_first_q;
-  logic [1:0] write_grant_bank, pass_grant_bank;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic [1:0] want;
     logic [1:0] grant;
-    logic bank_req, bank_we;
+    logic bank_req;
     logic [BankAddrW-1:0] bank_addr;
 
     assign want[0] = read_valid[0] && !mem_mode[0] && (read_bank[0] == 1'(b));
     assign want[1] = read_valid[1] && !mem_mode[1] && (read_bank[1] == 1'(b));
     assign grant[0] = want[0] && (!want[1] || !merger_first_q[b]);
     assign grant[1] = want[1] && (!want[0] || merger_first_q[b]);
-    assign pass_grant_bank[b] = pass_read_valid && (pass_read_bank == 1'(b)) && (want == '0);
-    assign write_grant_bank[b] = write_valid && (write_bank == 1'(b)) && (want == '0) &&
-        !pass_grant_bank[b];
-    assign bank_req = (want != '0) || pass_grant_bank[b] || write_grant_bank[b];
-    assign bank_we = write_grant_bank[b];
-    assign bank_addr = grant[0] ? read_addr[0] : grant[1] ? read_addr[1] :
-        pass_grant_bank[b] ? pass_read_addr : write_addr;
+    assign write_grant[b] = write_valid[b] && (want == '0);
+    assign bank_req = (want != '0) || write_valid[b];
+    assign bank_addr = grant[0] ? read_addr[0] : grant[1] ? read_addr[1] : write_addr[b];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -665,9 +656,9 @@ module dgs_sorter #(
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .req_i  (bank_req),
-        .we_i   (bank_we),
+        .we_i   (write_grant[b]),
         .addr_i (bank_addr),
-        .wdata_i(write_data),
+        .wdata_i(write_data[b]),
         .rdata_o(bank_data[b])
     );
 
@@ -676,8 +667,6 @@ module dgs_sorter #(
 
   assign bank_grant[0] = g_bank[0].grant[0] || g_bank[1].grant[0];
   assign bank_grant[1] = g_bank[0].grant[1] || g_bank[1].grant[1];
-  assign write_grant = |write_grant_bank;
-  assign pass_read_grant = |pass_grant_bank;
 
   // HALF RELEASE, once every tile of the band is streamed or dropped
   for (genvar p = 0; p < 2; p++) begin : g_closed

@@ -1,4 +1,4 @@
-// Scratch load: list beats to sorted runs of 64 keys, four keys per clock.
+// Scratch load: list beats to sorted runs of up to 256 keys, four keys per clock.
 `include "dgs_assert.svh"
 
 module dgs_sorter_load
@@ -6,112 +6,84 @@ module dgs_sorter_load
   import dgs_sorter_pkg::*;
 #(
     parameter  int unsigned SortEntries = 4096,
-    parameter  int unsigned RunGroups   = RunWords,          // groups per run, a power of 2
+    parameter  int unsigned RunGroups   = run_groups(SortEntries),  // groups per run, a power of 2
     localparam int unsigned BankWords   = SortEntries / 4,
     localparam int unsigned BankAddrW   = $clog2(BankWords)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       clear_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    clear_i,
     // next tile to load
-    input  logic                       tile_valid_i,
-    output logic                       tile_ready_o,
-    input  sort_tile_t                 tile_i,
+    input  logic                                    tile_valid_i,
+    output logic                                    tile_ready_o,
+    input  sort_tile_t                              tile_i,
     // scratch regions
-    input  logic       [  Regions-1:0] region_free_i,
-    output logic                       alloc_valid_o,
-    output logic       [  Regions-1:0] alloc_mask_o,
+    input  logic       [Regions-1:0]                region_free_i,
+    output logic                                    alloc_valid_o,
+    output logic       [Regions-1:0]                alloc_mask_o,
     // list beats
-    input  logic                       beat_valid_i,
-    output logic                       beat_ready_o,
-    input  rd_beat_t                   beat_i,
-    // scratch writes
-    output logic                       write_valid_o,
-    input  logic                       write_grant_i,
-    output logic                       write_bank_o,
-    output logic       [BankAddrW-1:0] write_addr_o,
-    output group_t                     write_data_o,
+    input  logic                                    beat_valid_i,
+    output logic                                    beat_ready_o,
+    input  rd_beat_t                                beat_i,
+    // scratch writes, one queue per bank
+    output logic       [        1:0]                write_valid_o,
+    input  logic       [        1:0]                write_grant_i,
+    output logic       [        1:0][BankAddrW-1:0] write_addr_o,
+    output group_t     [        1:0]                write_data_o,
     // sorted tiles
-    output logic                       done_valid_o,
-    input  logic                       done_ready_i,
-    output slot_tile_t                 done_o,
-    // pass reads of the scratch
-    output logic                       read_valid_o,
-    input  logic                       read_grant_i,
-    output logic                       read_bank_o,
-    output logic       [BankAddrW-1:0] read_addr_o,
-    input  group_t     [          1:0] bank_data_i,
-    output logic                       busy_o
+    output logic                                    done_valid_o,
+    input  logic                                    done_ready_i,
+    output slot_tile_t                              done_o,
+    output logic                                    busy_o
 );
 
   localparam int unsigned RegionKeys = SortEntries / 2;
-  localparam int unsigned RegionWords = BankWords / 2;
   localparam int unsigned GroupIdxW = $clog2(SortEntries / 4 + 1);
   localparam int unsigned BeatIdxW = $clog2(SortEntries / 8 + 1);
   localparam int unsigned PipeStages = 3;
   localparam int unsigned RunShift = $clog2(RunGroups);
   localparam int unsigned MergeStages = RunShift;
+  localparam int unsigned RunsW = $clog2(SortEntries / (4 * RunGroups) + 1);
 
   // TILE START AND REGION CHOICE
   logic busy_q, busy_d;
   logic [ListCountW-1:0] count_q;
   logic [GroupIdxW-1:0] group_q, group_d, groups_q;
   logic [BeatIdxW-1:0] beats_taken_q, beats_taken_d, beats_q;
-  logic [6:0] raw_runs, padded_runs;
-  logic [1:0] passes;
+  logic [RunsW-1:0] runs;
   logic [GroupIdxW-1:0] groups;
-  logic whole_bank, fits, start;
+  logic two_regions, fits, start;
   logic [Regions-1:0] mask;
-  logic [BankAddrW-1:0] base;
-  logic bank;
+  logic [1:0] first_region, second_region;
   slot_tile_t place;
   logic place_ready;
 
-  // Lists of more than sixteen runs are padded to whole pairs of every pass
-  assign raw_runs = 7'((tile_i.count + ListCountW'(4 * RunGroups - 1)) >> (RunShift + 2));
-  assign passes = (raw_runs > 7'd32) ? 2'd2 : (raw_runs > 7'd16) ? 2'd1 : 2'd0;
-  assign padded_runs = (passes == 2'd2) ? ((raw_runs + 7'd3) & ~7'd3) :
-      (passes == 2'd1) ? ((raw_runs + 7'd1) & ~7'd1) : raw_runs;
-  assign groups = GroupIdxW'(padded_runs) << RunShift;
-  assign whole_bank = (tile_i.count > ListCountW'(RegionKeys));
+  // Every run is padded to RunGroups groups
+  assign runs = RunsW'((tile_i.count + ListCountW'(4 * RunGroups - 1)) >> (RunShift + 2));
+  assign groups = GroupIdxW'(runs) << RunShift;
+  assign two_regions = (tile_i.count > ListCountW'(RegionKeys));
 
-  // Region r sits in bank r[0] and half r[1], and a list with passes takes both banks
+  // A list of up to S/2 keys takes the lowest free region, a longer one the lowest two
   always_comb begin
     fits = 1'b0;
     mask = '0;
-    base = '0;
-    bank = 1'b0;
+    first_region = '0;
+    second_region = '0;
     if (tile_i.count == '0) begin
       fits = 1'b1;
-    end else if (passes != '0) begin
-      if (whole_bank) begin
-        fits = (region_free_i == '1);
-        mask = '1;
-      end else begin
-        for (int h = 1; h >= 0; h--) begin
-          if (region_free_i[2*h] && region_free_i[2*h+1]) begin
-            fits = 1'b1;
-            mask = Regions'(3 << (2 * h));
-            base = (h == 1) ? BankAddrW'(RegionWords) : '0;
-          end
-        end
-      end
-    end else if (whole_bank) begin
-      for (int b = 1; b >= 0; b--) begin
-        if (region_free_i[b] && region_free_i[b+2]) begin
-          fits = 1'b1;
-          bank = 1'(b);
-          mask = Regions'((1 << b) | (1 << (b + 2)));
-        end
-      end
     end else begin
       for (int r = Regions - 1; r >= 0; r--) begin
         if (region_free_i[r]) begin
-          fits = 1'b1;
-          bank = r[0];
-          mask = Regions'(1 << r);
-          base = r[1] ? BankAddrW'(RegionWords) : '0;
+          second_region = first_region;
+          first_region  = 2'(r);
         end
+      end
+      if (two_regions) begin
+        fits = ($countones(region_free_i) >= 2);
+        mask = Regions'((1 << first_region) | (1 << second_region));
+      end else begin
+        fits = (region_free_i != '0);
+        mask = Regions'(1 << first_region);
       end
     end
   end
@@ -124,12 +96,11 @@ module dgs_sorter_load
   always_comb begin
     place.info = tile_i;
     place.regions = mask;
-    place.load_bank = bank;
-    place.bank = bank ^ passes[0];
-    place.base = ScratchAddrW'(base);
+    place.first_region = first_region;
+    place.second_region = second_region;
     place.groups = GroupCountW'(groups);
-    place.passes = passes;
-    place.runs = RunCountW'(padded_runs >> passes);
+    place.runs = RunCountW'(runs);
+    place.last_words = (RunWordW + 1)'(RunGroups);
   end
 
   // GROUP SOURCE, two groups per beat then pad groups up to a whole run
@@ -281,14 +252,24 @@ module dgs_sorter_load
     );
   end
 
-  // SCRATCH WRITER, tiles leave in load order
-  logic place_valid, place_pop, last_write, load_write, sorted_q, pass_done;
-  logic pass_read_valid, pass_write_valid, pass_write_bank, pass_busy;
-  logic [BankAddrW-1:0] pass_write_addr, pass_read_addr, load_addr;
-  group_t pass_write_data;
+  // SCRATCH WRITER
+  // Each bank has a queue of two words, so a merger read of one bank holds back only the
+  // writes to that bank. The next tile enters the queues once the head tile is written.
+  logic place_valid, place_pop, enter, all_entered;
+  logic [1:0] queue_space;
+  logic [1:0][1:0] queue_count;
+  logic [GroupIdxW-1:0] entered_q;
+  logic [ScratchAddrW-1:0] entered_word;
   slot_tile_t head;
-  logic [GroupIdxW-1:0] written_q;
+  scratch_loc_t loc;
   logic [2:0] place_count_unused;
+
+  typedef struct packed {
+    logic [BankAddrW-1:0] addr;
+    group_t               data;
+  } write_entry_t;
+
+  write_entry_t [1:0] queue_head;
 
   dgs_fifo #(
       .Width($bits(slot_tile_t)),
@@ -306,86 +287,65 @@ module dgs_sorter_load
       .count_o    (place_count_unused)
   );
 
-  assign last_write = (written_q == GroupIdxW'(head.groups) - 1'b1);
-  assign load_write = place_valid && (written_q != GroupIdxW'(head.groups)) &&
-      stage_valid[MergeStages] && (!last_write || (head.passes != '0) || done_ready_i);
-  assign stage_ready[MergeStages] = load_write && write_grant_i;
+  assign entered_word = ScratchAddrW'(entered_q);
+  assign loc = scratch_loc(SortEntries, head.first_region, head.second_region, entered_word);
+  assign all_entered = (entered_q == GroupIdxW'(head.groups));
+  assign enter = place_valid && !all_entered && stage_valid[MergeStages] && queue_space[loc.bank];
+  assign stage_ready[MergeStages] = enter;
 
-  assign write_valid_o = load_write || pass_write_valid;
-  assign load_addr = BankAddrW'(head.base) + BankAddrW'(written_q);
-  assign write_bank_o = load_write ? head.load_bank : pass_write_bank;
-  assign write_addr_o = load_write ? load_addr : pass_write_addr;
-  assign write_data_o = load_write ? stage_group[MergeStages] : pass_write_data;
+  for (genvar b = 0; b < 2; b++) begin : g_queue
+    dgs_fifo #(
+        .Width($bits(write_entry_t)),
+        .Depth(2)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (clear_i),
+        .in_valid_i (enter && (loc.bank == 1'(b))),
+        .in_ready_o (queue_space[b]),
+        .in_data_i  ({BankAddrW'(loc.addr), stage_group[MergeStages]}),
+        .out_valid_o(write_valid_o[b]),
+        .out_ready_i(write_grant_i[b]),
+        .out_data_o (queue_head[b]),
+        .count_o    (queue_count[b])
+    );
+
+    assign write_addr_o[b] = queue_head[b].addr;
+    assign write_data_o[b] = queue_head[b].data;
+  end
 
   assign done_o = head;
-  assign done_valid_o = place_valid && ((head.groups == '0) || sorted_q ||
-      (stage_ready[MergeStages] && last_write && (head.passes == '0)));
+  assign done_valid_o = place_valid && all_entered && (queue_count == '0);
   assign place_pop = done_valid_o && done_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q <= '0;
-      sorted_q  <= 1'b0;
+      entered_q <= '0;
     end else if (clear_i || place_pop) begin
-      written_q <= '0;
-      sorted_q  <= 1'b0;
-    end else begin
-      if (stage_ready[MergeStages]) begin
-        written_q <= written_q + 1'b1;
-      end
-      if (pass_done) begin
-        sorted_q <= 1'b1;
-      end
+      entered_q <= '0;
+    end else if (enter) begin
+      entered_q <= entered_q + 1'b1;
     end
   end
 
-  // MERGE PASSES
-  dgs_sorter_pass #(
-      .SortEntries(SortEntries),
-      .RunGroups  (RunGroups)
-  ) u_pass (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .start_i      (stage_ready[MergeStages] && last_write && (head.passes != '0)),
-      .bank_i       (head.load_bank),
-      .base_i       (head.base),
-      .groups_i     (head.groups),
-      .passes_i     (head.passes),
-      .done_o       (pass_done),
-      .busy_o       (pass_busy),
-      .read_valid_o (pass_read_valid),
-      .read_grant_i (read_grant_i),
-      .read_bank_o  (read_bank_o),
-      .read_addr_o  (pass_read_addr),
-      .bank_data_i  (bank_data_i),
-      .write_valid_o(pass_write_valid),
-      .write_grant_i(write_grant_i && !load_write),
-      .write_bank_o (pass_write_bank),
-      .write_addr_o (pass_write_addr),
-      .write_data_o (pass_write_data)
-  );
-
-  assign read_valid_o = pass_read_valid;
-  assign read_addr_o = pass_read_addr;
-
-  assign busy_o = busy_q || place_valid || pass_busy;
+  assign busy_o = busy_q || place_valid;
 
   logic unused_inputs;
-  assign unused_inputs = beat_i.last;
+  assign unused_inputs = ^{beat_i.last, loc};
 
-  `DGS_ASSERT(done_hold, (done_valid_o && !done_ready_i) |-> ((head.groups == '0) || sorted_q),
-              clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(pass_write_during_load, pass_write_valid && load_write, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(beat_without_tile, beat_valid_i && beat_ready_o && !busy_q, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(list_too_long, tile_valid_i && (tile_i.count > ListCountW'(SortEntries)),
                     clk_i, rst_ni)
-  if ((RunGroups < 2) || (RunGroups > RunWords) || ((1 << RunShift) != RunGroups) ||
-      (SortEntries > 16 * RunGroups * MergeWays)) begin : g_run_check
-    $error("dgs_sorter_load: RunGroups does not suit SortEntries");
-  end
-
+  `DGS_ASSERT_NEVER(write_outside_tile,
+                    enter && ((head.regions & Regions'(1 << (loc.addr >> (BankAddrW - 2)))) == '0),
+                    clk_i, rst_ni)
   `DGS_ASSERT_NEVER(stray_group, stage_valid[MergeStages] && !place_valid && !clear_i, clk_i,
                     rst_ni)
+
+  // A region of S/2 keys must hold whole runs, and a list of S keys at most sixteen
+  if ((RunGroups < 2) || (RunGroups > RunWords) || ((1 << RunShift) != RunGroups) ||
+      (8 * RunGroups > SortEntries) || (SortEntries > 4 * RunGroups * MergeWays)) begin : g_run_check
+    $error("dgs_sorter_load: RunGroups does not suit SortEntries");
+  end
 
 endmodule

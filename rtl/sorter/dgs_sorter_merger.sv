@@ -6,7 +6,7 @@ module dgs_sorter_merger
   import dgs_sorter_pkg::*;
 #(
     parameter  int unsigned SortEntries = 4096,
-    parameter  int unsigned RunGroups   = RunWords,                 // groups per loaded run
+    parameter  int unsigned RunGroups   = run_groups(SortEntries),  // groups per loaded run
     localparam int unsigned BankAddrW   = $clog2(SortEntries / 4),
     localparam int unsigned LeafW       = $clog2(MergeWays)
 ) (
@@ -66,18 +66,17 @@ module dgs_sorter_merger
   } merger_state_e;
 
   typedef struct packed {
-    tile_t                   tile;
-    logic                    half;
-    logic                    from_memory;
-    logic                    to_runs;
-    logic [LongCountW-1:0]   count;
-    logic [RunCountW-1:0]    runs;
-    logic [LeafWordsW-1:0]   run_words;
-    logic [LeafWordsW-1:0]   last_words;
-    logic [Regions-1:0]      regions;
-    logic                    bank;
-    logic [ScratchAddrW-1:0] base;
-    logic [1:0]              passes;
+    tile_t                 tile;
+    logic                  half;
+    logic                  from_memory;
+    logic                  to_runs;
+    logic [LongCountW-1:0] count;
+    logic [RunCountW-1:0]  runs;
+    logic [LeafWordsW-1:0] run_words;
+    logic [LeafWordsW-1:0] last_words;
+    logic [Regions-1:0]    regions;
+    logic [1:0]            first_region;
+    logic [1:0]            second_region;
   } merge_cur_t;
 
   typedef struct packed {
@@ -132,9 +131,8 @@ module dgs_sorter_merger
       cur_d.run_words = mem_job_i.run_words;
       cur_d.last_words = mem_job_i.last_words;
       cur_d.regions = '0;
-      cur_d.bank = 1'b0;
-      cur_d.base = '0;
-      cur_d.passes = '0;
+      cur_d.first_region = '0;
+      cur_d.second_region = '0;
     end else if (accept_tile) begin
       cur_d.tile = tile_i.info.tile;
       cur_d.half = tile_i.info.half;
@@ -142,18 +140,20 @@ module dgs_sorter_merger
       cur_d.to_runs = tile_i.info.chunk;
       cur_d.count = LongCountW'(tile_i.info.count);
       cur_d.runs = tile_i.runs;
-      cur_d.run_words = LeafWordsW'(RunGroups) << tile_i.passes;
-      cur_d.last_words = LeafWordsW'(RunGroups) << tile_i.passes;
+      cur_d.run_words = LeafWordsW'(RunGroups);
+      cur_d.last_words = LeafWordsW'(tile_i.last_words);
       cur_d.regions = tile_i.regions;
-      cur_d.bank = tile_i.bank;
-      cur_d.base = tile_i.base;
-      cur_d.passes = tile_i.passes;
+      cur_d.first_region = tile_i.first_region;
+      cur_d.second_region = tile_i.second_region;
     end
   end
 
   // LEAF BUFFERS, one run each or an endless pad run
   logic [Leaves-1:0][LeafWordsW-1:0] words_left_q;
-  logic read_pending_q;
+  logic [Leaves-1:0][  RunShift-1:0] words_read_q;  // scratch tiles only
+  logic read_pending_q, read_bank_q;
+  logic [ScratchAddrW-1:0] read_word;
+  scratch_loc_t read_loc;
   logic [LeafW-1:0] read_leaf_q, rr_q;
   logic [Leaves-1:0] need, leaf_full;
   logic filled_q;
@@ -165,7 +165,7 @@ module dgs_sorter_merger
   logic [2*Leaves-1:1] s_pop;
   logic [2*Leaves-1:1][KeyW-1:0] s_key;
 
-  assign leaf_word = cur_q.from_memory ? mem_data_i : bank_data_i[cur_q.bank];
+  assign leaf_word = cur_q.from_memory ? mem_data_i : bank_data_i[read_bank_q];
 
   for (genvar j = 0; j < Leaves; j++) begin : g_leaf
     logic fifo_valid, fifo_pop, push, exhausted, in_flight, space_unused;
@@ -228,25 +228,31 @@ module dgs_sorter_merger
   // A read granted in the clock of a termination returns into the cleared tree and is dropped
   assign read_valid_o = tree_on && pick_valid;
   assign read_leaf_o = pick;
-  assign read_bank_o = cur_q.bank;
-  assign read_addr_o  = BankAddrW'(cur_q.base) + ((BankAddrW'(pick) << RunShift) << cur_q.passes) +
-      BankAddrW'(cur_q.run_words - words_left_q[pick]);
+  assign read_word = ScratchAddrW'({pick, words_read_q[pick]});
+  assign read_loc = scratch_loc(SortEntries, cur_q.first_region, cur_q.second_region, read_word);
+  assign read_bank_o = read_loc.bank;
+  assign read_addr_o = BankAddrW'(read_loc.addr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       words_left_q <= '0;
+      words_read_q <= '0;
       read_pending_q <= 1'b0;
+      read_bank_q <= 1'b0;
       read_leaf_q <= '0;
       rr_q <= '0;
     end else begin
       read_pending_q <= read_valid_o && read_grant_i && !tree_clear;
       if (read_valid_o && read_grant_i) begin
         read_leaf_q <= pick;
+        read_bank_q <= read_loc.bank;
         rr_q <= pick + 1'b1;
         words_left_q[pick] <= words_left_q[pick] - 1'b1;
+        words_read_q[pick] <= words_read_q[pick] + 1'b1;
       end
       if (accept) begin
         rr_q <= '0;
+        words_read_q <= '0;
         for (int j = 0; j < Leaves; j++) begin
           words_left_q[j] <= (RunCountW'(j) + 1'b1 < cur_d.runs) ? cur_d.run_words :
               (RunCountW'(j) + 1'b1 == cur_d.runs) ? cur_d.last_words : '0;
@@ -407,7 +413,7 @@ module dgs_sorter_merger
   assign busy_o = (state_q != MgIdle) || out_valid;
 
   logic unused_fields;
-  assign unused_fields = ^{tile_i.load_bank, tile_i.groups};
+  assign unused_fields = ^{tile_i.groups, read_loc};
 
   // ASSERTIONS
   `DGS_ASSERT(root_order, (s_pop[1] && $past(s_pop[1]) && $past(state_q == MgItems) && !$past
@@ -415,7 +421,7 @@ module dgs_sorter_merger
   `DGS_ASSERT_NEVER(item_is_pad, s_pop[1] && (s_key[1] == PadKey), clk_i, rst_ni)
   `DGS_ASSERT(
       runs_cover_count,
-      (tree_on && !cur_q.from_memory) |-> ((LongCountW'(cur_q.runs) << (RunShift + 2 + 32'(cur_q.passes))) >= cur_q.count),
+      (tree_on && !cur_q.from_memory && (cur_q.runs != '0)) |-> ((LongCountW'(cur_q.runs - 1'b1) * LongCountW'(RunGroups) + LongCountW'(cur_q.last_words)) * 4 >= cur_q.count),
       clk_i, rst_ni)
   `DGS_ASSERT(
       words_cover_count,

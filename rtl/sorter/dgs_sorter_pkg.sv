@@ -9,8 +9,9 @@ package dgs_sorter_pkg;
   localparam int unsigned ScratchAddrW = $clog2(MaxSortEntries / 4);
   localparam int unsigned Regions = 4;
   localparam int unsigned MergeWays = 16;
-  localparam int unsigned RunKeys = 64;
+  localparam int unsigned RunKeys = 256;  // longest loaded run, shorter in builds below 512
   localparam int unsigned RunWords = RunKeys / 4;
+  localparam int unsigned RunWordW = $clog2(RunWords);
   localparam int unsigned RunCountW = $clog2(MergeWays + 1);
   localparam int unsigned GroupCountW = $clog2(MaxSortEntries / 4 + 1);
   localparam logic [KeyW-1:0] PadKey = '1;  // above every real key, depth bits are a NaN
@@ -24,6 +25,32 @@ package dgs_sorter_pkg;
 
   typedef logic [3:0][KeyW-1:0] group_t;
 
+  // Groups of four keys in a loaded run, so that a region of S/2 keys holds whole runs
+  function automatic int unsigned run_groups(int unsigned sort_entries);
+    return (sort_entries / 8 < RunWords) ? sort_entries / 8 : RunWords;
+  endfunction
+
+  typedef struct packed {
+    logic                    bank;
+    logic [ScratchAddrW-1:0] addr;
+  } scratch_loc_t;
+
+  // Word w of a region sits in bank w[0] at bank address {region, w >> 1}. A tile of two
+  // regions fills its first region before its second.
+  function automatic scratch_loc_t scratch_loc(int unsigned sort_entries, logic [1:0] first_region,
+                                               logic [1:0] second_region,
+                                               logic [ScratchAddrW-1:0] word);
+    int unsigned region_shift;
+    logic [1:0] region;
+    scratch_loc_t loc;
+    region_shift = $clog2(sort_entries / 8);
+    region = word[region_shift] ? second_region : first_region;
+    loc.bank = word[0];
+    loc.addr = ScratchAddrW'((word & ScratchAddrW'((1 << region_shift) - 1)) >> 1) |
+        (ScratchAddrW'(region) << (region_shift - 1));
+    return loc;
+  endfunction
+
   // Tile after its table entry is read
   typedef struct packed {
     tile_t                 tile;
@@ -33,16 +60,15 @@ package dgs_sorter_pkg;
     logic [ListCountW-1:0] count;
   } sort_tile_t;
 
-  // Tile placed in the scratch, final runs hold RunWords << passes words
+  // Tile placed in the scratch, in one region or two
   typedef struct packed {
-    sort_tile_t              info;
-    logic [Regions-1:0]      regions;
-    logic                    load_bank;
-    logic                    bank;
-    logic [ScratchAddrW-1:0] base;
-    logic [GroupCountW-1:0]  groups;
-    logic [1:0]              passes;
-    logic [RunCountW-1:0]    runs;
+    sort_tile_t             info;
+    logic [Regions-1:0]     regions;
+    logic [1:0]             first_region;
+    logic [1:0]             second_region;
+    logic [GroupCountW-1:0] groups;
+    logic [RunCountW-1:0]   runs;
+    logic [RunWordW:0]      last_words;     // words of the last run
   } slot_tile_t;
 
   // Merge of up to sixteen runs from memory, runs before the last hold run_words each

@@ -165,7 +165,7 @@ module dgs_sorter_load_props
     input logic   [ListCountW-1:0] count
 );
 
-  // Keys of the tile written so far and the last key written, runs of 64 keys being sorted apart
+  // Keys of the tile written so far and the last key written, each run sorted on its own
   logic [ListCountW-1:0] real_q, real_now;
   logic [KeyW-1:0] last_q;
 
@@ -241,20 +241,20 @@ module dgs_sorter_path_props
   import dgs_pkg::*;
   import dgs_sorter_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 clear,
-    input logic                 load_valid,
-    input logic                 load_ready,
-    input sort_tile_t           load_head,
-    input logic                 load_beat_valid,
-    input logic                 load_beat_ready,
-    input rd_beat_t             mem_rd_beat_i,
-    input logic       [1:0]     key_valid_o,
-    input logic       [1:0]     key_ready_i,
-    input key_tok_t   [1:0]     key_tok_o,
-    input logic                 term_valid_i,
-    input tile_seq_t            term_seq_i
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             clear,
+    input logic             load_valid,
+    input logic             load_ready,
+    input sort_tile_t       load_head,
+    input logic             load_beat_valid,
+    input logic             load_beat_ready,
+    input rd_beat_t         mem_rd_beat_i,
+    input logic       [1:0] key_valid_o,
+    input logic       [1:0] key_ready_i,
+    input key_tok_t   [1:0] key_tok_o,
+    input logic             term_valid_i,
+    input tile_seq_t        term_seq_i
 );
 
   localparam int unsigned LineKeys = AxiDataW / KeyW;
@@ -286,23 +286,23 @@ module dgs_sorter_path_props
       load_open = 1'b0;
       stream_known = '0;
       item_wrong_q <= 1'b0;
-      end_wrong_q <= 1'b0;
+      end_wrong_q  <= 1'b0;
     end else if (clear) begin
       slot_valid = '0;
       load_open = 1'b0;
       stream_known = '0;
       item_wrong_q <= 1'b0;
-      end_wrong_q <= 1'b0;
+      end_wrong_q  <= 1'b0;
     end else begin
       item_wrong_q <= 1'b0;
       end_wrong_q  <= 1'b0;
 
       // Keys of the tile in load, sorted into the next slot once its count is in
       if (load_valid && load_ready && !load_head.chunk) begin
-        load_seq = load_head.tile.seq;
+        load_seq  = load_head.tile.seq;
         load_left = int'(load_head.count);
         load_keys.delete();
-        load_bad = 1'b0;
+        load_bad  = 1'b0;
         load_open = 1'b1;
       end
       if (load_open && load_beat_valid && load_beat_ready) begin
@@ -334,11 +334,11 @@ module dgs_sorter_path_props
         if (key_valid_o[p] && key_ready_i[p]) begin
           if (key_tok_o[p].kind == TokStart) begin
             stream_known[p] = 1'b0;
-            stream_pos[p] = 0;
+            stream_pos[p]   = 0;
             for (int t = 0; t < Slots; t++) begin
               if (slot_valid[t] && slot_seq[t] == key_tok_o[p].tile.seq) begin
                 stream_known[p] = 1'b1;
-                stream_slot[p] = t;
+                stream_slot[p]  = t;
               end
             end
           end else if (stream_known[p] && key_tok_o[p].kind == TokItem) begin
@@ -375,9 +375,11 @@ bind dgs_sorter_merger dgs_sorter_merger_props u_props (
     .*
 );
 bind dgs_sorter_load dgs_sorter_load_props u_load_props (
-    .load_fire(stage_ready[4]),
-    .first_write(written_q == '0),
-    .run_start(written_q[3:0] == '0),
+    .load_fire(enter),
+    .last_write(enter && (entered_q == GroupIdxW'(head.groups) - 1'b1)),
+    .first_write(entered_q == '0),
+    .run_start((entered_q & GroupIdxW'(RunGroups - 1)) == '0),
+    .write_data_o(stage_group[MergeStages]),
     .count(head.info.count),
     .*
 );

@@ -8,7 +8,6 @@
 ../../../rtl/sorter/dgs_sorter_seq.sv
 ../../../rtl/sorter/dgs_sorter_merge_core.sv
 ../../../rtl/sorter/dgs_sorter_merge4.sv
-../../../rtl/sorter/dgs_sorter_pass.sv
 ../../../rtl/sorter/dgs_sorter_merge_node.sv
 ../../../rtl/sorter/dgs_sorter_merger.sv
 ../../../rtl/sorter/dgs_sorter_run_writer.sv
