@@ -365,6 +365,45 @@ module dgs_sorter_path_props
 
 endmodule
 
+module dgs_sorter_load_rate_props (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       load_offer,
+    input logic       load_enter,
+    input logic [1:0] merger_busy,
+    input logic [1:0] mem_mode
+);
+
+  // LOAD RATE BESIDE TWO STREAMS
+  // Clocks in which the last merge stage offers a word while both mergers stream scratch
+  // tiles, and how many of those words the write queues took
+  longint unsigned offered, entered;
+  logic streams;
+
+  assign streams = (merger_busy == 2'b11) && (mem_mode == 2'b00);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered <= 0;
+      entered <= 0;
+    end else if (streams && load_offer) begin
+      offered <= offered + 1;
+      entered <= entered + longint'(load_enter);
+    end
+  end
+
+  final begin
+    if (offered == 0) begin
+      $display(
+          "load beside two streams: not measured, no word offered while both mergers streamed");
+    end else begin
+      $display("load beside two streams: %0d words offered, %0d taken, %0.3f keys per clock",
+               offered, entered, 4.0 * real'(entered) / real'(offered));
+    end
+  end
+
+endmodule
+
 bind dgs_sorter_merge_core dgs_sorter_merge_core_props u_props (.*);
 bind dgs_sorter_merge_node dgs_sorter_merge_node_props u_props (.*);
 bind dgs_sorter_merger dgs_sorter_merger_props u_props (
@@ -385,3 +424,8 @@ bind dgs_sorter_load dgs_sorter_load_props u_load_props (
 );
 bind dgs_sorter_merger dgs_sorter_stream_props u_stream_props (.*);
 bind dgs_sorter dgs_sorter_path_props u_path_props (.*);
+bind dgs_sorter dgs_sorter_load_rate_props u_load_rate_props (
+    .load_offer(u_load.place_valid && !u_load.all_entered && u_load.stage_valid[u_load.MergeStages]),
+    .load_enter(u_load.enter),
+    .*
+);
