@@ -20,19 +20,22 @@ test-sorter-huge:
 perf-sorter-long:
 	$(call sim_run,dv/unit/sorter/tb.f,tb_sorter,1,+perf_long)
 
-# The sorter refuses to elaborate at 64 entries and at a size that is not a power of two
+# The sorter refuses to elaborate at 64 entries, at a size that is not a power of two and at
+# 8,192, where a list of S keys would need 32 runs of 256. It accepts 128, with runs of 64.
 SORTER_RTL = $(BUILD_DIR)/sorter_rtl.f
 test-sorter-size-check:
 	@mkdir -p $(BUILD_DIR)
 	@grep -v -e '^tb_' -e 'props' dv/unit/sorter/tb.f | sed 's|\.\./\.\./\.\./|$(CURDIR)/|' > $(SORTER_RTL)
-	@for size in 64 3000; do \
+	@for size in 64 3000 8192; do \
 	  if slang --top dgs_sorter -G SortEntries=$$size -F $(SORTER_RTL) -q > $(BUILD_DIR)/sorter_size_$$size.log 2>&1; then \
 	    echo "test-sorter-size-check: SortEntries=$$size elaborated"; exit 1; fi; \
 	  grep -q "SortEntries = $$size is not supported" $(BUILD_DIR)/sorter_size_$$size.log || \
 	    { cat $(BUILD_DIR)/sorter_size_$$size.log; echo "test-sorter-size-check: no size message"; exit 1; }; \
 	done
-	@slang --top dgs_sorter -G SortEntries=128 -F $(SORTER_RTL) -q > $(BUILD_DIR)/sorter_size_128.log 2>&1 || \
-	  { cat $(BUILD_DIR)/sorter_size_128.log; echo "test-sorter-size-check: SortEntries=128 refused"; exit 1; }
-	@echo "test-sorter-size-check: 64 and 3000 refused, 128 accepted"
+	@for size in 128 4096; do \
+	  slang --top dgs_sorter -G SortEntries=$$size -F $(SORTER_RTL) -q > $(BUILD_DIR)/sorter_size_$$size.log 2>&1 || \
+	    { cat $(BUILD_DIR)/sorter_size_$$size.log; echo "test-sorter-size-check: SortEntries=$$size refused"; exit 1; }; \
+	done
+	@echo "test-sorter-size-check: 64, 3000 and 8192 refused, 128 and 4096 accepted"
 
 .PHONY: test-sorter test-sorter-two-pass test-sorter-size-check test-sorter-huge perf-sorter-long
