@@ -73,6 +73,7 @@ binner/dgs_binner.sv
 sorter/dgs_sorter_pkg.sv
 sorter/dgs_sorter_seq.sv
 sorter/dgs_sorter_merge_core.sv
+sorter/dgs_sorter_run_buffer.sv
 sorter/dgs_sorter_merge4.sv
 sorter/dgs_sorter_pass.sv
 sorter/dgs_sorter_merge_node.sv

@@ -4,7 +4,8 @@
 module dgs_sorter_merge4
   import dgs_pkg::*;
 #(
-    parameter int unsigned Groups = 1  // four-key groups per input run
+    parameter int unsigned Groups = 1,  // four-key groups in a full input run
+    parameter bit BufferInRam = (2 * Groups * 4 * KeyW > dgs_ram_pkg::RamFlopBits)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -12,73 +13,146 @@ module dgs_sorter_merge4
     input  logic                 in_valid_i,
     output logic                 in_ready_o,
     input  logic [3:0][KeyW-1:0] in_group_i,
+    input  logic                 in_last_i,    // last group of its tile
     output logic                 out_valid_o,
     input  logic                 out_ready_i,
-    output logic [3:0][KeyW-1:0] out_group_o
+    output logic [3:0][KeyW-1:0] out_group_o,
+    output logic                 out_last_o
 );
 
   localparam int unsigned CntW = $clog2(Groups + 1);
-  localparam int unsigned InW = $clog2(2 * Groups) > 0 ? $clog2(2 * Groups) : 1;
-  localparam int unsigned FifoDepth = 2 * Groups;
+  // Every pair waiting in the queue has a group on side A, in its buffer, its window or the
+  // core's heads, so this depth never holds up the input
+  localparam int unsigned PairDepth = 2 * Groups + 8;
+  localparam int unsigned PairPtrW = $clog2(PairDepth);
 
   typedef logic [3:0][KeyW-1:0] group_t;
 
+  // A lone run gives side A's count, any other pair side B's, with Groups groups on side A
+  typedef struct packed {
+    logic lone;
+    logic [CntW-1:0] groups;
+    logic last;
+  } pair_t;
 
-  // INPUT ROUTING, first run of a pair to side A, second to side B, key j of a group to lane j
-  logic [InW-1:0] in_count_q;
-  logic in_side_b, a_space, b_space;
-  logic [3:0] a_lane_space, b_lane_space, a_valid, b_valid, a_pop, b_pop;
-  group_t a_head, b_head;
-  logic [3:0][$clog2(FifoDepth+1)-1:0] a_count_unused, b_count_unused;
+  // INPUT ROUTING
+  // A tile's runs go to sides A and B in turn, Groups groups each, and a run ends early at
+  // the tile's last group. A last run that lands on side A has no partner.
+  logic in_side_b_q;
+  logic [CntW-1:0] in_groups_q;
+  logic a_space, b_space, pair_space, pair_start, run_end, pair_done, take;
 
-  assign a_space = (a_lane_space == '1);
-  assign b_space = (b_lane_space == '1);
-  assign in_side_b = (in_count_q >= InW'(Groups));
-  assign in_ready_o = in_side_b ? b_space : a_space;
+  assign pair_start = !in_side_b_q && (in_groups_q == '0);
+  assign in_ready_o = (in_side_b_q ? b_space : a_space) && (!pair_start || pair_space);
+  assign take = in_valid_i && in_ready_o;
+  assign run_end = in_last_i || (in_groups_q == CntW'(Groups - 1));
+  assign pair_done = take && run_end && (in_side_b_q || in_last_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_count_q <= '0;
+      in_side_b_q <= 1'b0;
+      in_groups_q <= '0;
     end else if (clear_i) begin
-      in_count_q <= '0;
-    end else if (in_valid_i && in_ready_o) begin
-      in_count_q <= (in_count_q == InW'(2 * Groups - 1)) ? '0 : in_count_q + 1'b1;
+      in_side_b_q <= 1'b0;
+      in_groups_q <= '0;
+    end else if (take) begin
+      in_side_b_q <= run_end ? (!in_side_b_q && !in_last_i) : in_side_b_q;
+      in_groups_q <= run_end ? '0 : in_groups_q + 1'b1;
     end
   end
 
-  for (genvar j = 0; j < 4; j++) begin : g_lane
-    dgs_fifo #(
-        .Width(KeyW),
-        .Depth(FifoDepth)
-    ) u_side_a (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (clear_i),
-        .in_valid_i (in_valid_i && !in_side_b && a_space),
-        .in_ready_o (a_lane_space[j]),
-        .in_data_i  (in_group_i[j]),
-        .out_valid_o(a_valid[j]),
-        .out_ready_i(a_pop[j]),
-        .out_data_o (a_head[j]),
-        .count_o    (a_count_unused[j])
-    );
+  // PAIR QUEUE
+  // An entry opens with the pair's first group and holds full counts until the pair's last
+  // group arrives. The merge may start on the open entry because a count falls only to the
+  // groups already written, which reach the core a clock after the entry at the earliest.
+  pair_t pair_q[PairDepth];
+  pair_t pair_write, pair_head;
+  logic [CntW-1:0] a_groups, b_groups;
+  logic [PairPtrW-1:0] pair_write_ptr_q, pair_read_ptr_q;
+  logic [PairPtrW:0] pairs_q;
+  logic pair_end;
 
-    dgs_fifo #(
-        .Width(KeyW),
-        .Depth(FifoDepth)
-    ) u_side_b (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (clear_i),
-        .in_valid_i (in_valid_i && in_side_b && b_space),
-        .in_ready_o (b_lane_space[j]),
-        .in_data_i  (in_group_i[j]),
-        .out_valid_o(b_valid[j]),
-        .out_ready_i(b_pop[j]),
-        .out_data_o (b_head[j]),
-        .count_o    (b_count_unused[j])
-    );
+  assign pair_space = (pairs_q != (PairPtrW + 1)'(PairDepth));
+
+  always_comb begin
+    pair_write.lone = !in_side_b_q && in_last_i;
+    pair_write.groups = (run_end && (in_side_b_q || in_last_i)) ? in_groups_q + 1'b1 :
+        CntW'(Groups);
+    pair_write.last = in_last_i;
   end
+
+  always_ff @(posedge clk_i) begin
+    if (take && (pair_start || run_end)) begin
+      pair_q[pair_write_ptr_q] <= pair_write;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_write_ptr_q <= '0;
+      pair_read_ptr_q <= '0;
+      pairs_q <= '0;
+    end else if (clear_i) begin
+      pair_write_ptr_q <= '0;
+      pair_read_ptr_q <= '0;
+      pairs_q <= '0;
+    end else begin
+      if (pair_done) begin
+        pair_write_ptr_q <= (pair_write_ptr_q == PairPtrW'(PairDepth - 1)) ? '0 :
+            pair_write_ptr_q + 1'b1;
+      end
+      if (pair_end) begin
+        pair_read_ptr_q <= (pair_read_ptr_q == PairPtrW'(PairDepth - 1)) ? '0 :
+            pair_read_ptr_q + 1'b1;
+      end
+      pairs_q <= pairs_q + (PairPtrW + 1)'(take && pair_start) - (PairPtrW + 1)'(pair_end);
+    end
+  end
+
+  // Full counts with no pair open, so that the core's counts never meet them
+  always_comb begin
+    pair_head = pair_q[pair_read_ptr_q];
+    if (pairs_q == '0) begin
+      pair_head = '{lone: 1'b0, groups: CntW'(Groups), last: 1'b0};
+    end
+  end
+
+  assign a_groups = pair_head.lone ? pair_head.groups : CntW'(Groups);
+  assign b_groups = pair_head.lone ? '0 : pair_head.groups;
+
+  // RUN BUFFERS
+  logic [3:0] a_valid, b_valid, a_pop, b_pop;
+  group_t a_head, b_head;
+
+  dgs_sorter_run_buffer #(
+      .Groups(Groups),
+      .InRam (BufferInRam)
+  ) u_side_a (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (in_valid_i && !in_side_b_q && (!pair_start || pair_space)),
+      .in_ready_o (a_space),
+      .in_group_i (in_group_i),
+      .out_valid_o(a_valid),
+      .out_pop_i  (a_pop),
+      .out_key_o  (a_head)
+  );
+
+  dgs_sorter_run_buffer #(
+      .Groups(Groups),
+      .InRam (BufferInRam)
+  ) u_side_b (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (in_valid_i && in_side_b_q),
+      .in_ready_o (b_space),
+      .in_group_i (in_group_i),
+      .out_valid_o(b_valid),
+      .out_pop_i  (b_pop),
+      .out_key_o  (b_head)
+  );
 
   // MERGE CORE
   dgs_sorter_merge_core #(
@@ -87,21 +161,37 @@ module dgs_sorter_merge4
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .groups_i   (CntW'(Groups)),
+      .a_groups_i (a_groups),
+      .b_groups_i (b_groups),
+      .last_i     (pair_head.last),
       .a_valid_i  (a_valid),
       .a_key_i    (a_head),
       .a_pop_o    (a_pop),
       .b_valid_i  (b_valid),
       .b_key_i    (b_head),
       .b_pop_o    (b_pop),
+      .pair_end_o (pair_end),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_group_o(out_group_o)
+      .out_group_o(out_group_o),
+      .out_last_o (out_last_o)
   );
 
+  // ASSERTIONS
   logic in_ordered;
+
   assign in_ordered = (in_group_i[0] <= in_group_i[1]) && (in_group_i[1] <= in_group_i[2]) &&
       (in_group_i[2] <= in_group_i[3]);
+
+  `DGS_ASSERT(in_hold,
+              (in_valid_i && !in_ready_o && !clear_i) |=> (clear_i || (in_valid_i && $stable
+              (in_group_i) && $stable(in_last_i))), clk_i, rst_ni)
   `DGS_ASSERT(in_sorted, in_valid_i |-> in_ordered, clk_i, rst_ni)
+  `DGS_ASSERT(out_hold,
+              (out_valid_o && !out_ready_i && !clear_i) |=> (clear_i || (out_valid_o && $stable
+              (out_group_o) && $stable(out_last_o))), clk_i, rst_ni)
+  `DGS_ASSERT(pairs_in_range, pairs_q <= (PairPtrW + 1)'(PairDepth), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(pair_end_without_pair, pair_end && (pairs_q == '0), clk_i, rst_ni)
+  `DGS_ASSERT_NEVER(pair_queue_overflow, take && pair_start && !pair_space, clk_i, rst_ni)
 
 endmodule

@@ -7,6 +7,7 @@
 ../../../rtl/sorter/dgs_sorter_pkg.sv
 ../../../rtl/sorter/dgs_sorter_seq.sv
 ../../../rtl/sorter/dgs_sorter_merge_core.sv
+../../../rtl/sorter/dgs_sorter_run_buffer.sv
 ../../../rtl/sorter/dgs_sorter_merge4.sv
 ../../../rtl/sorter/dgs_sorter_pass.sv
 ../../../rtl/sorter/dgs_sorter_merge_node.sv
