@@ -6,9 +6,10 @@ depth 10
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS dgs_pkg.sv dgs_sorter_merge_core.sv sorter_merge_core_formal.sv --top sorter_merge_core_formal
+read_slang -DSYNTHESIS -G ValueW=1 dgs_pkg.sv dgs_sorter_merge_core.sv sorter_merge_core_formal.sv --top sorter_merge_core_formal
 prep -top sorter_merge_core_formal
 setundef -zero -init c:$driver$dut.*
+opt -full
 
 [files]
 ../../../rtl/common/dgs_assert.svh

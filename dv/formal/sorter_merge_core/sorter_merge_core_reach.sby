@@ -10,6 +10,7 @@ smtbmc bitwuzla
 read_slang -DSYNTHESIS dgs_pkg.sv dgs_sorter_merge_core.sv sorter_merge_core_formal.sv --top sorter_merge_core_formal
 prep -top sorter_merge_core_formal
 setundef -zero -init c:$driver$dut.*
+opt -full
 
 [files]
 ../../../rtl/common/dgs_assert.svh
