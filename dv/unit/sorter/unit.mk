@@ -36,3 +36,16 @@ test-sorter-size-check:
 	@echo "test-sorter-size-check: 64 and 3000 refused, 128 accepted"
 
 .PHONY: test-sorter test-sorter-two-pass test-sorter-size-check test-sorter-huge perf-sorter-long
+
+# One merge stage alone at one group per run in flops and at 16 and 32 in the RAM wrapper
+UNIT_TESTS += test-sorter-merge4
+SORTER_MERGE4_F = $(BUILD_DIR)/sorter_merge4.f
+test-sorter-merge4:
+	@mkdir -p $(BUILD_DIR)
+	@{ grep -v -e '^tb_' -e 'props' dv/unit/sorter/tb.f | sed 's|\.\./\.\./\.\./|$(CURDIR)/|'; \
+	  echo $(CURDIR)/dv/unit/sorter/tb_sorter_merge4.sv; } > $(SORTER_MERGE4_F)
+	$(call sim_run,$(SORTER_MERGE4_F),tb_sorter_merge4,$(SEED),-GGroups=1)
+	$(call sim_run,$(SORTER_MERGE4_F),tb_sorter_merge4,$(SEED),-GGroups=16)
+	$(call sim_run,$(SORTER_MERGE4_F),tb_sorter_merge4,$(SEED),-GGroups=32)
+
+.PHONY: test-sorter-merge4
