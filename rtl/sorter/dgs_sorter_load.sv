@@ -52,15 +52,17 @@ module dgs_sorter_load
   logic [BeatIdxW-1:0] beats_taken_q, beats_taken_d, beats_q;
   logic [RunsW-1:0] runs;
   logic [GroupIdxW-1:0] groups;
+  logic [RunWordW:0] last_words;
   logic two_regions, fits, start;
   logic [Regions-1:0] mask;
   logic [1:0] first_region, second_region;
   slot_tile_t place;
   logic place_ready;
 
-  // Every run is padded to RunGroups groups
-  assign runs = RunsW'((tile_i.count + ListCountW'(4 * RunGroups - 1)) >> (RunShift + 2));
-  assign groups = GroupIdxW'(runs) << RunShift;
+  // Only the last group is padded, so the last run may be shorter
+  assign groups = GroupIdxW'((tile_i.count + ListCountW'(3)) >> 2);
+  assign runs = RunsW'((groups + GroupIdxW'(RunGroups - 1)) >> RunShift);
+  assign last_words = (RunWordW + 1)'(((groups - 1'b1) & GroupIdxW'(RunGroups - 1)) + 1'b1);
   assign two_regions = (tile_i.count > ListCountW'(RegionKeys));
 
   // A list of up to S/2 keys takes the lowest free region, a longer one the lowest two
@@ -100,30 +102,30 @@ module dgs_sorter_load
     place.second_region = second_region;
     place.groups = GroupCountW'(groups);
     place.runs = RunCountW'(runs);
-    place.last_words = (RunWordW + 1)'(RunGroups);
+    place.last_words = last_words;
   end
 
-  // GROUP SOURCE, two groups per beat then pad groups up to a whole run
+  // GROUP SOURCE, two groups per beat, pad keys after the last key
   logic beat_valid_q;
   logic [7:0][KeyW-1:0] beat_q;
-  logic in_beats, group_ready, emit, pipe_ready;
+  logic group_ready, group_last, emit, pipe_ready;
   group_t group;
 
-  assign in_beats = (group_q < GroupIdxW'({beats_q, 1'b0}));
-  assign group_ready = busy_q && (group_q != groups_q) && (!in_beats || beat_valid_q);
+  assign group_ready = busy_q && (group_q != groups_q) && beat_valid_q;
+  assign group_last = (group_q == groups_q - 1'b1);
   assign emit = group_ready && pipe_ready;
 
   always_comb begin
     for (int j = 0; j < 4; j++) begin
       group[j] = group_q[0] ? beat_q[4+j] : beat_q[j];
-      if (!in_beats || (ListCountW'({group_q, 2'(j)}) >= count_q)) begin
+      if (ListCountW'({group_q, 2'(j)}) >= count_q) begin
         group[j] = PadKey;
       end
     end
   end
 
   assign beat_ready_o = busy_q && !clear_i && (beats_taken_q != beats_q) &&
-      (!beat_valid_q || (emit && group_q[0]));
+      (!beat_valid_q || (emit && (group_q[0] || group_last)));
 
   always_comb begin
     busy_d = busy_q;
@@ -131,7 +133,7 @@ module dgs_sorter_load
     beats_taken_d = beats_taken_q;
     if (emit) begin
       group_d = group_q + 1'b1;
-      if (group_q == groups_q - 1'b1) begin
+      if (group_last) begin
         busy_d = 1'b0;
       end
     end
@@ -158,7 +160,7 @@ module dgs_sorter_load
         beat_valid_q <= 1'b0;
       end else if (beat_valid_i && beat_ready_o) begin
         beat_valid_q <= 1'b1;
-      end else if (emit && group_q[0]) begin
+      end else if (emit && (group_q[0] || group_last)) begin
         beat_valid_q <= 1'b0;
       end
     end
@@ -179,14 +181,15 @@ module dgs_sorter_load
   end
 
   // FOUR-KEY NETWORK, one compare level per stage
-  logic [PipeStages:0] pipe_valid;
+  logic [PipeStages:0] pipe_valid, pipe_last;
   logic [PipeStages:0] pipe_ready_v;
   group_t pipe_group[PipeStages+1];
-  logic [PipeStages-1:0] pipe_valid_q;
+  logic [PipeStages-1:0] pipe_valid_q, pipe_last_q;
   group_t pipe_q[PipeStages];
   logic stage_ready[MergeStages+1];
 
   assign pipe_valid[0] = emit;
+  assign pipe_last[0] = group_last;
   assign pipe_group[0] = group;
   assign pipe_ready = pipe_ready_v[0];
 
@@ -220,10 +223,12 @@ module dgs_sorter_load
     always_ff @(posedge clk_i) begin
       if (pipe_ready_v[s]) begin
         pipe_q[s] <= level;
+        pipe_last_q[s] <= pipe_last[s];
       end
     end
 
     assign pipe_valid[s+1] = pipe_valid_q[s];
+    assign pipe_last[s+1]  = pipe_last_q[s];
     assign pipe_group[s+1] = pipe_q[s];
   end
 
@@ -231,9 +236,11 @@ module dgs_sorter_load
 
   // STREAMING MERGES, runs of 4 to runs of 4 * RunGroups
   logic   stage_valid[MergeStages+1];
+  logic   stage_last [MergeStages+1];
   group_t stage_group[MergeStages+1];
 
   assign stage_valid[0] = pipe_valid[PipeStages];
+  assign stage_last[0]  = pipe_last[PipeStages];
   assign stage_group[0] = pipe_group[PipeStages];
 
   for (genvar m = 0; m < MergeStages; m++) begin : g_merge
@@ -246,7 +253,9 @@ module dgs_sorter_load
         .in_valid_i (stage_valid[m]),
         .in_ready_o (stage_ready[m]),
         .in_group_i (stage_group[m]),
+        .in_last_i  (stage_last[m]),
         .out_valid_o(stage_valid[m+1]),
+        .out_last_o (stage_last[m+1]),
         .out_ready_i(stage_ready[m+1]),
         .out_group_o(stage_group[m+1])
     );
@@ -339,6 +348,9 @@ module dgs_sorter_load
   `DGS_ASSERT_NEVER(write_outside_tile,
                     enter && ((head.regions & Regions'(1 << (loc.addr >> (BankAddrW - 2)))) == '0),
                     clk_i, rst_ni)
+  `DGS_ASSERT(last_group_at_end,
+              enter |-> (stage_last[MergeStages] == (entered_q == GroupIdxW'(head.groups) - 1'b1)),
+              clk_i, rst_ni)
   `DGS_ASSERT_NEVER(stray_group, stage_valid[MergeStages] && !place_valid && !clear_i, clk_i,
                     rst_ni)
 
