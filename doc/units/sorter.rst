@@ -28,15 +28,13 @@ Structure
    * - ``dgs_sorter_seq``
      - tile sequencer, one tile per clock in strip-serpentine order
    * - ``dgs_sorter_load``
-     - list beats to groups of four keys, pad keys, four-key network, four
-       streaming merges, scratch writer
+     - list beats to groups of four keys, pad keys, four-key network, six
+       streaming merges, scratch writer with a write queue per bank
    * - ``dgs_sorter_merge4``
-     - streaming two-way merge with a fixed run length, used for runs of 4 to 64
+     - streaming two-way merge of one load stage, used for runs of 4 to 128
    * - ``dgs_sorter_merge_core``
      - two-way merge of four keys per clock with one compare per lane in its
-       loop, shared by the load stages and the passes
-   * - ``dgs_sorter_pass``
-     - two-way merge passes between the banks for lists of more than 16 runs
+       loop
    * - ``dgs_sorter_merger``
      - 16-way streaming merger of one tile or one memory job, 16 leaf buffers
        and 15 nodes, token framing and termination
@@ -51,8 +49,15 @@ Structure
      - tile contexts and memory jobs passed between the stages
 
 The scratch has two banks of S keys in ``dgs_ram_1rw``, four keys per 256-bit
-word. Each bank is split into two halves, which gives four regions of S/2
-keys. Region r sits in bank r[0] and half r[1].
+word, and holds four regions of S/2 keys. The regions are interlaced by word:
+word w of a region sits in bank w[0] at bank address {region, w >> 1}. Every
+tile therefore spreads over both banks, and the loader's writes alternate
+between them. The function ``scratch_loc`` of ``dgs_sorter_pkg`` gives this
+mapping to the loader and to both mergers.
+
+The pass engine of the earlier design (``dgs_sorter_pass``), its ports, its
+read path and its bank priority were removed, because no list takes merge
+passes in the scratch any more.
 
 Tile order
 ----------
@@ -106,42 +111,56 @@ both cases the job ends with status MEM.
 Load
 ----
 
-The loader takes a tile when it can place it in the scratch.
+The loader writes sorted runs of R = min(256, S/2) keys (``RunKeys`` is 256,
+and the loader and the mergers take R/4 as ``RunGroups``). A region therefore
+holds whole runs, and a list of S keys is at most 16 runs, one per merger
+leaf. The size check of ``dgs_sorter`` refuses a build where that fails, so S
+must be a power of two from 128 to 4,096. The shipped builds have runs of 256
+keys, and a list of S keys is 4, 8 or 16 runs at S = 1,024, 2,048 or 4,096.
+The 128-entry build of ``make test-sorter-two-pass`` has runs of 64.
+
+The loader takes a tile when it can place it in the scratch:
 
 .. list-table::
    :header-rows: 1
 
    * - List length L
      - Regions taken
-     - Merge passes
    * - 0
      - none
-     - none
-   * - 1 to min(S/2, 1,024)
+   * - 1 to S/2
      - one region, the lowest free one
-     - none
-   * - S/2 + 1 to 1,024 (S = 1,024 only)
-     - both halves of one bank
-     - none
-   * - 1,025 to S/2 (S = 4,096 only)
-     - the same half of both banks
-     - one
-   * - above S/2 and above 1,024
-     - all four regions
-     - one or two
+   * - S/2 + 1 to S
+     - two regions, the lowest two free ones, the first S/2 keys in the first
    * - above S
      - loaded as chunks of S keys, each placed by the rows above
-     - per chunk
 
-Each beat gives two groups of four keys. Keys at or past L, and whole groups up
-to the next multiple of 64 keys, are filled with the pad key (all ones). The
-pad key sorts after every real key, because a valid depth is a positive finite
-binary32 and its bits are never all ones. A list with passes is padded further
-so that every pass merges whole pairs of runs. Groups pass a four-key sorting
-network of three registered compare levels and four streaming merges with run
-lengths of 4, 8, 16 and 32 keys, so the writer stores sorted runs of 64 at one
-word per clock. Tiles flow through the stages back to back because every tile
-is a whole number of runs.
+A tile waits only while fewer regions are free than it needs. Two tiles of up
+to S keys always fit together, so the current tile and the next one are both
+on chip for every list that fits the scratch, and a list above S/2 no longer
+waits for the previous tile to end. No list needs a merge pass: a tile of up
+to 16 runs streams from the scratch through its merger.
+
+Each beat gives two groups of four keys. Keys at or past L in the last group
+are filled with the pad key (all ones), so a list of L keys is ceil(L/4)
+groups and loads in ceil(L/4) clocks plus a fixed latency. The pad key sorts
+after every real key, because a valid depth is a positive finite binary32 and
+its bits are never all ones. Groups pass a four-key sorting network of three
+registered compare levels and six streaming merges with run lengths of 4 to
+128 keys (``dgs_sorter_merge4``, one stage fewer for each halving of R), so
+the writer stores sorted runs of R at one word per clock. Each stage merges a
+tile's runs in pairs and passes a lone last run through, so every run of a
+tile holds R keys except the last, which holds 1 to R/4 groups. The loader
+marks the tile's last group (``in_last_i`` of the first stage), and the last
+stage's ``out_last_o`` must fall on the tile's last word. The tile records the
+words of its last run, and the merger stops that run's leaf there, as it does
+for memory jobs. The stages for runs of 64 and 128 keys keep their run buffers
+behind ``dgs_ram_1r1w``.
+
+A stage gives its first group of a pair only once the whole first run and the
+head of the second are in, so it adds about Groups clocks of latency to a tile
+that has two runs there. The six stages add up to about 63 clocks (a tile of
+more than 128 keys), against up to 15 with the four stages for runs of 64.
 
 Each merge keeps the two runs in four lane buffers per side, key k of a run in
 lane k mod 4. Every clock lane i compares the head of lane i of the first run
@@ -153,11 +172,13 @@ smallest keys left, in a rotated bitonic order, and a two-level network after
 the output register sorts them. The loop is one compare and a pop, and a lane
 whose run is used up always gives way to its partner.
 
-Lists of more than 16 runs (more than 1,024 keys) take merge passes after the
-load. The pass engine reads two runs of the source bank into two small buffers,
-merges them at four keys per clock and writes the destination bank. One pass
-is enough up to 32 runs and two up to 64. Tiles leave the loader in order, so
-the tile after a list with passes is written only once the passes are done.
+The writer has a queue of two words per bank. A word enters the queue of its
+bank and leaves it when no merger reads that bank, so a merger read holds back
+only the writes to its own bank, and the ready signal of the last merge stage
+comes from a queue count register rather than from the bank arbitration. A
+tile is handed to the sorted-tile FIFO of its parity once all its words are
+written, and the next tile's words enter the queues after that, which costs
+about two clocks per tile.
 
 Stream
 ------
@@ -176,10 +197,12 @@ first (a list stored in sorted order) runs dry while the other leaves take
 their second words.
 
 Per bank and clock there is one access. Merger reads come first (the two
-mergers alternate when both ask the same bank), then pass reads, then writes
-from the loader or the pass engine. A streaming merger needs one scratch word
-per four keys, a quarter of a bank, after it has filled its leaves at one word
-per clock.
+mergers alternate when both ask the same bank), then load writes. A streaming
+merger reads one scratch word per four keys after it has filled its leaves at
+up to one word per clock, and the bank of a read follows the word
+(``scratch_loc``). Two streaming mergers therefore take about a quarter of the
+two banks together, and the load needs half, which leaves the load close to
+four keys per clock beside two streams (see the rates).
 
 Leaf refill is round robin, which replaces the fixed priority of the earlier
 design. The search starts at the leaf after the one served last, so a leaf
@@ -204,7 +227,9 @@ one tile can hold, ``err_spill_o`` pulses for one clock and the sorter issues
 no further list read until the flush. Otherwise the list start waits until no
 earlier long tile uses the spill area, and the list is then read in R chunks
 of S keys (the last one shorter). Each chunk enters the load queue as a tile
-with the chunk flag and is placed, loaded and passed like any other tile.
+with the chunk flag and is placed and loaded like any other tile. A chunk of S
+keys takes two regions, so the next chunk loads while the previous one is
+merged out.
 
 The merger of the tile's parity takes each sorted chunk and sends its keys to
 the run writer instead of the key stream, with no framing tokens. The writer
@@ -343,8 +368,10 @@ While tile t writes its runs, runs spill passes or streams from memory on
 merger p, merger 1 - p finishes tile t - 1 if that is still streaming and then
 waits, because the list of tile t + 1 is read only once t has issued its last
 run read. Tile t + 1 then loads into the free scratch and streams on merger
-1 - p while t sends its last keys. In case S2 at S = 4,096 the 400-key tile
-sends TokStart 51 clocks before the 5,000-key tile ends.
+1 - p, while t sends its last keys if the load is quick enough. In case S2 of
+``make test-sorter`` the short tile starts 78 and 38 clocks before the long
+tile ends at S = 1,024 and 2,048, and 23 clocks after it at S = 4,096 (see the
+known weaknesses).
 
 Termination and release
 -----------------------
@@ -369,10 +396,12 @@ tile streams. The test phase "case S2" runs a long tile with a short one
 behind it.
 
 Case 3 (two slots leave too little time to fetch the next tile's records) is
-settled by the four regions. A list of up to min(S/2, 1,024) keys takes one
-region, so tiles t + 2 and t + 3 load while t and t + 1 stream, and t + 2 is
-sorted when t ends. The test below has tiles of 414 keys that terminate after
-177 and shows no clock in which the raster finds no key of its tile.
+settled by the four regions. A list of up to S/2 keys takes one region, so
+tiles t + 2 and t + 3 load while t and t + 1 stream, and t + 2 is sorted when
+t ends. A list of up to S keys takes two regions, so at least the next tile is
+on chip while the current one streams. The test below has tiles of 414 keys
+that terminate after 177 and shows no clock in which the raster finds no key
+of its tile.
 
 Job start and idle
 ------------------
@@ -390,7 +419,10 @@ Rates
 The figures below come from ``make test-sorter`` (S = 4,096 build, seed 1,
 memory latency 20 clocks, no backpressure, one tile per job). "Band to start"
 runs from the band hand-off to TokStart and includes the table read, the list
-read and the merger's fill. "Start to end" runs from TokStart to TokEnd.
+read, the load and the merger's fill. "Start to end" runs from TokStart to
+TokEnd. The last column is the same figure with runs of 64 keys and merge
+passes (commit 0db29c8), where the lists of 1,025 and 2,048 keys took one pass
+and 4,096 keys two.
 
 .. list-table::
    :header-rows: 1
@@ -398,54 +430,75 @@ read and the merger's fill. "Start to end" runs from TokStart to TokEnd.
    * - Keys
      - Band to start (clocks)
      - Start to end (clocks)
+     - Band to start, runs of 64
    * - 1
+     - 77
+     - 8
      - 95
-     - 9
    * - 63
-     - 95
+     - 131
      - 71
-   * - 64
      - 95
+   * - 64
+     - 131
      - 72
+     - 95
    * - 65
+     - 137
+     - 73
      - 111
-     - 75
    * - 128
+     - 167
+     - 136
      - 111
-     - 138
    * - 256
+     - 203
+     - 264
      - 143
-     - 270
    * - 414
+     - 243
+     - 424
      - 191
-     - 434
    * - 512
+     - 267
+     - 522
      - 207
-     - 534
    * - 1,024
+     - 395
+     - 1,038
      - 335
-     - 1,062
-   * - 1,025 (one pass)
+   * - 1,025
+     - 396
+     - 1,040
      - 670
-     - 1,049
-   * - 2,048 (one pass)
+   * - 2,048
+     - 651
+     - 2,070
      - 1,126
-     - 2,086
-   * - 4,096 (two passes)
-     - 3,217
+   * - 4,096
+     - 1,163
      - 4,134
+     - 3,217
 
-- Load: four keys per clock, L/4 clocks per list plus padding, about 95 clocks
-  of fixed latency at a memory latency of 20.
+- Load: four keys per clock, ceil(L/4) clocks per list, and 77 clocks from
+  band to start for a list of one group at a memory latency of 20. Longer
+  lists add the latency of the merge stages (see the load), so the lists of 63
+  to 1,024 keys in the table are ready 26 to 60 clocks later than with runs of
+  64 keys, and the longer ones much earlier, since they take no pass.
+- Load beside two streams: ``dgs_sorter_load_rate_props`` in
+  ``make test-sorter`` counts the clocks in which the last merge stage offers
+  a word while both mergers stream scratch tiles. The write queues took 98.8,
+  98.7 and 98.4 % of those words at S = 1,024, 2,048 and 4,096 (3.95, 3.95 and
+  3.94 keys per clock). We expect the lost clocks in the mergers' fills, which
+  read one bank for up to 16 clocks, but did not measure where they fall.
 - Stream: one key per clock per stream without backpressure. The test checks
   that no clock between the first and the last item of a tile is empty.
   TokStart leaves as soon as the merger takes the tile, and the first item
   follows once the leaves and the tree have filled (8 clocks for one run,
   about 38 for 16 runs).
-- Passes: L/4 clocks per pass.
 - Termination-heavy case: 64 tiles of 414 keys terminated after 177 keys, at a
   memory latency of 150 and with the next tile held at a run-ahead of 192, take
-  11,804 clocks (64 x 177 = 11,328 plus the first tile's fill), and the raster
+  11,846 clocks (64 x 177 = 11,328 plus the first tile's fill), and the raster
   model finds a key of its tile in every clock after the first.
 
 Long lists stream at one key per clock once their runs are in memory.
@@ -461,24 +514,29 @@ backpressure) measures a list of 20,000 keys (5 runs):
      - First key to end
      - Keys per clock
    * - random
-     - 36,673
+     - 22,100
      - 16
      - 20,000
      - 1.000
    * - stored sorted
-     - 36,831
+     - 22,100
      - 16
      - 20,000
      - 1.000
 
 "Band to start" holds the write-back of the five runs at one key per clock,
-the write-response fence and the filling of the rings. The same test in
+the write-response fence and the filling of the rings. With runs of 64 keys
+(commit 0db29c8) it was 36,673 and 36,831 clocks, because a chunk of S keys
+took all four regions and two merge passes. The same test in
 ``make test-sorter`` has no empty clock inside the streams of case S2 (latency
 150) or of a sorted list of 16S keys (latency 20 to 60), on all three builds.
 
-The write-back takes about 1.3 to 1.75 clocks per key, because a chunk of S
-keys takes all four regions and the next chunk loads only after it has been
-merged out. Every spill pass and the final merge take one clock per key.
+From the band hand-off to TokStart, a list of 16S random keys in the long-list
+phase of ``make test-sorter`` (random latency and backpressure on both ports)
+takes 1.13, 1.08 and 1.05 clocks per key at S = 1,024, 2,048 and 4,096. This
+time holds the write-back at one key per clock, the table and list reads, the
+write-response fence and the filling of the rings. Every spill pass and the
+final merge take one clock per key.
 ``make test-sorter-huge`` runs one tile of 524,288 keys on each build (memory
 latency 20 to 60, no backpressure):
 
@@ -489,21 +547,22 @@ latency 20 to 60, no backpressure):
      - Band to start (clocks)
      - Start to first key
      - First key to end
-   * - S = 1,024 (two passes)
-     - 1,614,911
+   * - S = 1,024 (two spill passes)
+     - 1,602,636
      - 10
      - 524,288
-   * - S = 2,048 (one pass)
-     - 1,345,730
+   * - S = 2,048 (one spill pass)
+     - 1,065,926
      - 38
      - 524,288
-   * - S = 4,096 (one pass)
-     - 1,466,034
+   * - S = 4,096 (one spill pass)
+     - 1,060,248
      - 22
      - 524,288
 
-The target took 1 minute 51 seconds for the three builds and is not part of
-``make test``.
+With runs of 64 keys (commit 0db29c8) the three builds took 1,614,911,
+1,345,730 and 1,466,034 clocks from band to start. The target took about a
+minute for the three builds and is not part of ``make test``.
 
 At the top level, ``make test-top-one-tile-all`` renders one 1440 x 1440 view
 in which one tile holds all 524,288 Gaussians, on the 1,024-entry build with
@@ -515,11 +574,12 @@ not part of ``make test``. An earlier run, before the splat fetch lookup and
 blend array setup changes, took 5,088,787 clocks and wrote 8,388,608 bytes of
 runs to the spill area.
 
-Synthesis at the slow corner (``make -f syn/syn.mk synth-sorter``, RAMs
-mapped to the platform's macros by the wrappers) gives the figures below for
-the S = 4,096 build. The estimate is the synthesis estimate of the layout, and
-the slacks are from the timing of the netlist that follows it, which has no
-repair buffers.
+Synthesis at the slow corner (``make -f syn/syn.mk synth-sorter``, RAMs mapped
+to the platform's macros by the wrappers) gave the figures below for the S =
+4,096 build with runs of 64 keys and the pass engine. They were not measured
+again for runs of 256 keys. The estimate is the synthesis estimate of the
+layout, and the slacks are from the timing of the netlist that follows it,
+which has no repair buffers.
 
 .. list-table::
    :header-rows: 1
@@ -590,8 +650,9 @@ models the walk to get the expected tile order.
        distinct depths, random backpressure everywhere, terminations at random
        points
    * - pass beside stream
-     - tiles of S/4 and S/2 keys in turn, so that at S = 4,096 a merge pass
-       reads the bank that a merger streams from
+     - tiles of S/4 and S/2 keys in turn, one region each, so that tiles load
+       beside two scratch streams and the load's writes meet both mergers'
+       reads at the banks (the name dates from the merge passes)
    * - long lists
      - S + 1, 2S, 16S and 16S + 1 keys (one pass) under random latency and
        backpressure on both ports
@@ -645,32 +706,28 @@ keys.
      - Keys checked
      - Errors
    * - SortEntries 1,024
-     - 202
-     - 97
-     - 439,904
+     - 220
+     - 92
+     - 464,907
      - 0
    * - SortEntries 2,048
-     - 198
-     - 102
-     - 340,476
+     - 218
+     - 96
+     - 328,207
      - 0
    * - SortEntries 4,096
-     - 198
-     - 103
-     - 610,393
+     - 215
+     - 97
+     - 614,284
+     - 0
+   * - SortEntries 128 (``make test-sorter-two-pass``)
+     - 6
+     - 1
+     - 68,016
      - 0
 
 ``make test-sorter`` takes about a minute for the three builds on a machine
 shared with other jobs.
-
-The deliberate fault in ``dgs_sorter_pass.sv`` that lets a pass push a word
-after losing its bank to a stream read (``read_valid_o || read_grant_i`` for
-``read_valid_o && read_grant_i`` in the update of ``read_pending_q``) makes
-``make test-sorter`` fail on the S = 4,096 build, in the pass-beside-stream
-phase. The assertion ``push_after_grant`` of the pass engine fires at the
-first lost grant, and the phase then runs into its cycle watchdog. The
-S = 1,024 and 2,048 builds pass with the fault, because there a list with a
-pass takes all four regions and no merger reads the scratch while it runs.
 
 A reset value of 1 for the spill unit's descriptor flag (``desc_valid_q``)
 fails the after-reset phase, because the writer then opens a run and
@@ -684,15 +741,30 @@ both, and from that clock on the two designs hold the same state.
 Known weaknesses
 ----------------
 
-- The netlist timing of ``dgs_sorter`` misses by 1,691 ps on the ring read
-  address, a net to 32 macro pins without buffers, although the estimate meets
-  2,080 ps with 59 ps (see above).
-- A chunk of S keys takes all four regions, so the load of the next chunk
-  waits until the previous chunk has been merged out, and the write-back runs
-  at about 1.3 to 1.75 clocks per key.
+- Synthesis and layout were not run on runs of 256 keys. The last synthesis
+  (runs of 64 keys) missed in the netlist timing by 1,691 ps on the ring read
+  address, a net to 32 macro pins without buffers, although the estimate met
+  2,080 ps with 59 ps (see above). The new read address of a scratch tile
+  goes from the leaf pick through that leaf's word count and ``scratch_loc``
+  to the bank address, in place of the former add of base, run and word.
+- The tile after a long list is read only after the long tile's last run
+  read, and its load passes six merge stages, about 63 clocks of latency for
+  a list of more than 128 keys. In case S2 at S = 4,096 (``make test-sorter``)
+  the 400-key tile starts 23 clocks after the 5,000-key tile ends, where it
+  started 25 clocks before with runs of 64 keys (commit 0db29c8), so the two
+  tiles are not in flight together there. Runs of 64 keys for lists of up to
+  1,024 keys, taken from the fourth stage past the last two, would restore
+  the shorter latency. That was not built, because it changes the run length
+  of the design.
+- The scratch writer hands a tile over only once both write queues are empty,
+  and the next tile's words enter only after that, which costs about two
+  clocks per tile.
+- All runs of a tile start at even words, so a merger's fill reads the first
+  word of every run from bank 0 and then the second from bank 1. During a
+  fill the load's writes to that bank wait.
 - Run write-back and spill passes go through one merger at one key per clock
-  or slower, so a list of 524,288 keys waits 1.3 to 1.6 million clocks for its
-  first key, while the other stream idles once its earlier tile has ended.
+  or slower, so a list of 524,288 keys waits 1.06 to 1.60 million clocks for
+  its first key, while the other stream idles once its earlier tile has ended.
 - A second long tile waits for the spill area before its list is read, and
   the tiles behind a long tile are read only after its last run read.
 - A term for a long tile while its runs are being written is ignored.
@@ -712,11 +784,14 @@ Known weaknesses
   in flops, about 1,200 bits.
 - With an even number of tile columns and H above 1, consecutive tiles at a
   strip change do not share an edge (see the tile order).
-- The testbench also builds and passes in Verilator 5 with ``--binary --assert
-  --timing`` for the S = 1,024 build (405,741 keys checked, no error). The
-  other two builds were not run there, and no make target runs it.
+- The testbench also built and passed in Verilator 5 with ``--binary --assert
+  --timing`` for the S = 1,024 build with runs of 64 keys (405,741 keys
+  checked, no error). It was not run there on runs of 256 keys, nor on the
+  other two builds, and no make target runs it.
 - ``make formal`` proves the sort order of the merge node, the merge core and
   the merger on memory jobs, and exactly-once delivery through the merge node,
   the merger and the run writer, at small sizes and partly bounded (see the
-  verification plan). The loader, the pass engine, the spill unit and
-  terminations of scratch tiles are not covered by a proof.
+  verification plan). The loader, the spill unit and terminations of
+  scratch tiles are not covered by a proof. The proofs of the scratch path
+  were run at runs of 16 groups and the earlier banking, and were not run
+  again for this design.
