@@ -87,24 +87,24 @@ Not built or not run
   Both start from unknown values, because a start from random two-state
   values took over 12 GB of memory and was stopped. The joined netlist was
   not timed (``SYN_STA=0``).
-- Formal proofs of terminations, the spill unit and the merge passes, and
-  of the read side's grant bound while eligibility changes. The scratch path
-  has one joined proof (``sorter_path``) from the loader's input to the
-  merger's output at runs of 2 groups (``RunGroups``), one tile at a time.
-  Its cover run reaches the end of a tile of two runs at step 36, but the
-  proofs that fit the CI time stop at depths 20 and 26, so the order, count
-  and exactly-once checks at the tile's end are proved only for tiles of one
-  run with fewer than four keys. At the shipped run length of 16 groups the
-  loader and the merger are still proved in two parts that do not fully
-  meet (``sorter_load``, ``sorter_scratch_merge``). In simulation
-  ``test-sorter`` checks the joined path at every size
+- Formal proofs of terminations and the spill unit, and of the read side's
+  grant bound while eligibility changes. The scratch path has one joined
+  proof (``sorter_path``) from the loader's input to the merger's output at
+  runs of 2 groups (``RunGroups``), one tile at a time. Its cover run
+  reaches the end of a tile of two runs at step 36, but the proofs that fit
+  the CI time stop at depths 20 and 26, so the order, count and exactly-once
+  checks at the tile's end are proved only for tiles of one run with fewer
+  than four keys. The loader and the merger are proved in two parts that do
+  not fully meet (``sorter_load``, ``sorter_scratch_merge``), at the run
+  length of 16 groups that these proofs were run with, not at today's 64. In
+  simulation ``test-sorter`` checks the joined path at every size
   (``dgs_sorter_path_props``). Per-client read order across IDs rests on two
-  proofs (``mem_rd`` and ``mem_rob``). The write side (``mem_wr``) is
-  proved to depth 9, where only bursts of up to four beats get their
-  response, and its grant bound (``mem_wr_grant``) only for weights of 0 to
-  3. The combining buffer's band end (``binner_wcb_band_end``) is proved for
-  a band of one tile only, and a band of two tiles reaches no band end
-  within a cover run of depth 24.
+  proofs (``mem_rd`` and ``mem_rob``). The write side (``mem_wr``) is proved
+  to depth 9, where only bursts of up to four beats get their response, and
+  its grant bound (``mem_wr_grant``) only for weights of 0 to 3. The
+  combining buffer's band end (``binner_wcb_band_end``) is proved for a band
+  of one tile only, and a band of two tiles reaches no band end within a
+  cover run of depth 24.
 - ``.ci/run`` took 2,461 s on 8 cores on a clean clone of commit 6612da7
   with an empty HOME, alone on the machine, past the half hour aimed at,
   with 4,909 s of test processor time against 2,747 s on commit bef9bf9 for
@@ -284,9 +284,10 @@ Weaknesses
   at most 1,152 bits per lane, outside the RAM wrappers.
 - With 128 and 64 lanes a run of short tiles takes 18 and 20 clocks per tile
   instead of 16 (``make test-raster``).
-- In the sorter, run write-back (1.3 to 1.75 clocks per key) and spill passes
-  (one clock per key) use one merger, so a 524,288-key tile waits 1.35 to
-  1.61 million clocks for its first key (``make test-sorter-huge``). A second
+- In the sorter, run write-back (about 1.05 to 1.13 clocks per key) and
+  spill passes (one clock per key) use one merger, so a 524,288-key tile
+  waits 1.06 to 1.60 million clocks for its first key (``make
+  test-sorter-huge``). A second
   long tile waits for the spill area before its list is read.
 - The memory port's read share for the sorter is 128 beats, below the 512
   beats of leaf prefetch that a merge from memory can ask for at its start.

@@ -523,9 +523,9 @@ its case, and the depths are short of the largest cases:
   not finish in 574 s.
 
 ``sorter_path`` runs from the loader's tile and list beats through the
-scratch banks to the merger's stream. The loader, the pass unit and the
-merger take the run length in groups as ``RunGroups``, 16 groups of four keys
-in every build, and the harness sets it to 2, so that a run holds 8 keys.
+scratch banks to the merger's stream. The loader and the merger take the run
+length in groups as ``RunGroups``, 64 groups of four keys in the shipped
+builds, and the harness sets it to 2, so that a run holds 8 keys.
 With 32 sort entries a tile of 9 keys takes two beats and two runs, the last
 group holding pad keys only, and the merger reads the runs from two leaves.
 Such a tile first ends at step 36, which the cover run reaches (it starts its
@@ -543,11 +543,10 @@ because at full rate the solver needed 112 s to reach step 26, 224 s to step
 
 The order and exactly-once checks of a tile of more than one run are
 therefore shown reachable but not proved. The harness also takes one tile at
-a time (no second tile in a bank, no reuse of freed regions), never starts
-``dgs_sorter_pass`` (a merge pass needs more than 16 runs), and models the
+a time (no second tile in a bank, no reuse of freed regions), and models the
 bank ports by its own copy of the sorter's rule, with the other merger's
-reads only as refused grants. At the shipped run length of 16 groups, whose
-first hand-off comes at step 49, ``sorter_load`` and ``sorter_scratch_merge``
+reads only as refused grants. At the run length of 16 groups that these
+proofs were run with, whose first hand-off comes at step 49, ``sorter_load`` and ``sorter_scratch_merge``
 cover the loader and the merger in two parts that do not fully meet: the pad
 groups after the first are assumed by the merger proof but not proved of the
 loader.
@@ -584,13 +583,13 @@ What the proofs do not cover:
 - In the loader, tiles of more than four keys, the groups after the first
   and the hand-off of a tile. In the merger, scratch tiles of more than four
   keys. Neither proof takes scratch tiles of more than one run (the first
-  run alone is 64 keys) or of more than one beat, the merge passes (a pass
-  starts at 17 runs, 1,025 keys), the scratch arbitration, terminations or
-  clears. Memory jobs larger than two runs of one word, run write-back and
-  the spill unit have no proof, and exactly-once delivery through the whole
-  key path of a long list (load, passes, write-back, prefetch, merge) is not
-  proved end to end. The scratch path from the loader's input to the
-  merger's output has no single proof (see above).
+  run alone is 256 keys in the shipped builds) or of more than one beat, the
+  scratch arbitration, terminations or clears. Memory jobs larger than two
+  runs of one word, run write-back and the spill unit have no proof, and
+  exactly-once delivery through the whole key path of a long list (load,
+  write-back, prefetch, merge) is not proved end to end. The scratch path
+  from the loader's input to the merger's output has no single proof (see
+  above).
 - In the combining buffer, tiles of more than three keys, which leaves out
   a slot that fills at position 31 and a tile that crosses a block. The
   proof does not drive stop, clear or the count check. The band-end check

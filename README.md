@@ -63,7 +63,9 @@ missed targets and the next steps.
 - FP16 and FP32 records, binary32 projection of one Gaussian-view per clock
   and SH color up to degree 3.
 - Exact conservative binning at eight tile rows per clock, and a tile sorter
-  that merges long lists through runs and spill passes in memory.
+  that loads sorted runs of 256 keys, streams every list of up to the sort
+  entries from the scratch with no merge pass and two tiles on chip, and
+  merges longer lists through runs and spill passes in memory.
 - Splat fetch with a 2,048-record cache, a blend array of 256, 128 or 64
   lanes with termination, bit-identical across lane counts, and a tile writer
   for RGBA8 or FP16 color with depth and transmittance planes.
