@@ -759,6 +759,10 @@ Known weaknesses
 - The scratch writer hands a tile over only once both write queues are empty,
   and the next tile's words enter only after that, which costs about two
   clocks per tile.
+- ``make lint`` fails in its Verilator part on commit a3df668, with a
+  constant comparison (CMPCONST) in the count assertion of a 3-deep
+  ``dgs_fifo``, which the run buffer of the first load stage uses for its
+  lanes. ``make lint-slang`` is clean on all six builds.
 - All runs of a tile start at even words, so a merger's fill reads the first
   word of every run from bank 0 and then the second from bank 1. During a
   fill the load's writes to that bank wait.
