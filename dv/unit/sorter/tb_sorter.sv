@@ -320,7 +320,7 @@ module tb_sorter;
   longint unsigned exp_flat[$];
   bit tile_done[MaxSeq], tile_term[MaxSeq];
   int items_rx[MaxSeq], term_at[MaxSeq];
-  longint t_start[MaxSeq], t_first[MaxSeq], t_end[MaxSeq];
+  longint t_start[MaxSeq], t_first[MaxSeq], t_last[MaxSeq], t_end[MaxSeq];
   int gap_cycles[MaxSeq];
   longint t_band_taken[16];
   int list_mode = 0;
@@ -333,6 +333,7 @@ module tb_sorter;
   int fixed_len = -1;
   int len_pool[$];
   int len_seq[$];  // lengths of the next tiles, in tile order
+  int term_seq_at[$];  // term points of the next tiles, -1 for none
   bit started[MaxSeq];
   int pass_term_seq = -1;
   longint term_cycle0 = -1;
@@ -351,6 +352,17 @@ module tb_sorter;
       default: depth = 32'h4000_0000 + 32'($urandom_range(3));
     endcase
     return {depth, index};
+  endfunction
+
+  // One key repeated from 6 before to 6 after every multiple of 64, and the same key at every
+  // multiple of 256, so that the loader puts equal keys into different runs and chunks
+  function automatic void copy_across_runs(ref longint unsigned keys[$]);
+    longint unsigned run_key, group_key;
+    run_key = make_key(0);
+    for (int boundary = 64; boundary < keys.size(); boundary += 64) begin
+      group_key = (boundary % 256 == 0) ? run_key : make_key(0);
+      for (int j = boundary - 6; j <= boundary + 6 && j < keys.size(); j++) keys[j] = group_key;
+    end
   endfunction
 
   function automatic int pick_len();
@@ -404,10 +416,11 @@ module tb_sorter;
       t = (order_y[i] - first) * tiles_x + order_x[i];
       len = pick_len();
       mode = (list_mode >= 0) ? list_mode : $urandom_range(3);
-      for (int j = 0; j < len; j++) keys.push_back(make_key(mode == 4 ? 0 : mode));
+      for (int j = 0; j < len; j++) keys.push_back(make_key(mode >= 4 ? 0 : mode));
       // Mode 4 stores the list sorted, so the merge drains one run after the other
       if (mode == 4) keys.sort();
       else keys.shuffle();
+      if (mode == 5) copy_across_runs(keys);
       mem_write_key(half_base + longint'(t) * 8, {32'(len), 32'(list_at - half_base)});
       for (int j = 0; j < len; j++) mem_write_key(list_at + longint'(j) * 8, keys[j]);
       list_at += ((longint'(len) * 8 + 63) / 64) * 64;
@@ -427,6 +440,11 @@ module tb_sorter;
       gap_cycles[seq] = 0;
       term_at[seq] = (len >= 2 && $urandom_range(99) < term_pct) ? $urandom_range(len - 1, 1) : -1;
       if (term_fixed > 0 && len > term_fixed) term_at[seq] = term_fixed;
+      if (term_seq_at.size() > 0) term_at[seq] = term_seq_at.pop_front();
+      t_start[seq] = -1;
+      t_first[seq] = -1;
+      t_last[seq]  = -1;
+      t_end[seq]   = -1;
     end
     if (list_at > half_base + KeybufSize / 2) $fatal(1, "testbench half overflow");
   endfunction
@@ -535,6 +553,7 @@ module tb_sorter;
                       s
                   );
                 t_last_item[p] = cycle;
+                t_last[s] = cycle;
                 items_checked++;
                 items_rx[s]++;
               end
@@ -665,7 +684,7 @@ module tb_sorter;
   // Groups of 16 runs are merged until at most 16 runs remain
   function automatic int expected_passes(int len);
     int runs, passes;
-    runs = (len + SortEntries - 1) / SortEntries;
+    runs   = (len + SortEntries - 1) / SortEntries;
     passes = 0;
     while (runs > FinalRuns) begin
       runs = (runs + FinalRuns - 1) / FinalRuns;
@@ -683,8 +702,8 @@ module tb_sorter;
       $display("%s: tile %0d of %0d keys, %0d runs, %0d spill passes", name, s, exp_len[s],
                (exp_len[s] + SortEntries - 1) / SortEntries, seen);
       if (seen != expected_passes(exp_len[s])) begin
-        $error("%s: tile %0d of %0d keys took %0d spill passes, expected %0d", name, s,
-               exp_len[s], seen, expected_passes(exp_len[s]));
+        $error("%s: tile %0d of %0d keys took %0d spill passes, expected %0d", name, s, exp_len[s],
+               seen, expected_passes(exp_len[s]));
         errors++;
       end
     end
@@ -820,6 +839,7 @@ module tb_sorter;
   longint t_pace0, t_pace1;
   int jobs_done = 0;
   string long_report[$];
+  string list_report[$];
 
   // One job of one tile row, tile i has list length lens[i]
   task automatic run_row(string name, int lens[$], output bit ok);
@@ -1214,6 +1234,115 @@ module tb_sorter;
     wait_job("after flush", ok);
     jobs_done += 2;
     len_pool.delete();
+
+    run_list_lengths();
+  endtask
+
+  // Lists around the run length and the slot sizes, one tile at a time and back to back
+  task automatic run_list_lengths();
+    bit ok;
+    int lens [$];
+    int edges[$];
+    edges = '{
+        1,
+        255,
+        256,
+        257,
+        1024,
+        SortEntries / 2 + 1,
+        SortEntries - 1,
+        SortEntries,
+        SortEntries + 1
+    };
+    fixed_len = -1;
+    len_pool.delete();
+    term_pct   = 0;
+    read_share = 0;
+
+    // EACH LENGTH ALONE
+    set_spill_traffic(0);
+    lat_min   = 20;
+    lat_max   = 20;
+    list_mode = 0;
+    foreach (edges[i]) begin
+      lens = '{edges[i]};
+      run_row("list length", lens, ok);
+      if (ok) list_report.push_back({"alone, ", stream_figures(0)});
+      if (gap_cycles[0] != 0) begin
+        $error("list length: %0d idle clocks inside a stream of %0d keys", gap_cycles[0], edges[i]);
+        errors++;
+      end
+    end
+
+    // BACK TO BACK
+    run_row("lengths back to back", edges, ok);
+    set_spill_traffic(1);
+    list_mode = -1;
+    lens = edges;
+    lens.shuffle();
+    run_row("lengths back to back under stress", lens, ok);
+
+    // EQUAL KEYS ACROSS RUN BOUNDARIES
+    list_mode = 5;
+    lens = '{SortEntries, 777, 2 * SortEntries + 5, SortEntries - 1};
+    set_spill_traffic(0);
+    run_row("equal keys across runs", lens, ok);
+    set_spill_traffic(1);
+    run_row("equal keys across runs under stress", lens, ok);
+
+    // TWO LISTS JUST BELOW S ON CHIP AT ONCE
+    // Both lists fit the scratch together, so the second one must stream before the first
+    // one ends when neither stream is held back.
+    set_spill_traffic(0);
+    lat_min   = 20;
+    lat_max   = 20;
+    list_mode = 0;
+    for (int i = 0; i < 2; i++) begin
+      lens = (i == 0) ? '{SortEntries - 1, SortEntries - 2} : '{SortEntries - 2, SortEntries - 1};
+      run_row("two on chip", lens, ok);
+      if (!ok) continue;
+      list_report.push_back($sformatf(
+                            "two on chip, %0d then %0d keys: tile 1 TokStart %0d, first item %0d clocks after the TokEnd of tile 0, %0d after its last item",
+                            exp_len[0],
+                            exp_len[1],
+                            t_start[1] - t_end[0],
+                            t_first[1] - t_end[0],
+                            t_first[1] - t_last[0]
+                            ));
+      if (t_start[1] >= t_end[0] || t_first[1] >= t_end[0]) begin
+        $error(
+            "two on chip: tile 1 of %0d keys sent TokStart %0d and its first item %0d clocks after the TokEnd of tile 0 (%0d keys)",
+            exp_len[1], t_start[1] - t_end[0], t_first[1] - t_end[0], exp_len[0]);
+        errors++;
+      end
+    end
+
+    // TERM DURING EACH KIND OF LIST
+    // A list of one region, one of two regions and a long list cut in its final merge. The two
+    // tiles behind it need all four regions, so a region left taken stops the job.
+    for (int i = 0; i < 6; i++) begin
+      automatic int cut_lens[3] = '{SortEntries / 4, SortEntries - 3, 2 * SortEntries + 5};
+      int cut;
+      set_spill_traffic(i >= 3);
+      list_mode = (i >= 3) ? -1 : 0;
+      cut = $urandom_range(cut_lens[i%3] - 1, 1);
+      lens = '{cut_lens[i%3], SortEntries - 1, SortEntries - 2};
+      term_seq_at = '{cut, -1, -1};
+      run_row("term in list", lens, ok);
+      term_seq_at.delete();
+      list_report.push_back($sformatf(
+                            "term in list of %0d keys at item %0d, %0d items arrived, %s",
+                            lens[0],
+                            cut,
+                            items_rx[0],
+                            ok ? "next tiles complete" : "job failed"
+                            ));
+      if (!tile_term[0]) begin
+        $error("term in list: the tile of %0d keys ended before its term at %0d", lens[0], cut);
+        errors++;
+      end
+    end
+    list_mode = 0;
   endtask
 
   // Lists of 256 S + 1 keys, the shortest that need two spill passes
@@ -1259,7 +1388,7 @@ module tb_sorter;
       errors++;
     end
     pass_term_delay = -1;
-    mark_pass_end = 0;
+    mark_pass_end   = 0;
     check_passes("term in second pass");
 
     watchdog = 400000;
@@ -1332,6 +1461,7 @@ module tb_sorter;
       end
     end
     foreach (long_report[i]) $display("long list: %s", long_report[i]);
+    foreach (list_report[i]) $display("lists: %s", list_report[i]);
     $display("spill traffic: %0d beats written, %0d beats read", spill_beats_written,
              spill_beats_read);
     $display(
