@@ -74,7 +74,10 @@ module dgs_fifo #(
     end
   end
 
-  `DGS_ASSERT(count_in_range, count_q <= CountW'(Depth), clk_i, rst_ni)
+  // At a depth of 2^n - 1 the count cannot pass the depth, and the check would be constant
+  if (((1 << CountW) - 1) > Depth) begin : g_count_range
+    `DGS_ASSERT(count_in_range, count_q <= CountW'(Depth), clk_i, rst_ni)
+  end
   `DGS_ASSERT_NEVER(push_when_full, in_valid_i && (count_q == CountW'(Depth)) && push, clk_i,
                     rst_ni)
   `DGS_ASSERT_NEVER(pop_when_empty, out_ready_i && pop && (count_q == '0), clk_i, rst_ni)
