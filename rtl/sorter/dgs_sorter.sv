@@ -83,11 +83,16 @@ module dgs_sorter #(
   end
 
   // KEY-BUFFER HALVES
+  // The sum takes a clock of its own after a copy of its operands, because the
+  // job register drives most of the unit. The first band comes long after.
   addr_t half_base_q[2];
+  addr_t keybuf_base_q, half_size_q;
 
   always_ff @(posedge clk_i) begin
-    half_base_q[0] <= job_q.keybuf_base;
-    half_base_q[1] <= job_q.keybuf_base + addr_t'(job_q.keybuf_size[31:1]);
+    keybuf_base_q  <= job_q.keybuf_base;
+    half_size_q    <= addr_t'(job_q.keybuf_size[31:1]);
+    half_base_q[0] <= keybuf_base_q;
+    half_base_q[1] <= keybuf_base_q + half_size_q;
   end
 
   // TILE ORDER

@@ -383,6 +383,26 @@ module dgs_sorter_spill
     end
   end
 
+  // LANDED BEATS
+  // A landed beat is counted one clock after its write, so no word is read in the
+  // clock after its write and the rings need no forwarding on their read address.
+  logic land_q;
+  logic [LeafW-1:0] land_leaf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q <= 1'b0;
+    end else begin
+      land_q <= land && (state_q != SpSetup);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (land) begin
+      land_leaf_q <= run_beat_leaf_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_left_q <= '0;
@@ -421,8 +441,10 @@ module dgs_sorter_spill
           rp_q[j] <= rp_q[j] + 1'b1;
         end
         if (land && (run_beat_leaf_i == LeafW'(j))) begin
-          words_d = words_d + RingWordsW'(2);
           wp_q[j] <= wp_q[j] + 1'b1;
+        end
+        if (land_q && !clear_i && (land_leaf_q == LeafW'(j))) begin
+          words_d = words_d + RingWordsW'(2);
         end
         reserved_q[j]   <= reserved_d;
         ring_words_q[j] <= words_d;
@@ -446,8 +468,9 @@ module dgs_sorter_spill
 
   for (genvar w = 0; w < 2; w++) begin : g_ring
     dgs_ram_1r1w #(
-        .Width(4 * KeyW),
-        .Depth(Leaves * LeafBeats)
+        .Width  (4 * KeyW),
+        .Depth  (Leaves * LeafBeats),
+        .Forward(1'b0)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
