@@ -83,6 +83,7 @@ clock-to-output time of that register and the buffer tree across the block.
    :widths: 30, 25, 45
 
    ``job_i``, every unit that reads the job, ``job_q`` of the control unit's sequencer
+   ``job_flush_i``, every unit that takes the flush, ``flush_q`` of the control unit's sequencer
    ``job_o``, control unit, the job registers at the ports of the units (captured with no logic)
    "``rd_weight_i``, ``wr_weight_i``", memory port, weight registers of the control unit
    "``rd_req_valid_i``, ``rd_req_i`` (clients 0 and 2 only)", memory port, ``req_valid_q`` and ``req_q`` of fetch and the sorter

@@ -63,11 +63,12 @@ set reg_max 250
 # Inputs and their source registers in the block
 #   job_i                   job_q of the control unit, which every unit loads
 #                           straight into a job register of its own
+#   job_flush_i             flush_q of the control unit's sequencer
 #   rd_weight_i wr_weight_i weight registers of the control unit
 #   term_seq_i              tile register cur_tile_q of the blend array
 #   rd_req_valid_i rd_req_i req_valid_q and req_q of fetch (client 0) and
 #                           the sorter (client 2), bits of those clients only
-set registered_inputs {job_i* rd_weight_i* wr_weight_i* term_seq_i*}
+set registered_inputs {job_i* job_flush_i rd_weight_i* wr_weight_i* term_seq_i*}
 set rd_req_width 49
 foreach client {0 2} {
   lappend registered_inputs "rd_req_valid_i\[$client\]"

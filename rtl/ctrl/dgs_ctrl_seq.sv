@@ -129,6 +129,17 @@ module dgs_ctrl_seq
     endcase
   end
 
+  // The flush leaves from a register of its own, because it reaches every unit
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= (state_d == SeqFlush);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SeqIdle;
@@ -159,12 +170,13 @@ module dgs_ctrl_seq
   end
 
   assign job_o = job_q;
-  assign job_flush_o = (state_q == SeqFlush);
+  assign job_flush_o = flush_q;
   assign running_o = (state_q != SeqIdle);
   assign counting_o = (state_q == SeqRun) || (state_q == SeqFlush);
   assign post_word_o = {tag_q, code_d, counting_o ? keys_i : 32'd0};
 
   `DGS_ASSERT(entry_arrives, (state_q == SeqLoad) |-> entry_valid_i, clk_i, rst_ni)
+  `DGS_ASSERT(flush_of_state, flush_q == (state_q == SeqFlush), clk_i, rst_ni)
   `DGS_ASSERT(stop_next_clock, ((state_q == SeqRun) && (abort_i || job_error)) |=> job_flush_o,
               clk_i, rst_ni)
   `DGS_ASSERT_NEVER(start_busy, job_start_o && !all_idle, clk_i, rst_ni)
