@@ -33,7 +33,7 @@ Structure
    * - ``dgs_raster_scale``
      - splat scale, conversion to lane words, range test
    * - ``dgs_raster_feed``
-     - one row's broadcast copy and two-stage row rebase
+     - one row's broadcast copy, constant products and two-stage row rebase
    * - ``dgs_raster_row``
      - 16 lanes with their input registers, slot control pipeline, done flag and drain link
    * - ``dgs_raster_lane``
@@ -215,7 +215,7 @@ for the fixed-point words and not a limit on distance.
 Array tree
 ----------
 
-The setup output reaches the lanes through three registers, so that every net
+The setup output reaches the lanes through four registers, so that every net
 between them has at most 16 register loads and a wire between two rows is a
 single register-to-register hop:
 
@@ -229,12 +229,15 @@ single register-to-register hop:
      - broadcast copy (``dgs_raster_feed``, one per row)
      - six coefficients of the slot's pixel group, splat fields already delayed to their stage, slot control, job fields, drain shifts, flush
    * - 2
-     - row rebase (``dgs_raster_feed``)
-     - ``c00 + r*c01``, ``r*r*c02`` and ``c10 + r*c11``, everything else passed on
+     - row products (``dgs_raster_feed``)
+     - ``r*c01``, ``r*r*c02`` and ``r*c11``, everything else passed on
    * - 3
      - row rebase (``dgs_raster_feed``)
-     - three coefficients of the row, everything else passed on
+     - ``c00 + r*c01`` and ``c10 + r*c11``, everything else passed on
    * - 4
+     - row rebase (``dgs_raster_feed``)
+     - three coefficients of the row, everything else passed on
+   * - 5
      - row input (``dgs_raster_row``)
      - lane stage 0
 
@@ -244,9 +247,11 @@ the job field register, the drain's shift and the flush register) drives the
 stage, so that the central slot control and the pixel group select take the
 second copy, and each drain keeps a copy of its busy flag as the shift. Every
 row sees every event on the same clock. The package names the depth
-``TreeLat`` = 4. The row rebase takes two registers because its constant term
-sums five shifted words, which a 44-bit carry chain after them did not close
-in the array's layout.
+``TreeLat`` = 5. The constant products have a register of their own, and
+their sum takes two more, so that no clock holds a product and a 44-bit add
+together. With the products and the first sum in one clock, the path from
+``coef_b_q`` into ``part_q`` missed WC setup by 627.8 ps in the array's layout
+of commit 5ed0d76.
 
 With fewer than 256 lanes, pixel group ``g`` of a slot covers the pixel rows
 from ``j0 = g*Rows``. The shell shifts the polynomial by ``j0`` rows ahead of
@@ -270,7 +275,7 @@ payload that an unwritten queue word can make look like a valid record.
 
 The shell delays the splat fields centrally to a clock ahead of their stage
 (``StQ`` for the support level, shift and range flag, ``StM`` for the
-opacity, ``StW`` for the colour and depth), the tree adds its three clocks to
+opacity, ``StW`` for the colour and depth), the tree adds its four clocks to
 them as to the coefficients, and the lane's input register adds the last
 one. The job fields that the array uses (``k_sigma``, ``alpha_cap``,
 ``alpha_min``, ``t_term``) are taken into a register at the port on every
@@ -337,7 +342,7 @@ capture.
      - 13, 5 or 7
      - tiles due, busy, row, place and shift, write valid
    * - ``flush_q`` of each row
-     - 6
+     - 7
      - 505
      - the row's control pipeline, done flag and shift enables
 
@@ -363,7 +368,7 @@ issues no slot. Its state clears a clock later from registers of its own
 termination and the discard stay blocked in that clock too. The job start
 hold is loaded from ``start_q``, so the first slot of a job comes
 ``2 + HoldClocks`` = 11 clocks after the start, as before. The rows clear
-their done flags ``FlushLat + TreeLat`` = 6 clocks after the start, and the
+their done flags ``FlushLat + TreeLat`` = 7 clocks after the start, and the
 controller's termination register has passed the last stale flag in the
 clock after, before the first tile is active.
 
@@ -533,7 +538,7 @@ tile of one job never terminates the first tile of the next. The controller
 asserts that every row returns the same tag and that a tile is never
 terminated before it has taken a splat.
 
-The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 45
+The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 46
 clocks:
 
 .. list-table::
@@ -543,8 +548,8 @@ clocks:
      - Step
    * - 22
      - setup
-   * - 4
-     - broadcast copy, two row rebase registers, row input (lane stage 0)
+   * - 5
+     - broadcast copy, row products, two row rebase registers, row input (lane stage 0)
    * - 17
      - the lane's input register and lane stages to the lane's done register (``StTerm``)
    * - 1
@@ -553,9 +558,9 @@ clocks:
      - controller termination register, pulse in the same clock
 
 With ``G = 256/Lanes`` pixel groups the row samples at the slot's last phase,
-so the pulse is at ``t + 44 + G``. The controller takes a splat at every slot
+so the pulse is at ``t + 45 + G``. The controller takes a splat at every slot
 boundary ``t + k*G`` up to and including the pulse's clock, so a terminated
-tile evaluates at most ``1 + floor(44 * Lanes/256)`` splats after the
+tile evaluates at most ``1 + floor(45 * Lanes/256)`` splats after the
 terminating one:
 
 .. list-table::
@@ -565,13 +570,13 @@ terminating one:
      - Pulse after the terminating slot
      - Splats evaluated after the terminating splat
    * - 256
-     - 45 clocks
-     - 45
-   * - 128
      - 46 clocks
+     - 46
+   * - 128
+     - 47 clocks
      - 23
    * - 64
-     - 48 clocks
+     - 49 clocks
      - 12
 
 These splats count as evaluated pairs and leave the output unchanged. Before
@@ -580,7 +585,8 @@ register, 17 lane stages and two steps of done reduction), which gave 41, 21
 and 11 splats. The tree puts three more registers in front of the row and the
 lane's own input register one more, and the lane's polynomial takes one stage
 fewer, so the window grew by three clocks. The setup's fourth rebase register
-added one more.
+added one more, and the feeds' product register another, which adds a splat at
+256 lanes only.
 
 The splat fetch clears a tile's stream in the clock after its termination. At
 128 and 64 lanes the pulse now falls in a clock without a slot, so a token
@@ -614,7 +620,7 @@ the tree and the lane's shift register, so the row that a shift brings to row
 0's output arrives ``TreeLat`` + 1 clocks after the shift command. Each transmittance row goes straight from row
 0's banks into a RAM whose word is one row, and each sum row goes through 64
 binary32 adders, which join the even and odd chains, into four RAMs side by
-side. The write latencies from the shift command are 5 and 7 clocks, ``TreeLat`` and
+side. The write latencies from the shift command are 6 and 8 clocks, ``TreeLat`` and
 the lane's shift register, and for the sums the join. The join is the
 same single add per channel as before, so the output is bit-identical for 64,
 128 and 256 lanes. The five RAMs are ``dgs_ram_1r1w`` wrappers of eight
@@ -665,9 +671,9 @@ The controller ends a tile only when it can guarantee both drains:
 Tiles of any length, empty ones included, therefore follow each other at one
 tile per 16 clocks at 256 lanes (18 at 128 and 20 at 64 lanes), which is the
 rate at which the writer takes the rows of RGBA8 colour. At 256 lanes a tile
-end reaches the rows' ``StAcc`` 49 clocks later, its sums are in the RAM 21
+end reaches the rows' ``StAcc`` 50 clocks later, its sums are in the RAM 21
 clocks after that, and its last row is read 16 clocks later if the writer
-never waits. A place is thus held for 86 clocks, and eight places cover that
+never waits. A place is thus held for 87 clocks, and eight places cover that
 at one tile per 16 clocks with two tiles to spare for a writer that waits. A
 writer that takes fewer rows per clock fills the places and then holds the
 tile ends back. On the measured scene the tiles are long enough that the
@@ -820,7 +826,7 @@ Known limits
   the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
   ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
   dilation bound 15 rows from the pivot.
-- Termination is seen 45 clocks after the completing splat's slot at 256
+- Termination is seen 46 clocks after the completing splat's slot at 256
   lanes, and the splats taken meanwhile count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles

@@ -124,27 +124,47 @@ module dgs_raster_feed
 
   // ROW REBASE
   // Shifting the polynomial down by whole rows is exact in wrapping arithmetic,
-  // so every row and every build evaluates the same q. The constant term sums
-  // five shifted words, so it is split over two registers.
+  // so every row and every build evaluates the same q. The constant products
+  // take a register of their own, and their sum two more, so that no clock
+  // holds a product together with a 44-bit add.
   typedef struct packed {
-    qword_t c00;   // c00 + c01*r
-    qword_t c02r;  // c02*r^2
+    qword_t c00;
+    qword_t c01r;   // c01*r
+    qword_t c02r2;  // c02*r^2
+    qword_t c10;
+    qword_t c11r;   // c11*r
+    qword_t c20;
+  } products_t;
+
+  typedef struct packed {
+    qword_t c00;    // c00 + c01*r
+    qword_t c02r2;
     qword_t c10;
     qword_t c20;
   } partial_t;
 
+  products_t prod_q;
   partial_t  part_q;
   row_coef_t coef_r_q;
-  fields_t fields_p_q, fields_r_q;
-  events_t events_p_q, events_r_q;
+  fields_t fields_m_q, fields_p_q, fields_r_q;
+  events_t events_m_q, events_p_q, events_r_q;
 
   always_ff @(posedge clk_i) begin
-    part_q.c00   <= coef_b_q.c00 + coef_b_q.c01 * RowOff;
-    part_q.c02r  <= coef_b_q.c02 * RowSq;
-    part_q.c10   <= coef_b_q.c10 + coef_b_q.c11 * RowOff;
-    part_q.c20   <= coef_b_q.c20;
-    fields_p_q   <= fields_b_q;
-    coef_r_q.c00 <= part_q.c00 + part_q.c02r;
+    prod_q.c00   <= coef_b_q.c00;
+    prod_q.c01r  <= coef_b_q.c01 * RowOff;
+    prod_q.c02r2 <= coef_b_q.c02 * RowSq;
+    prod_q.c10   <= coef_b_q.c10;
+    prod_q.c11r  <= coef_b_q.c11 * RowOff;
+    prod_q.c20   <= coef_b_q.c20;
+    fields_m_q   <= fields_b_q;
+
+    part_q.c00   <= prod_q.c00 + prod_q.c01r;
+    part_q.c02r2 <= prod_q.c02r2;
+    part_q.c10   <= prod_q.c10 + prod_q.c11r;
+    part_q.c20   <= prod_q.c20;
+    fields_p_q   <= fields_m_q;
+
+    coef_r_q.c00 <= part_q.c00 + part_q.c02r2;
     coef_r_q.c10 <= part_q.c10;
     coef_r_q.c20 <= part_q.c20;
     fields_r_q   <= fields_p_q;
@@ -153,10 +173,12 @@ module dgs_raster_feed
   // A flushed broadcast copy already holds no slot and no shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      events_m_q <= '0;
       events_p_q <= '0;
       events_r_q <= '0;
     end else begin
-      events_p_q <= events_b_q;
+      events_m_q <= events_b_q;
+      events_p_q <= events_m_q;
       events_r_q <= events_p_q;
     end
   end

@@ -65,10 +65,10 @@ package dgs_raster_pkg;
   } ctl_t;
 
   // ARRAY TREE
-  // The shell's broadcast register and two row rebase registers, then the
-  // row's own input register, which is lane stage 0.
+  // The shell's broadcast register, the row rebase's product register and its
+  // two sum registers, then the row's own input register, which is lane stage 0.
   localparam int unsigned RowLanes = TileDim;
-  localparam int unsigned FeedLat = 3;
+  localparam int unsigned FeedLat = 4;
   localparam int unsigned TreeLat = FeedLat + 1;  // setup output to lane stage 0
   localparam int unsigned SetupLat = 22;
 

@@ -30,8 +30,8 @@ module tb_raster;
   real ref_pix[MaxTiles][TilePixels][5];
   bit ref_term[MaxTiles];
   int ref_done_at[MaxTiles];  // splat that completes the tile, -1 when it never does
-  // Splats left after completion that make a term certain: the pipeline to the
-  // termination test is about 40 clocks deep, and a splat takes 256/Lanes clocks.
+  // Splats left after completion that make a term certain: the pulse comes 46 clocks after
+  // the completing splat's slot at 256 lanes, and a splat takes 256/Lanes clocks.
   localparam int TermClocks = 48;
 
   // DUT RESULTS
@@ -766,7 +766,7 @@ module tb_raster;
   // DIRECTED JOBS
   // Streams are always valid and pix_ready is always high, except where a case holds it.
   localparam int unsigned IdleWait = 100;
-  localparam int unsigned TermFillers = 46;  // covers the termination window at 256 lanes
+  localparam int unsigned TermFillers = 47;  // covers the termination window at 256 lanes
   int unsigned idle_latency, flush_latency;
   logic [31:0] golden_pix[Builds][MaxTiles][TilePixels][5];
 
