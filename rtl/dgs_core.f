@@ -32,6 +32,7 @@ raster/dgs_raster_setup.sv
 raster/dgs_raster_lane.sv
 raster/dgs_raster_row.sv
 raster/dgs_raster_feed.sv
+raster/dgs_raster_port.sv
 raster/dgs_raster_ctrl.sv
 raster/dgs_raster_drain.sv
 raster/dgs_raster_out.sv

@@ -25,7 +25,9 @@ Structure
    * - Module
      - Function
    * - ``dgs_raster``
-     - job field register, pixel-group rebase, field delays, central slot control, row feeds and rows
+     - job field register, token port registers, pixel-group rebase, field delays, central slot control, row feeds and rows
+   * - ``dgs_raster_port``
+     - register stage of one token stream, two tokens deep
    * - ``dgs_raster_ctrl``
      - token intake, slots, tile change, discard after termination, termination register, perf pulses, idle
    * - ``dgs_raster_setup``
@@ -77,6 +79,90 @@ drives the whole token. ``cur_select_q`` (current tile), ``nxt_select_q``
 which serves the rest of that stream's control. One select function picks the
 token of each from the two heads slice by slice. Assertions check every copy
 against the tile it belongs to.
+
+The setup takes the record and tile of a slot's item from the current tile's
+head whenever the current tile is active, not terminating and shows an item
+there, and from the next tile's head otherwise. Such a tile can neither end
+nor start the next tile in that slot, so the choice agrees with the slot
+decision for every item, and the select waits only for the head's kind.
+``RecordOfItem`` checks it against the slot decision.
+
+Token ports
+-----------
+
+Each stream enters through its own ``dgs_raster_port``, a head register and a
+skid register, before any select or setup logic. The controller reads the two
+head registers as its stream heads, and its ready empties a head. The skid
+register takes the port whenever it is free, and ``splat_ready_o`` is a
+register that is high exactly when it is free, so a stream that the
+controller reads every clock passes one token per clock. We used a skid
+register and not a FIFO of two words so that the head is read straight from
+a register, with no read pointer in front of the selects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Function
+   * - ``head_q``, ``head_valid_q``
+     - token, 1
+     - stream head seen by the controller
+   * - ``skid_q``
+     - token
+     - second token, taken while the head waits
+   * - ``skid_valid_q``
+     - 26 copies
+     - skid holds a token, one copy per 12 bits of the head's load select and one for the control
+   * - ``ready_q``
+     - 26 copies
+     - skid free and the stream allowed, one copy per 12 bits of the skid's load enable and one for ``splat_ready_o``
+   * - ``port_seq_q`` (shell)
+     - 16
+     - splat fetch's current tile, as seen at the port
+   * - ``next_taken_q`` (shell)
+     - 2
+     - the stream of the tile after it has taken a token
+
+Splat fetch keeps the raster's position as its current tile. It moves to the
+next tile when that tile's ``TokEnd`` is taken at the port or the tile
+terminates, and a ``TokEnd`` of a later tile taken at the port is lost to
+it, which stalls the job. The shell therefore keeps a copy of that position
+(``port_seq_q``), moved by the same two events. The stream of the current
+tile takes a token whenever its skid register is free. The other stream
+carries the next tile, whose first token is its ``TokStart``, and takes one
+token only until the position reaches that tile. ``PortEndInOrder`` checks
+that no ``TokEnd`` of a later tile is taken. Without this rule the default
+build stalled in ``make test-top-term-points``, where a one-item tile's
+``TokEnd`` was taken while the tile before was still current.
+
+A port net now loads two registers and the position logic, and no port bit
+reaches the setup in the clock that it arrives. For splat fetch the stream
+rules change as follows:
+
+- A token of the current tile is taken at the port up to two tokens ahead of
+  the slot that uses it, and at least one clock before that slot. The next
+  tile's ``TokStart`` is taken as before, and its first item once the
+  current tile's ``TokEnd`` has been taken at the port. If that ``TokEnd``
+  reaches the head register in the clock after the port took it, the next
+  tile's first item is a clock late for the tile change, and the change
+  costs that clock.
+- A token may still be withdrawn after a termination while ``splat_ready_o``
+  is low. A token already taken belongs to the array, and the discard window
+  drops the terminated tile's tokens from the head as before.
+- A tile can terminate after its ``TokEnd`` has been taken at the port but
+  before the controller reads it. Splat fetch has then moved on and ignores
+  the termination, which is correct because every token of the tile has
+  left splat fetch. The array drops the ``TokEnd`` that it holds.
+- A job start or flush empties both stages in its own clock, and a token
+  taken in that clock is dropped. ``splat_ready_o`` is no longer forced high
+  under ``job_flush_i``. It is high from the clock after.
+- ``idle_o`` stays low while a head register holds a token.
+
+The window between a terminating splat and the termination pulse is counted
+from the controller's slot, which takes the splat from the head register. The
+port stage adds at least one clock between the handshake at the port and
+that slot.
 
 Setup
 -----
@@ -588,10 +674,10 @@ fewer, so the window grew by three clocks. The setup's fourth rebase register
 added one more, and the feeds' product register another, which adds a splat at
 256 lanes only.
 
-The splat fetch clears a tile's stream in the clock after its termination. At
-128 and 64 lanes the pulse now falls in a clock without a slot, so a token
-may be withdrawn while waiting, and the array's stream hold assertion allows
-that.
+The splat fetch clears a tile's stream in the clock after its termination.
+A token that the port has not taken may then be withdrawn, and the array's
+stream hold assertion allows that. Tokens of the tile that the port stage
+already holds are dropped by the discard window.
 
 Output buffer
 -------------
@@ -836,6 +922,19 @@ Known limits
   enables, and its net has 11 loads in ``make synth-raster_shell`` on commit
   92f845b, where the fan-out check passes it. A synthesis that gated each
   flop apart would take it past the limit of 16.
+- The port stages and the feeds' product register have been through neither
+  ``make synth`` nor layout, so it is not known whether they close the
+  array's WC miss.
+- Each port stage loads its head register when the controller reads it.
+  That enable is a gate net of about 290 register loads per stream, which
+  the fan-out check leaves to layout, and it follows the controller's slot
+  decision in the same clock.
+- A tile change loses a clock when the current tile's ``TokEnd`` reaches the
+  head register in the clock after the port took it, because the next
+  tile's first item is then taken at the port a clock too late.
+- No test has a cover point for a termination that reaches splat fetch after
+  the tile's ``TokEnd`` was taken at the port, so it is not known whether the
+  top-level tests reach that order of events.
 
 Synthesis
 ---------

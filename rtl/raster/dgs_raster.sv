@@ -64,6 +64,72 @@ module dgs_raster
     end
   end
 
+  // TOKEN PORT REGISTERS
+  // Both streams pass a register stage before the controller's selects, so the
+  // port nets load only these registers and no port reaches the setup in its
+  // own clock.
+  logic [1:0] head_valid, head_ready, port_allow;
+  splat_tok_t [1:0] head_tok;
+
+  for (genvar h = 0; h < 2; h++) begin : g_port
+    dgs_raster_port u_port (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(flush),
+        .allow_i(port_allow[h]),
+        .valid_i(splat_valid_i[h]),
+        .ready_o(splat_ready_o[h]),
+        .tok_i  (splat_tok_i[h]),
+        .valid_o(head_valid[h]),
+        .ready_i(head_ready[h]),
+        .tok_o  (head_tok[h])
+    );
+  end
+
+  // FETCH POSITION AT THE PORT
+  // Splat fetch moves to its next tile when the current tile's TokEnd is taken
+  // at the port or the tile terminates, and it misses a TokEnd of any later
+  // tile. The port stage lets the next tile's stream take only its TokStart
+  // until this copy of that position has reached the tile, to avoid taking
+  // that tile's TokEnd early.
+  tile_seq_t port_seq_q, port_seq_d;
+  logic [1:0] next_taken_q, next_taken_d;  // the next tile's stream has taken a token
+  logic port_cur, end_taken, port_advance;
+
+  assign port_cur = port_seq_q[0];
+  assign end_taken = splat_valid_i[port_cur] && splat_ready_o[port_cur] &&
+      (splat_tok_i[port_cur].kind == TokEnd) && (splat_tok_i[port_cur].tile.seq == port_seq_q);
+  assign port_advance = end_taken || (term_valid_o && (term_seq_o == port_seq_q));
+
+  always_comb begin
+    port_seq_d   = port_seq_q;
+    next_taken_d = next_taken_q;
+    if (flush) begin
+      port_seq_d   = '0;
+      next_taken_d = '0;
+    end else if (port_advance) begin
+      port_seq_d   = port_seq_q + 1'b1;
+      next_taken_d = '0;
+    end else begin
+      next_taken_d[!port_cur] = next_taken_q[!port_cur] ||
+          (splat_valid_i[!port_cur] && splat_ready_o[!port_cur]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_seq_q   <= '0;
+      next_taken_q <= '0;
+    end else begin
+      port_seq_q   <= port_seq_d;
+      next_taken_q <= next_taken_d;
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_allow
+    assign port_allow[h] = (port_seq_d[0] == 1'(h)) || !next_taken_d[h];
+  end
+
   // SEQUENCER
   rec2d_t slot_rec;
   tile_coord_t slot_tx, slot_ty;
@@ -81,9 +147,9 @@ module dgs_raster
       .job_start_i   (job_start_i),
       .job_flush_i   (job_flush_i),
       .idle_o        (idle_o),
-      .splat_valid_i (splat_valid_i),
-      .splat_ready_o (splat_ready_o),
-      .splat_tok_i   (splat_tok_i),
+      .splat_valid_i (head_valid),
+      .splat_ready_o (head_ready),
+      .splat_tok_i   (head_tok),
       .rec_o         (slot_rec),
       .tx_o          (slot_tx),
       .ty_o          (slot_ty),
@@ -379,6 +445,17 @@ module dgs_raster
                 (job_flush_i || job_start_i || term_stream_q[h] || (splat_valid_i[h] && $stable(
                     splat_tok_i[h]
                 ))),
+                clk_i, rst_ni)
+  end
+
+  // No TokEnd is taken at the port for a tile after the one that splat fetch holds as
+  // current. A terminated tile's TokEnd may still come when upstream keeps sending.
+  for (genvar h = 0; h < 2; h++) begin : g_end_checks
+    logic end_later;
+    assign end_later = $signed(splat_tok_i[h].tile.seq - port_seq_q) > 0;
+    `DGS_ASSERT(PortEndInOrder,
+                (splat_valid_i[h] && splat_ready_o[h] && (splat_tok_i[h].kind == TokEnd) &&
+                 !flush) |-> !end_later,
                 clk_i, rst_ni)
   end
 

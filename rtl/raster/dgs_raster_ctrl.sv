@@ -14,6 +14,7 @@ module dgs_raster_ctrl
     input  logic                   job_start_i,
     input  logic                   job_flush_i,
     output logic                   idle_o,
+    // stream heads from the port registers
     input  logic        [     1:0] splat_valid_i,
     output logic        [     1:0] splat_ready_o,
     input  splat_tok_t  [     1:0] splat_tok_i,
@@ -330,12 +331,19 @@ module dgs_raster_ctrl
   assign slot_count = start ? 2'd0 : count_q;
   assign slot_parity = start ? 1'b0 : parity_q;
 
+  // The setup needs the record and tile of an item slot only. A current tile
+  // that shows an item can neither end nor start the next tile in this slot, so
+  // the head's kind picks the record without waiting for the slot decision.
+  logic rec_cur;
+
+  assign rec_cur = cur_active_q && !term_pending_q && (cur_tok.kind == TokItem);
+
   ctl_t ctl_new;
 
   always_comb begin
-    rec_o = take_first ? nxt_tok.rec : cur_tok.rec;
-    tx_o = slot_tile.tx;
-    ty_o = slot_tile.ty;
+    rec_o = rec_cur ? cur_tok.rec : nxt_tok.rec;
+    tx_o = rec_cur ? cur_tile_q.tx : nxt_tile_q.tx;
+    ty_o = rec_cur ? cur_tile_q.ty : nxt_tile_q.ty;
     ctl_new = '0;
     ctl_new.item = item;
     ctl_new.first = item && (slot_count == 2'd0);
@@ -415,7 +423,8 @@ module dgs_raster_ctrl
   logic drained;
   logic [FlushPath-1:0] flush_path_q;
 
-  assign drained = !cur_active_q && !nxt_valid_q && (quiet_q == '0) && out_idle_i;
+  assign drained = !cur_active_q && !nxt_valid_q && (quiet_q == '0) && out_idle_i &&
+      (splat_valid_i == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,7 +443,8 @@ module dgs_raster_ctrl
   assign perf_term_o = term_now;
 
   logic unused_ctl;
-  assign unused_ctl = ^{slot_tile.view, slot_tile.last, cur_tok.tile, want_tok.kind, want_tok.rec};
+  assign unused_ctl = ^{slot_tile.view, slot_tile.last, slot_tile.tx, slot_tile.ty, cur_tok.tile,
+                        want_tok.kind, want_tok.rec};
 
   // ASSERTIONS
   `DGS_ASSERT(ItemSeq, take_item |-> (splat_tok_i[cur_stream].tile.seq == cur_tile_q.seq), clk_i,
@@ -452,6 +462,10 @@ module dgs_raster_ctrl
       (cur_select_q == {(TokSlices + 1) {cur_tile_q.seq[0]}}) && (nxt_select_q == {(TokSlices + 1) {nxt_tile_q.seq[0]}}),
       clk_i, rst_ni)
   `DGS_ASSERT(WantSelectCopies, want_select_q == {(TokSlices + 1) {want_seq_q[0]}}, clk_i, rst_ni)
+  `DGS_ASSERT(
+      RecordOfItem,
+      item |-> ((rec_o == (take_first ? nxt_tok.rec : cur_tok.rec)) && (tx_o == slot_tile.tx) && (ty_o == slot_tile.ty)),
+      clk_i, rst_ni)
   `DGS_ASSERT(TermOnce, term_now |=> !term_now, clk_i, rst_ni)
   `DGS_ASSERT_NEVER(FinishWithoutSpace, finish && !out_space_i, clk_i, rst_ni)
   `DGS_ASSERT(EndsSpaced, finish |=> !finish [* EndSpacing - 1], clk_i, rst_ni)

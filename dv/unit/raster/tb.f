@@ -14,6 +14,7 @@
 ../../../rtl/raster/dgs_raster_lane.sv
 ../../../rtl/raster/dgs_raster_row.sv
 ../../../rtl/raster/dgs_raster_feed.sv
+../../../rtl/raster/dgs_raster_port.sv
 ../../../rtl/raster/dgs_raster_ctrl.sv
 ../../../rtl/raster/dgs_raster_drain.sv
 ../../../rtl/raster/dgs_raster_out.sv

@@ -315,6 +315,9 @@ module tb_raster;
   tile_seq_t [Builds-1:0] term_seq;
   pix_row_t  [Builds-1:0] pix;
   logic [Builds-1:0] perf_work, perf_accept, perf_pair, perf_term;
+  // The controller takes its tokens from the port registers, so slot events are read there
+  logic [Builds-1:0][1:0] intake_valid, intake_ready;
+  splat_tok_t [Builds-1:0][1:0] intake_tok;
 
   for (genvar d = 0; d < Builds; d++) begin : g_dut
     dgs_raster #(
@@ -339,6 +342,10 @@ module tb_raster;
         .perf_pair_o  (perf_pair[d]),
         .perf_term_o  (perf_term[d])
     );
+
+    assign intake_valid[d] = u_dut.head_valid;
+    assign intake_ready[d] = u_dut.head_ready;
+    assign intake_tok[d]   = u_dut.head_tok;
   end
 
   // STREAM DRIVERS: tile, position (0 start, 1..n items, n+1 end)
@@ -475,7 +482,8 @@ module tb_raster;
         end
 
         // TOKENS AND TERMS
-        // End tokens first, since the next tile's first item can be taken in the same clock
+        // A tile is busy from the port's handshake. End tokens are read at the controller's
+        // intake first, since the next tile's first item can be taken in the same clock.
         for (int h = 0; h < 2; h++) begin
           if (started && sweep_state[d] == SweepChecked && splat_valid[d][h] && splat_ready[d][h])
           begin
@@ -484,7 +492,13 @@ module tb_raster;
               tile_busy[d][s] = 1'b1;
               busy_tiles[d]++;
             end
-            if (splat_tok[d][h].kind == TokEnd && s < MaxTiles) begin
+          end
+        end
+        for (int h = 0; h < 2; h++) begin
+          if (started && sweep_state[d] == SweepChecked && intake_valid[d][h] &&
+              intake_ready[d][h] && intake_tok[d][h].kind == TokEnd) begin
+            automatic int unsigned s = job_first + intake_tok[d][h].tile.seq;
+            if (s < MaxTiles) begin
               end_at[d][s] = tick;
               end_seen[d][s] = 1'b1;
               end_tile[d] = s;
@@ -492,9 +506,9 @@ module tb_raster;
           end
         end
         for (int h = 0; h < 2; h++) begin
-          if (started && sweep_state[d] == SweepChecked && splat_valid[d][h] && splat_ready[d][h] &&
-              splat_tok[d][h].kind == TokItem) begin
-            automatic int unsigned s = job_first + splat_tok[d][h].tile.seq;
+          if (started && sweep_state[d] == SweepChecked && intake_valid[d][h] &&
+              intake_ready[d][h] && intake_tok[d][h].kind == TokItem) begin
+            automatic int unsigned s = job_first + intake_tok[d][h].tile.seq;
             if (s == end_tile[d] + 1 && s < MaxTiles && end_seen[d][end_tile[d]] &&
                 term_last[end_tile[d]] && tile_count[s] == 1 &&
                 tick - end_at[d][end_tile[d]] <= 256 / LaneCount[d])
