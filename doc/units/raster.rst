@@ -92,10 +92,11 @@ Token ports
 
 Each stream enters through its own ``dgs_raster_port``, a head register and a
 skid register, before any select or setup logic. The controller reads the two
-head registers as its stream heads, and its ready empties a head. The skid
-register takes the port whenever it is free, and ``splat_ready_o`` is a
-register that is high exactly when it is free, so a stream that the
-controller reads every clock passes one token per clock. We used a skid
+head registers as its stream heads, and its ready empties a head.
+``splat_ready_o`` is a register that is high when the skid register is free
+and the stream may take a token (see below), and the skid register takes the
+port in every clock with ready high. A stream that the controller reads every
+clock therefore passes one token per clock. We used a skid
 register and not a FIFO of two words so that the head is read straight from
 a register, with no read pointer in front of the selects.
 

@@ -47,8 +47,8 @@ module dgs_raster_port
   end
 
   // TOKEN REGISTERS
-  // The skid register takes the port whenever it is free, and the head takes the
-  // skid register or the port whenever it is empty or read.
+  // The skid register takes the port in every clock with ready high, and the head
+  // takes the skid register or the port whenever it is empty or read.
   splat_tok_t head_q, skid_q;
 
   always_ff @(posedge clk_i) begin
