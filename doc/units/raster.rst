@@ -116,8 +116,8 @@ a register, with no read pointer in front of the selects.
      - 26 copies
      - skid holds a token, one copy per 12 bits of the head's load select and one for the control
    * - ``ready_q``
-     - 26 copies
-     - skid free and the stream allowed, one copy per 12 bits of the skid's load enable and one for ``splat_ready_o``
+     - 50 copies
+     - skid free and the stream allowed, one copy per 6 bits of the skid's load enable and one for ``splat_ready_o``
    * - ``port_seq_q`` (shell)
      - 16
      - splat fetch's current tile, as seen at the port

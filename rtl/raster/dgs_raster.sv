@@ -94,12 +94,18 @@ module dgs_raster
   // that tile's TokEnd early.
   tile_seq_t port_seq_q, port_seq_d;
   logic [1:0] next_taken_q, next_taken_d;  // the next tile's stream has taken a token
-  logic port_cur, end_taken, port_advance;
+  logic port_cur, port_advance;
+  logic [1:0] end_taken;
+
+  // Each stream's TokEnd is compared on its own, so that the parity bit selects
+  // two flags and not the token fields of both streams.
+  for (genvar h = 0; h < 2; h++) begin : g_end
+    assign end_taken[h] = splat_valid_i[h] && splat_ready_o[h] &&
+        (splat_tok_i[h].kind == TokEnd) && (splat_tok_i[h].tile.seq == port_seq_q);
+  end
 
   assign port_cur = port_seq_q[0];
-  assign end_taken = splat_valid_i[port_cur] && splat_ready_o[port_cur] &&
-      (splat_tok_i[port_cur].kind == TokEnd) && (splat_tok_i[port_cur].tile.seq == port_seq_q);
-  assign port_advance = end_taken || (term_valid_o && (term_seq_o == port_seq_q));
+  assign port_advance = end_taken[port_cur] || (term_valid_o && (term_seq_o == port_seq_q));
 
   always_comb begin
     port_seq_d   = port_seq_q;

@@ -17,19 +17,23 @@ module dgs_raster_port
 );
 
   localparam int unsigned TokW = $bits(splat_tok_t);
-  // Each copy of the skid flag selects, and each copy of the ready flag loads,
-  // this many bits of the token.
+  // Each copy of the skid flag selects 12 bits of the head. Each copy of the
+  // ready flag enables only 6 bits of the skid register, because synthesis
+  // builds that enable from gates that take the flag on two pins.
   localparam int unsigned SliceW = 12;
   localparam int unsigned Slices = (TokW + SliceW - 1) / SliceW;
+  localparam int unsigned ReadySliceW = 6;
+  localparam int unsigned ReadySlices = (TokW + ReadySliceW - 1) / ReadySliceW;
 
   // HANDSHAKE STATE
-  // skid_q[Slices] and ready_q[Slices] serve the control below and the port,
-  // the other copies one slice of the token each.
+  // skid_valid_q[Slices] and ready_q[ReadySlices] serve the control below and
+  // the port, the other copies one slice of the token each.
   logic head_valid_q;
-  logic [Slices:0] skid_valid_q, ready_q;
+  logic [Slices:0] skid_valid_q;
+  logic [ReadySlices:0] ready_q;
   logic push, pop, load_head, skid_valid_d;
 
-  assign push = valid_i && ready_q[Slices];
+  assign push = valid_i && ready_q[ReadySlices];
   assign pop = ready_i && head_valid_q;
   assign load_head = !head_valid_q || pop;
   assign skid_valid_d = !flush_i && !load_head && (skid_valid_q[Slices] || push);
@@ -42,7 +46,7 @@ module dgs_raster_port
     end else begin
       head_valid_q <= !flush_i && (!load_head || skid_valid_q[Slices] || push);
       skid_valid_q <= {(Slices + 1) {skid_valid_d}};
-      ready_q      <= {(Slices + 1) {!skid_valid_d && allow_i}};
+      ready_q      <= {(ReadySlices + 1) {!skid_valid_d && allow_i}};
     end
   end
 
@@ -53,7 +57,7 @@ module dgs_raster_port
 
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < TokW; b++) begin
-      if (ready_q[b/SliceW]) begin
+      if (ready_q[b/ReadySliceW]) begin
         skid_q[b] <= tok_i[b];
       end
       if (load_head) begin
@@ -62,14 +66,15 @@ module dgs_raster_port
     end
   end
 
-  assign ready_o = ready_q[Slices];
+  assign ready_o = ready_q[ReadySlices];
   assign valid_o = head_valid_q;
   assign tok_o   = head_q;
 
   // ASSERTIONS
   `DGS_ASSERT(SkidCopiesEqual, (skid_valid_q == '0) || (skid_valid_q == '1), clk_i, rst_ni)
-  `DGS_ASSERT(ReadyCopiesEqual, ready_q == {(Slices + 1) {ready_q[Slices]}}, clk_i, rst_ni)
-  `DGS_ASSERT_NEVER(ReadyWithSkid, ready_q[Slices] && skid_valid_q[Slices], clk_i, rst_ni)
+  `DGS_ASSERT(ReadyCopiesEqual, ready_q == {(ReadySlices + 1) {ready_q[ReadySlices]}}, clk_i,
+              rst_ni)
+  `DGS_ASSERT_NEVER(ReadyWithSkid, ready_q[ReadySlices] && skid_valid_q[Slices], clk_i, rst_ni)
   `DGS_ASSERT_NEVER(SkidWithoutHead, skid_valid_q[Slices] && !head_valid_q, clk_i, rst_ni)
   `DGS_ASSERT(HeadHold, (valid_o && !ready_i && !flush_i) |=> (valid_o && $stable(tok_o)), clk_i,
               rst_ni)
