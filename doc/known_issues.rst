@@ -44,10 +44,13 @@ Missed targets
   token path. The region rule of commit 9e35925, which keeps the cells that
   a port drives out of the setup's region, made ``make pnr-raster`` alone
   pass with +7.3 ps on that RTL, its best figure, but did not hold in the
-  call on commit 5ed0d76. The array's token port is not registered, and the
-  pivot logic takes the selected token in the same clock. The next step is a
-  register on the token ports and one between a feed's constant products and
-  their sum, which lengthen the termination window.
+  call on commit 5ed0d76. On that commit the array's token port was not
+  registered, and the pivot logic took the selected token in the same clock.
+  Both token streams now pass a register stage at the port, and each feed
+  has a register between its constant products and their sum. Layout has not
+  been run on this RTL, so the miss stands until ``make pnr`` shows
+  otherwise. ``make synth-raster_shell`` alone gives -4 ps by the layout
+  estimate and +42.5 ps of netlist setup on commit 89f8c82.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
@@ -65,9 +68,9 @@ Missed targets
   derate. The paths that miss change from run to run with changes elsewhere
   in the block, and each lies within a few tens of picoseconds of the clock.
   The next step is the split first stage (``SplitStage``) in the SH and
-  setup multipliers and a register between a feed's constant products and
-  their sum, each of which adds a clock to its pipeline and, in the setup
-  and the feeds, to the termination window.
+  setup multipliers, which adds a clock to its pipeline and, in the setup,
+  to the termination window. The feeds' register between their constant
+  products and their sum is in place and has not been through ``make synth``.
 
 Not built or not run
 --------------------
@@ -146,15 +149,29 @@ Not built or not run
 Weaknesses
 ----------
 
-- A terminated tile still evaluates up to 1 + floor(44 x Lanes/256) splats
-  after the one that terminated its last pixel (45 at 256 lanes), as the
-  interface note states. The window is the 43-clock path from the array's
-  intake through setup, the distribution tree and the lane's input register
-  to the lane's done flag, and the row's and the controller's done
-  registers. The output is unchanged and only time is lost.
-  ``test-top-term-points`` checks the window through PERF_PAIRS of the whole
-  job, so its variant 0 is checked as a sum over three tiles, and no variant
-  of it fills the window (13 late pairs at most).
+- A terminated tile still evaluates up to 1 + floor(45 x Lanes/256) splats
+  after the one that terminated its last pixel (46 at 256 lanes), as the
+  interface note states. The window is the 44-clock path from the
+  controller's intake through setup, the distribution tree and the lane's
+  input register to the lane's done flag, and the row's and the controller's
+  done registers. The port stage in front of the controller adds at least a
+  clock between the port's handshake and the intake, and up to two tokens
+  per stream that the port has taken and the discard window then drops. The
+  output is unchanged and only time is lost. ``test-top-term-points`` checks
+  the window through PERF_PAIRS of the whole job, so its variant 0 is checked
+  as a sum over three tiles, and no variant of it fills the window (13 late
+  pairs at most).
+- A tile can terminate after its ``TokEnd`` was taken at the array's port
+  and before the controller reads it. Splat fetch has then moved on and
+  ignores the termination, which is correct by the argument in the array
+  notes. No test has a cover point for this order of events, so it is not
+  known whether the top-level tests reach it.
+- Each port stage loads its head register when the controller reads it, and
+  that enable is a gate net of about 300 loads per stream (282 to 300 in
+  ``make synth-raster_shell``, commit 89f8c82), which the fan-out check
+  leaves to layout. The path from the head registers through the
+  controller's slot decision into that net is not among the 50 worst ends of
+  that run's estimate, and has not been through layout.
 
 - Netlist timing without buffering fails on nets that fan out to many macro
   pins (the sorter's prefetch ring address, the binner's write masks and

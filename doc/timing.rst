@@ -589,11 +589,46 @@ run from a token port (``splat_tok_i[55]``) through about 25 buffers, about
 ``coef_b_q`` into its rebase product ``part_q`` (-627.8 ps, 2,633 ps of
 logic and wire, which the synthesis estimate put near 2,000 ps). The
 pivot is computed from the token in the clock that the select takes it, so
-the port, the select and the pivot logic share one clock, and the token
-port of the array is not registered. The next step is a register on the
-token ports and a register between a feed's constant products and their
-sum, each of which adds a clock to the termination window. The lane row of
-the same call meets WC setup by 38.8 ps.
+on that commit the port, the select and the pivot logic shared one clock.
+The lane row of the same call meets WC setup by 38.8 ps.
+
+Both token streams now enter through a register stage (``dgs_raster_port``),
+so a port net loads two registers and the fetch position logic, and the
+select and pivot logic start from a register. The setup's record select waits only for the current head's
+kind. Each feed has a register between its constant products and their sum,
+so each of its three stages holds either the products or one 44-bit add.
+The feed register adds a clock to the termination window, and the port stage
+adds a clock between the port's handshake and the controller. Layout and
+``make synth`` have not been run on this RTL. ``make synth-raster_shell`` was
+run alone on commit 89f8c82, with the row model of ``synth-raster_row`` on
+the same commit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - cells (registers), area
+     - 224,477 (57,731), 43,130.5 um2
+   * - setup, layout estimate
+     - -4 ps, worst path in the setup's ``u_gw`` multiplier
+   * - netlist setup at WC, hold at BC before repair
+     - +42.5 ps, -22.2 ps
+   * - register nets over 16 loads
+     - none
+   * - operand nets over 16 loads
+     - 118, largest 26, none over 32
+   * - gate nets over 16 loads, for information
+     - 2,015, largest 300
+
+The four largest gate nets (282 to 300 loads) are the load enables of the
+two port stages' head registers. The feeds' product registers appear in the
+longer-wire list of the estimate at about -150 ps, among setup and output
+buffer paths of the same size, and no port stage or controller path is in
+its 50 worst ends. A first run of that target on commit 777d3c2 put the
+port stages' ready copies at 25 loads each, because synthesis builds each
+skid load enable from a gate that takes the flag on two pins. Each copy
+now enables 6 bits.
 
 The rows' inputs take most of the array's hold buffers. Clock tree synthesis
 in the router balances the shell's tree against the rows' own insertion

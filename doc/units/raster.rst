@@ -925,11 +925,11 @@ Known limits
   flop apart would take it past the limit of 16.
 - The port stages and the feeds' product register have been through neither
   ``make synth`` nor layout, so it is not known whether they close the
-  array's WC miss.
+  array's WC miss. ``make synth-raster_shell`` alone is in the timing notes.
 - Each port stage loads its head register when the controller reads it.
-  That enable is a gate net of about 290 register loads per stream, which
-  the fan-out check leaves to layout, and it follows the controller's slot
-  decision in the same clock.
+  That enable is a gate net of 282 to 300 loads per stream in ``make
+  synth-raster_shell``, which the fan-out check leaves to layout, and it
+  follows the controller's slot decision in the same clock.
 - A tile change loses a clock when the current tile's ``TokEnd`` reaches the
   head register in the clock after the port took it, because the next
   tile's first item is then taken at the port a clock too late.
@@ -1039,8 +1039,8 @@ the pivot. With the setup expanded around the tile origin, run on a copy, run
 
 The tables give ``make test-raster`` on the array tree. They were entered
 with commit c5d7d93, before the flush copies, the gated colour products, the
-copies of the setup, scale and controller and the split output RAMs, and no
-later run is recorded here.
+copies of the setup, scale and controller and the split output RAMs. The
+run on the port stages is given after them.
 
 .. list-table::
    :header-rows: 1
@@ -1091,3 +1091,12 @@ was 3.6e-7, and worst relative depth-sum error 3.1e-6. In run 2 no clock of
 the short run at 256 lanes passed without a row. Every run passed with no
 assertion failure. The three array builds together have 448 lanes, which
 makes this the slowest unit test to compile.
+
+``make test-raster`` on commit 89f8c82, with the port stages and the feeds'
+product register, passed all three runs with every RGBA8 channel within 1
+LSB, no binary16 channel beyond 2 ulps and no dilation-bound channel beyond 1
+LSB. At 256 lanes the runs took 729 of 926, 753 of 789 and 770 of 1,485 work
+cycles, and the short run took 22.57, 16.00 and 64.93 clocks per tile. Run 2
+took 775 work cycles with the port stages before the rule on the next tile's
+stream was added, so the 14 clocks between are tile changes that wait for
+the next tile's first item.

@@ -110,9 +110,9 @@ the rest.
 | RGBA8 channels within 1 LSB of the float64 model, measured scene | 100.0%, worst 1 LSB | `test-top-throughput` | 99.9%, none beyond 4 LSB |
 | FP16 channels within 2 ulps | 100.0% | `test-top-fp16-out` | 99.9% |
 | Output across lane counts, band splits and sort entries, and under random memory timing | bit-identical | `test-top-lanes-identical`, `-bands-identical`, `-long-identical`, `-random-mem` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.937 (commit 6612da7) | `test-top-throughput` | at least 0.90 |
-| Job cycles, measured scene | 192,106 against 200,035 (commit 6612da7) | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,911,296 against 3,610,992 (commit 6612da7) | `test-top-throughput` | at most keys x 32 / 2 |
+| Blend accept rate while a tile has work, measured scene | 0.9355 (commit 89f8c82) | `test-top-throughput` | at least 0.90 |
+| Job cycles, measured scene | 192,890 against 200,607 (commit 89f8c82) | `test-top-throughput` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,908,992 against 3,610,992 (commit 89f8c82) | `test-top-throughput` | at most keys x 32 / 2 |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Line and branch coverage, cover points | 99.8%, 99.4%, 72 of 73 points (commit 6612da7) | `coverage` | 90% each, and the plan's cover points |
 | Setup slack, default build, synthesis estimate | -41 ps (block with row models -41 ps, row +17 ps, commit 5ed0d76) | `synth` | 480 MHz (2,080 ps) |
