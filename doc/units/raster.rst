@@ -25,7 +25,9 @@ Structure
    * - Module
      - Function
    * - ``dgs_raster``
-     - job field register, pixel-group rebase, field delays, central slot control, row feeds and rows
+     - job field register, token port registers, pixel-group rebase, field delays, central slot control, row feeds and rows
+   * - ``dgs_raster_port``
+     - register stage of one token stream, two tokens deep
    * - ``dgs_raster_ctrl``
      - token intake, slots, tile change, discard after termination, termination register, perf pulses, idle
    * - ``dgs_raster_setup``
@@ -33,7 +35,7 @@ Structure
    * - ``dgs_raster_scale``
      - splat scale, conversion to lane words, range test
    * - ``dgs_raster_feed``
-     - one row's broadcast copy and two-stage row rebase
+     - one row's broadcast copy, constant products and two-stage row rebase
    * - ``dgs_raster_row``
      - 16 lanes with their input registers, slot control pipeline, done flag and drain link
    * - ``dgs_raster_lane``
@@ -77,6 +79,91 @@ drives the whole token. ``cur_select_q`` (current tile), ``nxt_select_q``
 which serves the rest of that stream's control. One select function picks the
 token of each from the two heads slice by slice. Assertions check every copy
 against the tile it belongs to.
+
+The setup takes the record and tile of a slot's item from the current tile's
+head whenever the current tile is active, not terminating and shows an item
+there, and from the next tile's head otherwise. Such a tile can neither end
+nor start the next tile in that slot, so the choice agrees with the slot
+decision for every item, and the select waits only for the head's kind.
+``RecordOfItem`` checks it against the slot decision.
+
+Token ports
+-----------
+
+Each stream enters through its own ``dgs_raster_port``, a head register and a
+skid register, before any select or setup logic. The controller reads the two
+head registers as its stream heads, and its ready empties a head.
+``splat_ready_o`` is a register that is high when the skid register is free
+and the stream may take a token (see below), and the skid register takes the
+port in every clock with ready high. A stream that the controller reads every
+clock therefore passes one token per clock. We used a skid
+register and not a FIFO of two words so that the head is read straight from
+a register, with no read pointer in front of the selects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Function
+   * - ``head_q``, ``head_valid_q``
+     - token, 1
+     - stream head seen by the controller
+   * - ``skid_q``
+     - token
+     - second token, taken while the head waits
+   * - ``skid_valid_q``
+     - 26 copies
+     - skid holds a token, one copy per 12 bits of the head's load select and one for the control
+   * - ``ready_q``
+     - 50 copies
+     - skid free and the stream allowed, one copy per 6 bits of the skid's load enable and one for ``splat_ready_o``
+   * - ``port_seq_q`` (shell)
+     - 16
+     - splat fetch's current tile, as seen at the port
+   * - ``next_taken_q`` (shell)
+     - 2
+     - the stream of the tile after it has taken a token
+
+Splat fetch keeps the raster's position as its current tile. It moves to the
+next tile when that tile's ``TokEnd`` is taken at the port or the tile
+terminates, and a ``TokEnd`` of a later tile taken at the port is lost to
+it, which stalls the job. The shell therefore keeps a copy of that position
+(``port_seq_q``), moved by the same two events. The stream of the current
+tile takes a token whenever its skid register is free. The other stream
+carries the next tile, whose first token is its ``TokStart``, and takes one
+token only until the position reaches that tile. ``PortEndInOrder`` checks
+that no ``TokEnd`` of a later tile is taken. Without this rule the default
+build stalled in ``make test-top-term-points``, where a one-item tile's
+``TokEnd`` was taken while the tile before was still current.
+
+A port net now loads two registers and the position logic, and no port bit
+reaches the setup in the clock that it arrives. For splat fetch the stream
+rules change as follows:
+
+- A token of the current tile is taken at the port up to two tokens ahead of
+  the slot that uses it, and at least one clock before that slot. The next
+  tile's ``TokStart`` is taken as before, and its first item once the
+  current tile's ``TokEnd`` has been taken at the port. If that ``TokEnd``
+  reaches the head register in the clock after the port took it, the next
+  tile's first item is a clock late for the tile change, and the change
+  costs that clock.
+- A token may still be withdrawn after a termination while ``splat_ready_o``
+  is low. A token already taken belongs to the array, and the discard window
+  drops the terminated tile's tokens from the head as before.
+- A tile can terminate after its ``TokEnd`` has been taken at the port but
+  before the controller reads it. Splat fetch has then moved on and ignores
+  the termination, which is correct because every token of the tile has
+  left splat fetch. The array drops the ``TokEnd`` that it holds.
+- A job start or flush empties both stages in its own clock, and a token
+  taken in that clock is dropped. ``splat_ready_o`` is no longer forced high
+  under ``job_flush_i``. It is high from the clock after.
+- ``idle_o`` stays low while a head register holds a token.
+
+The window between a terminating splat and the termination pulse is counted
+from the controller's slot, which takes the splat from the head register. The
+port stage adds at least one clock between the handshake at the port and
+that slot.
 
 Setup
 -----
@@ -215,7 +302,7 @@ for the fixed-point words and not a limit on distance.
 Array tree
 ----------
 
-The setup output reaches the lanes through three registers, so that every net
+The setup output reaches the lanes through four registers, so that every net
 between them has at most 16 register loads and a wire between two rows is a
 single register-to-register hop:
 
@@ -229,12 +316,15 @@ single register-to-register hop:
      - broadcast copy (``dgs_raster_feed``, one per row)
      - six coefficients of the slot's pixel group, splat fields already delayed to their stage, slot control, job fields, drain shifts, flush
    * - 2
-     - row rebase (``dgs_raster_feed``)
-     - ``c00 + r*c01``, ``r*r*c02`` and ``c10 + r*c11``, everything else passed on
+     - row products (``dgs_raster_feed``)
+     - ``r*c01``, ``r*r*c02`` and ``r*c11``, everything else passed on
    * - 3
      - row rebase (``dgs_raster_feed``)
-     - three coefficients of the row, everything else passed on
+     - ``c00 + r*c01`` and ``c10 + r*c11``, everything else passed on
    * - 4
+     - row rebase (``dgs_raster_feed``)
+     - three coefficients of the row, everything else passed on
+   * - 5
      - row input (``dgs_raster_row``)
      - lane stage 0
 
@@ -244,9 +334,11 @@ the job field register, the drain's shift and the flush register) drives the
 stage, so that the central slot control and the pixel group select take the
 second copy, and each drain keeps a copy of its busy flag as the shift. Every
 row sees every event on the same clock. The package names the depth
-``TreeLat`` = 4. The row rebase takes two registers because its constant term
-sums five shifted words, which a 44-bit carry chain after them did not close
-in the array's layout.
+``TreeLat`` = 5. The constant products have a register of their own, and
+their sum takes two more, so that no clock holds a product and a 44-bit add
+together. With the products and the first sum in one clock, the path from
+``coef_b_q`` into ``part_q`` missed WC setup by 627.8 ps in the array's layout
+of commit 5ed0d76.
 
 With fewer than 256 lanes, pixel group ``g`` of a slot covers the pixel rows
 from ``j0 = g*Rows``. The shell shifts the polynomial by ``j0`` rows ahead of
@@ -270,7 +362,7 @@ payload that an unwritten queue word can make look like a valid record.
 
 The shell delays the splat fields centrally to a clock ahead of their stage
 (``StQ`` for the support level, shift and range flag, ``StM`` for the
-opacity, ``StW`` for the colour and depth), the tree adds its three clocks to
+opacity, ``StW`` for the colour and depth), the tree adds its four clocks to
 them as to the coefficients, and the lane's input register adds the last
 one. The job fields that the array uses (``k_sigma``, ``alpha_cap``,
 ``alpha_min``, ``t_term``) are taken into a register at the port on every
@@ -337,7 +429,7 @@ capture.
      - 13, 5 or 7
      - tiles due, busy, row, place and shift, write valid
    * - ``flush_q`` of each row
-     - 6
+     - 7
      - 505
      - the row's control pipeline, done flag and shift enables
 
@@ -363,7 +455,7 @@ issues no slot. Its state clears a clock later from registers of its own
 termination and the discard stay blocked in that clock too. The job start
 hold is loaded from ``start_q``, so the first slot of a job comes
 ``2 + HoldClocks`` = 11 clocks after the start, as before. The rows clear
-their done flags ``FlushLat + TreeLat`` = 6 clocks after the start, and the
+their done flags ``FlushLat + TreeLat`` = 7 clocks after the start, and the
 controller's termination register has passed the last stale flag in the
 clock after, before the first tile is active.
 
@@ -533,7 +625,7 @@ tile of one job never terminates the first tile of the next. The controller
 asserts that every row returns the same tag and that a tile is never
 terminated before it has taken a splat.
 
-The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 45
+The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 46
 clocks:
 
 .. list-table::
@@ -543,8 +635,8 @@ clocks:
      - Step
    * - 22
      - setup
-   * - 4
-     - broadcast copy, two row rebase registers, row input (lane stage 0)
+   * - 5
+     - broadcast copy, row products, two row rebase registers, row input (lane stage 0)
    * - 17
      - the lane's input register and lane stages to the lane's done register (``StTerm``)
    * - 1
@@ -553,9 +645,9 @@ clocks:
      - controller termination register, pulse in the same clock
 
 With ``G = 256/Lanes`` pixel groups the row samples at the slot's last phase,
-so the pulse is at ``t + 44 + G``. The controller takes a splat at every slot
+so the pulse is at ``t + 45 + G``. The controller takes a splat at every slot
 boundary ``t + k*G`` up to and including the pulse's clock, so a terminated
-tile evaluates at most ``1 + floor(44 * Lanes/256)`` splats after the
+tile evaluates at most ``1 + floor(45 * Lanes/256)`` splats after the
 terminating one:
 
 .. list-table::
@@ -565,13 +657,13 @@ terminating one:
      - Pulse after the terminating slot
      - Splats evaluated after the terminating splat
    * - 256
-     - 45 clocks
-     - 45
-   * - 128
      - 46 clocks
+     - 46
+   * - 128
+     - 47 clocks
      - 23
    * - 64
-     - 48 clocks
+     - 49 clocks
      - 12
 
 These splats count as evaluated pairs and leave the output unchanged. Before
@@ -580,12 +672,13 @@ register, 17 lane stages and two steps of done reduction), which gave 41, 21
 and 11 splats. The tree puts three more registers in front of the row and the
 lane's own input register one more, and the lane's polynomial takes one stage
 fewer, so the window grew by three clocks. The setup's fourth rebase register
-added one more.
+added one more, and the feeds' product register another, which adds a splat at
+256 lanes only.
 
-The splat fetch clears a tile's stream in the clock after its termination. At
-128 and 64 lanes the pulse now falls in a clock without a slot, so a token
-may be withdrawn while waiting, and the array's stream hold assertion allows
-that.
+The splat fetch clears a tile's stream in the clock after its termination.
+A token that the port has not taken may then be withdrawn, and the array's
+stream hold assertion allows that. Tokens of the tile that the port stage
+already holds are dropped by the discard window.
 
 Output buffer
 -------------
@@ -614,7 +707,7 @@ the tree and the lane's shift register, so the row that a shift brings to row
 0's output arrives ``TreeLat`` + 1 clocks after the shift command. Each transmittance row goes straight from row
 0's banks into a RAM whose word is one row, and each sum row goes through 64
 binary32 adders, which join the even and odd chains, into four RAMs side by
-side. The write latencies from the shift command are 5 and 7 clocks, ``TreeLat`` and
+side. The write latencies from the shift command are 6 and 8 clocks, ``TreeLat`` and
 the lane's shift register, and for the sums the join. The join is the
 same single add per channel as before, so the output is bit-identical for 64,
 128 and 256 lanes. The five RAMs are ``dgs_ram_1r1w`` wrappers of eight
@@ -665,9 +758,9 @@ The controller ends a tile only when it can guarantee both drains:
 Tiles of any length, empty ones included, therefore follow each other at one
 tile per 16 clocks at 256 lanes (18 at 128 and 20 at 64 lanes), which is the
 rate at which the writer takes the rows of RGBA8 colour. At 256 lanes a tile
-end reaches the rows' ``StAcc`` 49 clocks later, its sums are in the RAM 21
+end reaches the rows' ``StAcc`` 50 clocks later, its sums are in the RAM 21
 clocks after that, and its last row is read 16 clocks later if the writer
-never waits. A place is thus held for 86 clocks, and eight places cover that
+never waits. A place is thus held for 87 clocks, and eight places cover that
 at one tile per 16 clocks with two tiles to spare for a writer that waits. A
 writer that takes fewer rows per clock fills the places and then holds the
 tile ends back. On the measured scene the tiles are long enough that the
@@ -820,7 +913,7 @@ Known limits
   the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
   ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
   dilation bound 15 rows from the pivot.
-- Termination is seen 45 clocks after the completing splat's slot at 256
+- Termination is seen 46 clocks after the completing splat's slot at 256
   lanes, and the splats taken meanwhile count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles
@@ -830,6 +923,19 @@ Known limits
   enables, and its net has 11 loads in ``make synth-raster_shell`` on commit
   92f845b, where the fan-out check passes it. A synthesis that gated each
   flop apart would take it past the limit of 16.
+- The port stages and the feeds' product register have been through neither
+  ``make synth`` nor layout, so it is not known whether they close the
+  array's WC miss. ``make synth-raster_shell`` alone is in the timing notes.
+- Each port stage loads its head register when the controller reads it.
+  That enable is a gate net of 282 to 300 loads per stream in ``make
+  synth-raster_shell``, which the fan-out check leaves to layout, and it
+  follows the controller's slot decision in the same clock.
+- A tile change loses a clock when the current tile's ``TokEnd`` reaches the
+  head register in the clock after the port took it, because the next
+  tile's first item is then taken at the port a clock too late.
+- No test has a cover point for a termination that reaches splat fetch after
+  the tile's ``TokEnd`` was taken at the port, so it is not known whether the
+  top-level tests reach that order of events.
 
 Synthesis
 ---------
@@ -933,8 +1039,8 @@ the pivot. With the setup expanded around the tile origin, run on a copy, run
 
 The tables give ``make test-raster`` on the array tree. They were entered
 with commit c5d7d93, before the flush copies, the gated colour products, the
-copies of the setup, scale and controller and the split output RAMs, and no
-later run is recorded here.
+copies of the setup, scale and controller and the split output RAMs. The
+run on the port stages is given after them.
 
 .. list-table::
    :header-rows: 1
@@ -985,3 +1091,12 @@ was 3.6e-7, and worst relative depth-sum error 3.1e-6. In run 2 no clock of
 the short run at 256 lanes passed without a row. Every run passed with no
 assertion failure. The three array builds together have 448 lanes, which
 makes this the slowest unit test to compile.
+
+``make test-raster`` on commit 89f8c82, with the port stages and the feeds'
+product register, passed all three runs with every RGBA8 channel within 1
+LSB, no binary16 channel beyond 2 ulps and no dilation-bound channel beyond 1
+LSB. At 256 lanes the runs took 729 of 926, 753 of 789 and 770 of 1,485 work
+cycles, and the short run took 22.57, 16.00 and 64.93 clocks per tile. Run 2
+took 775 work cycles with the port stages before the rule on the next tile's
+stream was added, so the 14 clocks between are tile changes that wait for
+the next tile's first item.
