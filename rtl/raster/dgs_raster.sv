@@ -33,15 +33,22 @@ module dgs_raster
 
   // JOB FIELDS
   // The control unit holds the job from a clock before the start pulse, so
-  // this register already has the new job in the pulse's clock.
+  // the port register has the new job in the pulse's clock and the copies a
+  // clock later, long before the first splat. The port register keeps the
+  // wire from the port to the setup's operands out of one clock.
+  fp32_t k_sigma_port_q, alpha_cap_port_q, alpha_min_port_q, t_term_port_q;
   fp32_t alpha_cap_q, alpha_min_q, t_term_q;
   fp32_t [5:0] k_sigma_q;  // three copies per operand of the setup's square
 
   always_ff @(posedge clk_i) begin
-    k_sigma_q   <= {6{job_i.k_sigma}};
-    alpha_cap_q <= job_i.alpha_cap;
-    alpha_min_q <= job_i.alpha_min;
-    t_term_q    <= job_i.t_term;
+    k_sigma_port_q   <= job_i.k_sigma;
+    alpha_cap_port_q <= job_i.alpha_cap;
+    alpha_min_port_q <= job_i.alpha_min;
+    t_term_port_q    <= job_i.t_term;
+    k_sigma_q        <= {6{k_sigma_port_q}};
+    alpha_cap_q      <= alpha_cap_port_q;
+    alpha_min_q      <= alpha_min_port_q;
+    t_term_q         <= t_term_port_q;
   end
 
   // FLUSH
