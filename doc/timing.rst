@@ -179,8 +179,8 @@ note gives them with their commit.
 
    ``synth-sorter_node``, , 709, 132, 91, +29, +21, "``b_key_i`` (port) to ``b_pop_o`` (port), key compare"
    ``synth-sorter_merger``, , "41,996", "10,665", "6,054", +30, +12, "``read_leaf_q`` to ``g_leaf[14].u_words.count_q``"
-   ``synth-sorter``, 5ed0d76, "210,468", "53,015", "62,354", -39, -21.5, "52 macros; ``job_flush_i`` (port) to ``u_spill.drop_q``, by the timing of the whole; the layout meets setup"
-   ``synth-sorter1024``, 5ed0d76, "211,170", "52,953", "45,856", -141, -21.5, "46 macros; ``job_flush_i`` (port) to ``u_spill.drop_q``, by the timing of the whole; the layout meets setup"
+   ``synth-sorter``, a270e93, "234,138", "60,050", "68,896", +39, -21.5, "72 macros; ``keybuf_base_q`` to ``half_base_q``"
+   ``synth-sorter1024``, a270e93, "233,739", "59,985", "52,331", +27, -21.5, "66 macros; ``u_table_entry.rd_ptr_q`` to ``list_beat_addr_q``"
    ``synth-mem_port``, 5ed0d76, "65,936", "16,474", "22,987", +31, -21.5, "49 macros; ``rd_req_i`` (port) to ``rd_req_ready_o`` (port)"
    ``synth-fetch``, 5ed0d76, "26,251", "6,124", "3,570", +23, +13.8, "``job_start_i`` (port) to ``req_addr_q``"
    ``synth-project``, 5ed0d76, "308,554", "40,985", "43,627", +4, -21.5, "4 macros; the ``u_meta_out`` delay line into a multiplier's stage 1 (``u_cross_term``); hold fails at macro pins, which layout repairs"
@@ -192,9 +192,10 @@ note gives them with their commit.
    ``synth-tile_writer``, 5ed0d76, "389,063", "83,101", "57,285", -103, -21.5, "13 macros; a background copy into the first stage of a split multiplier, by the timing of the whole; the layout meets setup"
    ``synth-ctrl``, 5ed0d76, "47,641", "11,373", "8,664", +68, -21.5, "20 macros; the queue RAM's forward register to the queue head"
 
-The estimate misses the clock in ``synth-sorter``, ``synth-sorter1024`` and
-``synth-tile_writer``, and each of these meets setup in its layout (see
-"Layout results"). The runs of commit 5ed0d76 are those of ``make pnr``,
+The estimate misses the clock in ``synth-tile_writer``, which meets setup in
+its layout (see "Layout results"). The sorter runs of commit a270e93 are
+those of ``make pnr-sorter`` and ``make pnr-sorter1024`` after the sorter's
+runs of 256 keys, with 2 threads. The other runs of commit 5ed0d76 are those of ``make pnr``,
 with 3 threads, and their slacks count the late derate of synthesis (see
 "Whole block"). ``synth-splat_lookup`` is a combinational module run
 alone, and inside ``synth-splat_fetch`` it meets timing. The clock stays at
@@ -466,18 +467,22 @@ proof takes it as any value of the netlist.
    ``pnr-splat_fetch``, 5ed0d76, "138,458", "58,824.9", 268, "+209.9, 0.0", +23.4, "+617.5, 0.0", +8.8, "0, 0", "proved, x as any value", "621 + 109", 3.4
    ``pnr-sh``, 5ed0d76, "222,158", "33,542.3", 36, "+167.7, 0.0", +10.4, "+697.1, 0.0", +5.6, "0, 0", "proved, x as any value", "584 + 178", 3.1
    ``pnr-project``, 5ed0d76, "338,450", "46,229.8", 4, "+139.3, 0.0", +14.7, "+667.5, 0.0", +7.3, "0, 0", "proved", "666 + 261", 4.3
-   ``pnr-sorter1024``, 5ed0d76, "232,933", "48,419.8", 46, "+77.5, 0.0", +18.4, "+608.5, 0.0", +5.0, "0, 0", "proved, x as any value", "540 + 128", 3.7
+   ``pnr-sorter1024``, a270e93, "257,708", "55,257.9", 66, "+214.8, 0.0", +15.4, "+552.1, 0.0", +5.3, "0, 0", "proved, x as any value", "908 + 186", 4.0
    ``pnr-tile_writer``, 5ed0d76, "446,706", "62,415.5", 13, "+129.0, 0.0", +18.8, "+656.6, 0.0", +8.0, "0, 0", "proved, x as any value", "865 + 258", 5.5
    ``pnr-binner_cover``, 5ed0d76, "246,132", "39,250.5", 20, "+150.6, 0.0", +18.7, "+615.8, 0.0", +7.3, "0, 0", "proved", "615 + 201", 3.4
-   ``pnr-sorter``, 5ed0d76, "236,296", "65,453.5", 52, "+181.4, 0.0", +24.1, "+556.2, 0.0", +15.3, "0, 0", "proved, x as any value", "705 + 134", 3.8
+   ``pnr-sorter``, a270e93, "261,207", "72,457.8", 72, "+207.4, 0.0", +19.6, "+594.0, 0.0", +6.1, "0, 0", "proved, x as any value", "1,052 + 189", 3.7
    ``pnr-binner``, 5ed0d76, "846,642", "211,644.7", 341, "+33.0, 0.0", +30.3, "+476.7, 0.0", +7.3, "0, 0", "proved, x as any value", "3,320 + 610", 12.1
    ``pnr-raster_row``, 5ed0d76, "414,339", "55,985.9", 0, "+38.8, 0.0", +16.7, "+128.1, 0.0", +6.8, "0, 0", "proved", "1,091 + 263", 5.3
    ``pnr-raster``, 5ed0d76, "504,832", "2,007,947.9", 56, "-670.0, -63,114.7", +31.0, "+337.8, 0.0", +5.3, "0, 0", "proved, x as any value", "2,177 + 125", 8.3
 
-Every run comes from one ``make pnr`` call on commit 5ed0d76, three runs at
-a time on 8 cores with 3 threads each, which took 112 minutes beside
-``make synth`` and ``make synth-top_gl`` in its first half. Twelve of the 13
-runs pass. The array (``pnr-raster``) misses WC setup by 670.0 ps (see
+Every run but the two sorter runs comes from one ``make pnr`` call on commit
+5ed0d76, three runs at a time on 8 cores with 3 threads each, which took 112
+minutes beside ``make synth`` and ``make synth-top_gl`` in its first half.
+Twelve of the 13 runs passed there. The sorter rows come from ``make
+pnr-sorter`` and ``make pnr-sorter1024`` on commit a270e93 (runs of 256
+keys), run side by side with 2 threads each, and both pass. Their hold
+buffers were 4,065 after the clock tree, 1,690 after global routing and
+6,267 in all at 4,096 entries, and 4,306, 1,076 and 5,405 at 1,024. The array (``pnr-raster``) misses WC setup by 670.0 ps (see
 "Lane row and array of rows"). The
 64-lane array (``pnr-raster64``) and the lanes alone (``pnr-raster_lane``,
 ``pnr-raster_lane64``) were not laid out.

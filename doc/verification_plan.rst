@@ -355,11 +355,11 @@ also in the known issues.
    "Output across 256, 128 and 64 lanes, and across three band splits", bit-identical, "``test-top-lanes-identical``, ``test-top-bands-identical``", bit-identical
    Output under random memory latency and backpressure, bit-identical, "``test-top-random-mem``, ``test-top-long-random-mem``", bit-identical
    "Output of a long-list scene across 1,024, 2,048 and 4,096 sort entries", bit-identical, ``test-top-long-identical``, bit-identical
-   "Blend accept rate while a tile has work, measured scene", "0.9355 (127,173 of 135,947 cycles, commit 89f8c82); 0.933 and 0.934 on scene seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", at least 0.90
-   "Job cycles, measured scene", "192,890 against 200,607 (commit 89f8c82); 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", 1.2 x (pairs + projections)
-   "Record-gather bytes, measured scene", "1,908,992 bytes against 3,610,992 (keys) and 2,034,768 (evaluated pairs), commit 89f8c82", ``test-top-throughput``, at most keys x 32 / 2
+   "Blend accept rate while a tile has work, measured scene", "0.9401 (127,390 of 135,502 cycles, commit b04f580); 0.9419 on commit a270e93 (runs of 256 keys, before the array's port registers); 0.933 and 0.934 on scene seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", at least 0.90
+   "Job cycles, measured scene", "192,495 against 200,868 (commit b04f580); 191,632 against 200,176 on commit a270e93; 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", 1.2 x (pairs + projections)
+   "Record-gather bytes, measured scene", "1,910,400 bytes against 3,610,992 (keys) and 2,038,240 (evaluated pairs), commit b04f580; 1,910,688 on commit a270e93", ``test-top-throughput``, at most keys x 32 / 2
    "Pass one, measured scene", "40,336 cycles", ``test-top-throughput``, "(plan: G = 40,000)"
-   "Blend array wait at tile changes, measured scene", "781 clocks over 511 tile changes (mean 1.53, largest 127) in both jobs, RTL of commit 0db29c8", ``test-top-throughput``, "none, a measurement"
+   "Blend array wait at tile changes, measured scene", "714 clocks over 511 tile changes (mean 1.40, largest 95), commit b04f580; 737 (mean 1.44, largest 125) on commit a270e93 (runs of 256 keys); 781 (mean 1.53, largest 127) on commit 0db29c8 (runs of 64 keys)", ``test-top-throughput``, "none, a measurement"
    "Binner pass two, measured scene", "7.58 keys per clock, view 0 scattered in 15,405 cycles", ``perf-binner``, (plan: two records per clock)
    "Scatter at 1440 x 1440, 524,288 Gaussians", "5.73 keys per clock in Morton order, 0.22 in random order", ``perf-binner-full``, "stereo job within 6.67 million cycles (met in Morton order only)"
    "Stream of a 20,000-key list from memory runs, 150-cycle memory", 1.000 key per clock, ``perf-sorter-long``, one key per clock

@@ -258,6 +258,8 @@ is issued for a leaf when its ring has 4 free slots, or room for the rest of
 its run. It is the largest burst of up to 8 beats that is aligned, fits the run
 and fits the free slots, and it reserves its slots at issue. Leaves are served
 round robin. A slot is freed when the merger has read both words of its beat.
+A landed beat counts in its ring one clock after its write, so no word is read
+in the clock after its write and the rings need no forwarding.
 
 A run drained alone consumes one beat every 8 clocks. When its refill is
 issued, at least 28 beats (224 keys) are in the ring or in flight, which
@@ -574,35 +576,43 @@ not part of ``make test``. An earlier run, before the splat fetch lookup and
 blend array setup changes, took 5,088,787 clocks and wrote 8,388,608 bytes of
 runs to the spill area.
 
-Synthesis at the slow corner (``make -f syn/syn.mk synth-sorter``, RAMs mapped
-to the platform's macros by the wrappers) gave the figures below for the S =
-4,096 build with runs of 64 keys and the pass engine. They were not measured
-again for runs of 256 keys. The estimate is the synthesis estimate of the
-layout, and the slacks are from the timing of the netlist that follows it,
-which has no repair buffers.
+Synthesis and layout of both sorter builds ran on commit a270e93, with the
+RAMs mapped to the platform's macros by the wrappers. The estimate is the
+synthesis estimate of the layout, and the layout runs are those of ``make
+pnr-sorter`` and ``make pnr-sorter1024`` (slacks in ps, WC and BC corners,
+each proved equal to its RTL).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
-   * - cells, registers, area
-     - 204,340 cells, 50,413 registers, area 61,262
+     - S = 4,096 (``synth-sorter``, ``pnr-sorter``)
+     - S = 1,024 (``synth-sorter1024``, ``pnr-sorter1024``)
+   * - cells, registers, area after synthesis
+     - 234,138, 60,050, 68,896
+     - 233,739, 59,985, 52,331
    * - estimate at 2,080 ps
-     - met, 59 ps to spare
-   * - setup slack of the netlist, slow corner
-     - -1,691 ps, on the read address of the prefetch rings
-   * - hold slack of the netlist, fast corner
-     - -17.6 ps, from the run writer's beat register into its ring macro
+     - met, 39 ps to spare
+     - met, 27 ps to spare
+   * - layout setup / hold, WC
+     - +207.4 / +19.6
+     - +214.8 / +15.4
+   * - layout setup / hold, BC
+     - +594.0 / +6.1
+     - +552.1 / +5.3
+   * - macros, cells and area after layout
+     - 72, 261,207, 72,457.8 um2
+     - 66, 257,708, 55,257.9 um2
 
-The netlist's setup path runs from a merger's leaf pick through the ring
-pointer of the picked leaf to the ring address, which drives the address pins
-of 32 register-file macros. In the netlist that net has no buffers, and two of
-its cells take over 1 ns each. The estimate, which buffers such nets, meets
-the clock. A register ahead of the ring address (a two-clock leaf read in
-memory jobs) would take this path off the macro pins, and was not built. The
-hold miss is on a flop-to-macro path that hold repair in the layout fixes. The
-targets ``synth-sorter_node`` and ``synth-sorter_merger`` were not run again.
+Two changes of that commit brought the estimate to the clock. The prefetch
+rings count a landed beat one clock after its write, so no ring word is read
+in the clock after its write and the ring RAMs drop their forwarding compare,
+which sat behind the leaf pick and the ring address. The key-buffer half base
+takes its sum a clock after copies of its operands, because the job register
+drives most of the unit. The netlist timing before repair still misses by
+1,720 ps on the ring address, a net to the macros' address pins that has no
+buffers until layout. The targets ``synth-sorter_node`` and
+``synth-sorter_merger`` were not run again.
 
 Testing
 -------
@@ -741,12 +751,9 @@ both, and from that clock on the two designs hold the same state.
 Known weaknesses
 ----------------
 
-- Synthesis and layout were not run on runs of 256 keys. The last synthesis
-  (runs of 64 keys) missed in the netlist timing by 1,691 ps on the ring read
-  address, a net to 32 macro pins without buffers, although the estimate met
-  2,080 ps with 59 ps (see above). The new read address of a scratch tile
-  goes from the leaf pick through that leaf's word count and ``scratch_loc``
-  to the bank address, in place of the former add of base, run and word.
+- The new read address of a scratch tile goes from the leaf pick through
+  that leaf's word count and ``scratch_loc`` to the bank address. Its timing
+  is inside the figures above and was not traced on its own.
 - The tile after a long list is read only after the long tile's last run
   read, and its load passes six merge stages, about 63 clocks of latency for
   a list of more than 128 keys. In case S2 at S = 4,096 (``make test-sorter``)
@@ -759,10 +766,6 @@ Known weaknesses
 - The scratch writer hands a tile over only once both write queues are empty,
   and the next tile's words enter only after that, which costs about two
   clocks per tile.
-- ``make lint`` fails in its Verilator part on commit a3df668, with a
-  constant comparison (CMPCONST) in the count assertion of a 3-deep
-  ``dgs_fifo``, which the run buffer of the first load stage uses for its
-  lanes. ``make lint-slang`` is clean on all six builds.
 - All runs of a tile start at even words, so a merger's fill reads the first
   word of every run from bank 0 and then the second from bank 1. During a
   fill the load's writes to that bank wait.

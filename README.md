@@ -112,13 +112,15 @@ the rest.
 | RGBA8 channels within 1 LSB of the float64 model, measured scene | 100.0%, worst 1 LSB | `test-top-throughput` | 99.9%, none beyond 4 LSB |
 | FP16 channels within 2 ulps | 100.0% | `test-top-fp16-out` | 99.9% |
 | Output across lane counts, band splits and sort entries, and under random memory timing | bit-identical | `test-top-lanes-identical`, `-bands-identical`, `-long-identical`, `-random-mem` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.9355 (commit 89f8c82) | `test-top-throughput` | at least 0.90 |
-| Job cycles, measured scene | 192,890 against 200,607 (commit 89f8c82) | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,908,992 against 3,610,992 (commit 89f8c82) | `test-top-throughput` | at most keys x 32 / 2 |
+| Blend accept rate while a tile has work, measured scene | 0.9401 (commit b04f580) | `test-top-throughput` | at least 0.90 |
+| Job cycles, measured scene | 192,495 against 200,868 (commit b04f580) | `test-top-throughput` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,910,400 against 3,610,992 (commit b04f580) | `test-top-throughput` | at most keys x 32 / 2 |
+| Blend array wait clocks at tile changes, measured scene | 714 over 511 changes (commit b04f580), 781 with runs of 64 keys (commit 0db29c8) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Line and branch coverage, cover points | 99.8%, 99.4%, 72 of 73 points (commit 6612da7) | `coverage` | 90% each, and the plan's cover points |
 | Setup slack, default build, synthesis estimate | -41 ps (block with row models -41 ps, row +17 ps, commit 5ed0d76) | `synth` | 480 MHz (2,080 ps) |
 | Register nets of the blend array's shell over their limit | none; 129 multiplier operand nets of 17 to 26 loads against 32, no other register net over 16 (commit 5ed0d76) | `synth` | none, by the limits of `doc/timing.rst` |
+| Setup slack, sorter alone, synthesis estimate | +39 ps at 4,096 entries, +27 ps at 1,024 (commit a270e93) | `synth-sorter`, `synth-sorter1024` | 480 MHz (2,080 ps) |
 | Setup slack, tile writer alone, synthesis estimate | -103 ps (commit 5ed0d76) | `synth-tile_writer` | 480 MHz (2,080 ps) |
 
 ## Layout
@@ -147,8 +149,8 @@ netlist of the 64-lane, 1,024-entry build of the same commit.
 | `pnr-tile_writer` | +129.0 / +18.8 | +656.6 / +8.0 | met |
 | `pnr-binner_cover` | +150.6 / +18.7 | +615.8 / +7.3 | met |
 | `pnr-binner` | +33.0 / +30.3 | +476.7 / +7.3 | met |
-| `pnr-sorter` | +181.4 / +24.1 | +556.2 / +15.3 | met |
-| `pnr-sorter1024` | +77.5 / +18.4 | +608.5 / +5.0 | met |
+| `pnr-sorter` (commit a270e93) | +207.4 / +19.6 | +594.0 / +6.1 | met |
+| `pnr-sorter1024` (commit a270e93) | +214.8 / +15.4 | +552.1 / +5.3 | met |
 | `pnr-raster_row`, lane row | +38.8 / +16.7 | +128.1 / +6.8 | met |
 | `pnr-raster`, array of 16 rows | -670.0 / +31.0 | +337.8 / +5.3 | WC setup missed |
 
