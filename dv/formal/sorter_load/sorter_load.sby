@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 35
+depth 36
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS dgs_pkg.sv dgs_sorter_pkg.sv dgs_fifo.sv dgs_sorter_merge_core.sv dgs_sorter_merge4.sv dgs_sorter_pass.sv dgs_sorter_load.sv sorter_load_formal.sv --top sorter_load_formal
+read_slang -DSYNTHESIS dgs_pkg.sv dgs_sorter_pkg.sv dgs_fifo.sv dgs_sorter_merge_core.sv dgs_sorter_merge4.sv dgs_sorter_load.sv sorter_load_formal.sv --top sorter_load_formal
 prep -top sorter_load_formal
 memory_map
 setundef -zero -init
@@ -18,6 +18,5 @@ setundef -zero -init
 ../../../rtl/common/dgs_fifo.sv
 ../../../rtl/sorter/dgs_sorter_merge_core.sv
 ../../../rtl/sorter/dgs_sorter_merge4.sv
-../../../rtl/sorter/dgs_sorter_pass.sv
 ../../../rtl/sorter/dgs_sorter_load.sv
 sorter_load_formal.sv

@@ -5,20 +5,25 @@ module sorter_load_formal
     parameter  int unsigned ValueW      = 3,
     parameter  int unsigned MaxKeys     = 4,
     parameter  int unsigned SortEntries = 128,
+    parameter  int unsigned RunGroups   = run_groups(SortEntries),
     localparam int unsigned BankAddrW   = $clog2(SortEntries / 4)
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          tile_offer_i,
-    input logic [       3:0]             count_i,
-    input logic [       7:0][ValueW-1:0] keys_i,
-    input logic [ValueW-1:0]             watched_i,
-    input logic                          beat_offer_i,
-    input logic                          write_grant_i,
-    input logic                          done_ready_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tile_offer_i,
+    input logic [3:0] count_i,
+    input logic [7:0][ValueW-1:0] keys_i,
+    input logic [ValueW-1:0] watched_i,
+    input logic [Regions-1:0] free_i,
+    input logic [7:0] pair_i,  // first word of the pair checked for order
+    input logic beat_offer_i,
+    input logic [1:0] write_grant_i,
+    input logic done_ready_i
 );
 
   localparam int unsigned CountW = 8;
+  localparam int unsigned RegionWords = SortEntries / 8;
+  localparam int unsigned RunKeysHere = 4 * RunGroups;
 
   // RESET IN THE FIRST CLOCK
   logic started_q = 1'b0;
@@ -29,19 +34,27 @@ module sorter_load_formal
   logic [3:0] count, count_q;
   logic [7:0][ValueW-1:0] keys, keys_q;
   logic [ValueW-1:0] watched, watched_q;
+  logic [Regions-1:0] free, free_q;
+  logic [7:0] pair, pair_q;
 
   assign count = count_i;
   assign keys = keys_i;
   assign watched = watched_i;
+  assign free = free_i;
+  assign pair = pair_i;
 
   always_ff @(posedge clk_i) begin
     count_q   <= count_i;
     keys_q    <= keys_i;
     watched_q <= watched_i;
+    free_q    <= free_i;
+    pair_q    <= pair_i;
   end
 
   always_comb begin
-    if (started_q) assume (count_i == count_q && keys_i == keys_q && watched_i == watched_q);
+    if (started_q)
+      assume (count_i == count_q && keys_i == keys_q && watched_i == watched_q &&
+              free_i == free_q && pair_i == pair_q);
   end
 
   // ONE TILE OF ONE BEAT, offered once and held until taken
@@ -60,6 +73,7 @@ module sorter_load_formal
     tile.count = ListCountW'(count);
     beat = '0;
     for (int j = 0; j < 8; j++) beat.data[j*KeyW+:KeyW] = KeyW'(keys[j]);
+    beat.last = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,14 +91,16 @@ module sorter_load_formal
   end
 
   // DUT
-  logic alloc_valid, write_valid, write_bank, done_valid, read_valid, read_bank, busy;
+  logic alloc_valid, done_valid, busy;
+  logic [1:0] write_valid;
   logic [Regions-1:0] alloc_mask;
-  logic [BankAddrW-1:0] write_addr, read_addr;
-  group_t write_data;
+  logic [1:0][BankAddrW-1:0] write_addr;
+  group_t [1:0] write_data;
   slot_tile_t done;
 
   dgs_sorter_load #(
-      .SortEntries(SortEntries)
+      .SortEntries(SortEntries),
+      .RunGroups  (RunGroups)
   ) dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -92,7 +108,7 @@ module sorter_load_formal
       .tile_valid_i (tile_valid),
       .tile_ready_o (tile_ready),
       .tile_i       (tile),
-      .region_free_i('1),
+      .region_free_i(free),
       .alloc_valid_o(alloc_valid),
       .alloc_mask_o (alloc_mask),
       .beat_valid_i (beat_valid),
@@ -100,17 +116,11 @@ module sorter_load_formal
       .beat_i       (beat),
       .write_valid_o(write_valid),
       .write_grant_i(write_grant_i),
-      .write_bank_o (write_bank),
       .write_addr_o (write_addr),
       .write_data_o (write_data),
       .done_valid_o (done_valid),
       .done_ready_i (done_ready_i),
       .done_o       (done),
-      .read_valid_o (read_valid),
-      .read_grant_i (1'b0),
-      .read_bank_o  (read_bank),
-      .read_addr_o  (read_addr),
-      .bank_data_i  ('0),
       .busy_o       (busy)
   );
 
@@ -119,24 +129,65 @@ module sorter_load_formal
     assume ((count != '0) && (count <= 4'(MaxKeys)));
   end
 
-  // RUN CHECK, every group written to the scratch in order, counting the watched value
-  logic write;
-  logic [CountW-1:0] written_q, real_q, watched_in, watched_out_q;
-  logic [KeyW-1:0] last_q;
-  logic [CountW-1:0] real_now, watched_now;
+  // EXPECTED PLACEMENT
+  // Every run but the last holds RunGroups groups, and the last one at least its keys. Word w of
+  // a region lies in bank w[0] at bank address {region, w >> 1}.
+  logic [CountW-1:0] groups, key_words, runs, last_needed;
+  logic [Regions-1:0] regions_q;
 
-  assign write = write_valid && write_grant_i;
+  assign groups = CountW'(done.groups);
+  assign key_words = (CountW'(count) + CountW'(3)) >> 2;
+  assign runs = CountW'((int'(count) + RunKeysHere - 1) / RunKeysHere);
+  assign last_needed = key_words - (runs - 1'b1) * CountW'(RunGroups);
+
+  function automatic logic [BankAddrW-1:0] word_addr(input slot_tile_t placed,
+                                                     input int unsigned word);
+    logic [1:0] region;
+    region = (word >= RegionWords) ? placed.second_region : placed.first_region;
+    return BankAddrW'(int'(region) * (RegionWords / 2) + (word % RegionWords) / 2);
+  endfunction
+
+  // RUN CHECK, every word written to the scratch, counting keys and the watched value
+  logic [1:0] write;
+  logic keys_written;
+  logic [1:0][CountW-1:0] written_q, written_next, word;
+  logic [CountW-1:0] real_q, watched_in, watched_out_q;
+  logic [CountW-1:0] real_next, watched_next;
+  logic pair_last_seen_q, pair_first_seen_q, pair_last_seen, pair_first_seen;
+  logic [KeyW-1:0] pair_last_q, pair_first_q, pair_last, pair_first;
+
+  assign write = write_valid & write_grant_i;
+  assign keys_written = (written_next[0] >= ((key_words + 1'b1) >> 1)) &&
+      (written_next[1] >= (key_words >> 1));
 
   always_comb begin
     watched_in = '0;
     for (int j = 0; j < 8; j++) begin
       if ((j < int'(count)) && (keys[j] == watched)) watched_in = watched_in + 1'b1;
     end
-    real_now = '0;
-    watched_now = '0;
-    for (int j = 0; j < 4; j++) begin
-      if (write_data[j] != PadKey) real_now = real_now + 1'b1;
-      if (write_data[j] == KeyW'(watched)) watched_now = watched_now + 1'b1;
+    real_next = real_q;
+    watched_next = watched_out_q;
+    pair_last_seen = pair_last_seen_q;
+    pair_first_seen = pair_first_seen_q;
+    pair_last = pair_last_q;
+    pair_first = pair_first_q;
+    for (int b = 0; b < 2; b++) begin
+      word[b] = {written_q[b][CountW-2:0], 1'(b)};
+      written_next[b] = written_q[b] + CountW'(write[b]);
+      if (write[b]) begin
+        for (int j = 0; j < 4; j++) begin
+          if (write_data[b][j] != PadKey) real_next = real_next + 1'b1;
+          if (write_data[b][j] == KeyW'(watched)) watched_next = watched_next + 1'b1;
+        end
+        if (word[b] == pair) begin
+          pair_last_seen = 1'b1;
+          pair_last = write_data[b][3];
+        end
+        if (word[b] == pair + 1'b1) begin
+          pair_first_seen = 1'b1;
+          pair_first = write_data[b][0];
+        end
+      end
     end
   end
 
@@ -145,48 +196,68 @@ module sorter_load_formal
       written_q <= '0;
       real_q <= '0;
       watched_out_q <= '0;
-      last_q <= '0;
-    end else if (write) begin
-      written_q <= written_q + 1'b1;
-      real_q <= real_q + real_now;
-      watched_out_q <= watched_out_q + watched_now;
-      last_q <= write_data[3];
+      pair_last_seen_q <= 1'b0;
+      pair_first_seen_q <= 1'b0;
+      regions_q <= '0;
+    end else begin
+      written_q <= written_next;
+      real_q <= real_next;
+      watched_out_q <= watched_next;
+      pair_last_seen_q <= pair_last_seen;
+      pair_first_seen_q <= pair_first_seen;
+      if (alloc_valid) regions_q <= alloc_mask;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pair_last_q  <= pair_last;
+    pair_first_q <= pair_first;
   end
 
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q) begin
-      assert (!read_valid);
-      if (alloc_valid) assert (tile_valid && tile_ready);
-      if (write) begin
-        assert (beat_taken_q);
-        assert (written_q < CountW'(RunWords));
-        assert (write_bank == done.load_bank);
-        assert (write_addr == BankAddrW'(done.base) + BankAddrW'(written_q));
-        assert (write_data[0] <= write_data[1]);
-        assert (write_data[1] <= write_data[2]);
-        assert (write_data[2] <= write_data[3]);
-        assert (last_q <= write_data[0]);
-        assert (watched_out_q + watched_now <= watched_in);
-        // Keys sort ahead of pad keys, so every key is written once the groups reach the count
-        if (CountW'(4) * (written_q + 1'b1) >= CountW'(count)) begin
-          assert (real_q + real_now == CountW'(count));
-          assert (watched_out_q + watched_now == watched_in);
+      if (alloc_valid) begin
+        assert (tile_valid && tile_ready);
+        assert ((alloc_mask & ~free) == '0);
+        assert ($countones(alloc_mask) == 1);
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (write[b]) begin
+          assert (beat_taken_q);
+          assert (word[b] < groups);
+          assert (write_addr[b] == word_addr(done, int'(word[b])));
+          assert (write_data[b][0] <= write_data[b][1]);
+          assert (write_data[b][1] <= write_data[b][2]);
+          assert (write_data[b][2] <= write_data[b][3]);
         end
       end
-      if (done_valid) begin
-        assert (written_q + CountW'(write) == CountW'(RunWords));
-        assert (real_q + (write ? real_now : '0) == CountW'(count));
-        assert (watched_out_q + (write ? watched_now : '0) == watched_in);
-        assert (done.info.count == ListCountW'(count));
-        assert (done.groups == GroupCountW'(RunWords));
-        assert (done.runs == RunCountW'(1));
-        assert (done.passes == '0);
-        assert (done.bank == done.load_bank);
+      // Runs are sorted across their words, so a pair inside one run is in order
+      if (pair_last_seen && pair_first_seen && (((pair + 1'b1) % CountW'(RunGroups)) != '0)) begin
+        assert (pair_last <= pair_first);
       end
-      // Reach check for the cover run, a group of four keys written
-      cover (write && (count == 4'(MaxKeys)) && (written_q == '0));
+      assert (real_next <= CountW'(count));
+      assert (watched_next <= watched_in);
+      // Keys sort ahead of pad keys, so every key is written once the words up to the count are
+      if (keys_written) begin
+        assert (real_next == CountW'(count));
+        assert (watched_next == watched_in);
+      end
+      if (done_valid) begin
+        assert (written_q[0] + written_q[1] == groups);
+        assert (write == '0);
+        assert (real_q == CountW'(count));
+        assert (watched_out_q == watched_in);
+        assert (done.info.count == ListCountW'(count));
+        assert (done.regions == regions_q);
+        assert (done.regions[done.first_region]);
+        assert (done.runs == RunCountW'(runs));
+        assert ((CountW'(done.last_words) >= last_needed) &&
+                (done.last_words <= (RunWordW + 1)'(RunGroups)));
+        assert (32'(done.groups) == 32'(runs - 1'b1) * RunGroups + 32'(done.last_words));
+      end
+      // Reach check for the cover run, the first group of the most keys written
+      cover (write[0] && (written_q[0] == '0) && (count == 4'(MaxKeys)));
     end
   end
 

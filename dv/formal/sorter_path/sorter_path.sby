@@ -6,7 +6,7 @@ depth 20
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS dgs_pkg.sv dgs_sorter_pkg.sv dgs_fifo.sv dgs_sorter_merge_core.sv dgs_sorter_merge4.sv dgs_sorter_pass.sv dgs_sorter_load.sv dgs_sorter_merge_node.sv dgs_sorter_merger.sv sorter_path_formal.sv --top sorter_path_formal
+read_slang -DSYNTHESIS dgs_pkg.sv dgs_sorter_pkg.sv dgs_fifo.sv dgs_sorter_merge_core.sv dgs_sorter_merge4.sv dgs_sorter_load.sv dgs_sorter_merge_node.sv dgs_sorter_merger.sv sorter_path_formal.sv --top sorter_path_formal
 prep -top sorter_path_formal
 memory_map
 setundef -zero -init
@@ -18,7 +18,6 @@ setundef -zero -init
 ../../../rtl/common/dgs_fifo.sv
 ../../../rtl/sorter/dgs_sorter_merge_core.sv
 ../../../rtl/sorter/dgs_sorter_merge4.sv
-../../../rtl/sorter/dgs_sorter_pass.sv
 ../../../rtl/sorter/dgs_sorter_load.sv
 ../../../rtl/sorter/dgs_sorter_merge_node.sv
 ../../../rtl/sorter/dgs_sorter_merger.sv

@@ -18,13 +18,14 @@ module sorter_path_formal
     input logic [        3:0]             watched_i,
     input logic [Regions-1:0]             free_i,
     input logic                           beat_offer_i,
-    input logic                           write_ready_i,
+    input logic [        1:0]             write_ready_i,
     input logic                           read_grant_i,
     input logic                           key_ready_i
 );
 
   localparam int unsigned CountW = 5;
-  localparam int unsigned RunKeys = 4 * RunGroups;
+  localparam int unsigned RunKeysHere = 4 * RunGroups;
+  localparam int unsigned RegionWords = SortEntries / 8;
 
   // RESET IN THE FIRST CLOCK
   logic started_q = 1'b0;
@@ -58,7 +59,7 @@ module sorter_path_formal
   always_comb begin
     assume (rst_ni == started_q);
     if (!Stalls)
-      assume (tile_offer_i && beat_offer_i && write_ready_i && read_grant_i && key_ready_i);
+      assume (tile_offer_i && beat_offer_i && (write_ready_i == '1) && read_grant_i && key_ready_i);
     assume ((count != '0) && (count <= CountW'(MaxKeys)));
     assume (CountW'(watched) < count);
     for (int a = 0; a < 16; a++) begin
@@ -105,11 +106,11 @@ module sorter_path_formal
   end
 
   // LOADER
-  logic alloc_valid, write_valid, write_grant, write_bank, done_valid, done_ready;
-  logic pass_read_valid, pass_read_bank, load_busy;
+  logic alloc_valid, done_valid, done_ready, load_busy;
+  logic [1:0] write_valid, write_grant;
   logic [Regions-1:0] alloc_mask;
-  logic [BankAddrW-1:0] write_addr, pass_read_addr;
-  group_t write_data;
+  logic [1:0][BankAddrW-1:0] write_addr;
+  group_t [1:0] write_data;
   group_t [1:0] bank_data;
   slot_tile_t done;
 
@@ -131,17 +132,11 @@ module sorter_path_formal
       .beat_i       (beat),
       .write_valid_o(write_valid),
       .write_grant_i(write_grant),
-      .write_bank_o (write_bank),
       .write_addr_o (write_addr),
       .write_data_o (write_data),
       .done_valid_o (done_valid),
       .done_ready_i (done_ready),
       .done_o       (done),
-      .read_valid_o (pass_read_valid),
-      .read_grant_i (1'b0),
-      .read_bank_o  (pass_read_bank),
-      .read_addr_o  (pass_read_addr),
-      .bank_data_i  (bank_data),
       .busy_o       (load_busy)
   );
 
@@ -228,14 +223,16 @@ module sorter_path_formal
   logic read_q;
   logic read_bank_q;
   logic [BankAddrW-1:0] read_addr_q;
-  word_t word_in;
+  word_t [1:0] word_in;
 
-  assign read_grant  = read_valid && read_grant_i;
-  assign write_grant = write_valid && write_ready_i && !(read_valid && (read_bank == write_bank));
+  assign read_grant = read_valid && read_grant_i;
 
   always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      word_in[j] = {write_data[j] == PadKey, write_data[j][ValueW-1:0]};
+    for (int b = 0; b < 2; b++) begin
+      write_grant[b] = write_valid[b] && write_ready_i[b] && !(read_valid && (read_bank == 1'(b)));
+      for (int j = 0; j < 4; j++) begin
+        word_in[b][j] = {write_data[b][j] == PadKey, write_data[b][j][ValueW-1:0]};
+      end
     end
   end
 
@@ -245,14 +242,18 @@ module sorter_path_formal
       read_q <= 1'b0;
     end else begin
       read_q <= read_grant;
-      if (write_grant) written_q[{write_bank, write_addr}] <= 1'b1;
+      for (int b = 0; b < 2; b++) begin
+        if (write_grant[b]) written_q[{1'(b), write_addr[b]}] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     read_bank_q <= read_bank;
     read_addr_q <= read_addr;
-    if (write_grant) ram_q[write_bank][write_addr] <= word_in;
+    for (int b = 0; b < 2; b++) begin
+      if (write_grant[b]) ram_q[b][write_addr[b]] <= word_in[b];
+    end
   end
 
   // Banks not read in the clock before return pad keys
@@ -266,13 +267,39 @@ module sorter_path_formal
     end
   end
 
+  // TILE WORDS
+  // Every run but the last holds RunGroups groups, and the last one at least its keys. Word w of
+  // a region lies in bank w[0] at bank address {region, w >> 1}, and a tile of two regions fills
+  // its first region first. A scratch location maps back to a word of the tile only inside its
+  // regions and its runs.
+  logic [CountW-1:0] runs, last_needed;
+  logic two_regions;
+
+  assign two_regions = (int'(count) > SortEntries / 2);
+  assign runs = CountW'((int'(count) + RunKeysHere - 1) / RunKeysHere);
+  assign last_needed = ((count + CountW'(3)) >> 2) - (runs - 1'b1) * CountW'(RunGroups);
+
+  function automatic logic tile_word(input slot_tile_t placed, input logic bank,
+                                     input logic [BankAddrW-1:0] addr);
+    logic [1:0] region;
+    int unsigned word;
+    region = 2'(int'(addr) / (RegionWords / 2));
+    word   = 2 * (int'(addr) % (RegionWords / 2)) + int'(bank);
+    if (region == placed.first_region) begin
+      return (word < int'(placed.groups));
+    end else if (two_regions && (region == placed.second_region)) begin
+      return (word + RegionWords < int'(placed.groups));
+    end
+    return 1'b0;
+  endfunction
+
   // KEY STREAM CHECK
   logic in_tile_q, have_last_q, ended_q, placed_q, finished_q;
   logic [KeyW-1:0] last_q;
   logic [CountW-1:0] items_q, watched_seen_q;
   logic [KeyW-1:0] watched_key;
   logic [Regions-1:0] regions_q;
-  logic bank_q;
+  slot_tile_t sorted_q;
   logic tok_fire;
 
   assign watched_key = KeyW'(keys[watched]);
@@ -286,7 +313,7 @@ module sorter_path_formal
       placed_q <= 1'b0;
       finished_q <= 1'b0;
       regions_q <= '0;
-      bank_q <= 1'b0;
+      sorted_q <= '0;
       items_q <= '0;
       watched_seen_q <= '0;
     end else begin
@@ -294,7 +321,7 @@ module sorter_path_formal
         placed_q  <= 1'b1;
         regions_q <= alloc_mask;
       end
-      if (done_valid && done_ready) bank_q <= done.bank;
+      if (done_valid && done_ready) sorted_q <= done;
       if (finish_valid) finished_q <= 1'b1;
       if (tok_fire) begin
         unique case (tok.kind)
@@ -323,33 +350,34 @@ module sorter_path_formal
   end
 
   // PROPERTIES
-  logic [CountW-1:0] runs;
-  logic [BankAddrW-1:0] write_offset;
-
-  assign runs = (count + CountW'(RunKeys - 1)) / CountW'(RunKeys);
-  assign write_offset = write_addr - BankAddrW'(done.base);
-
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q) begin
-      assert (!pass_read_valid && !run_valid && !mem_mode);
-      if (alloc_valid) assert (tile_valid && tile_ready && (alloc_mask & ~free) == '0);
-      if (write_grant) begin
-        assert (write_bank == done.load_bank);
-        assert (32'(write_offset) < RunGroups * 32'(runs));
-        for (int j = 0; j < 4; j++) begin
-          assert ((write_data[j] == PadKey) || (write_data[j] < KeyW'(1 << ValueW)));
+      assert (!run_valid && !mem_mode);
+      if (alloc_valid) begin
+        assert (tile_valid && tile_ready && (alloc_mask & ~free) == '0);
+        assert ($countones(alloc_mask) == (two_regions ? 2 : 1));
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (write_grant[b]) begin
+          assert (tile_word(done, 1'(b), write_addr[b]));
+          for (int j = 0; j < 4; j++) begin
+            assert ((write_data[b][j] == PadKey) || (write_data[b][j] < KeyW'(1 << ValueW)));
+          end
         end
       end
       if (done_valid) begin
         assert (done.info.count == ListCountW'(count));
-        assert (done.runs == RunCountW'(runs));
-        assert (done.passes == '0);
-        assert (done.bank == done.load_bank);
         assert (done.regions == regions_q);
+        assert (done.regions[done.first_region]);
+        if (two_regions) assert (done.regions[done.second_region]);
+        assert (done.runs == RunCountW'(runs));
+        assert ((CountW'(done.last_words) >= last_needed) &&
+                (done.last_words <= (RunWordW + 1)'(RunGroups)));
+        assert (32'(done.groups) == 32'(runs - 1'b1) * RunGroups + 32'(done.last_words));
       end
       if (read_valid) begin
         assert (ready_valid || merger_busy);
-        assert (read_bank == bank_q);
+        assert (tile_word(sorted_q, read_bank, read_addr));
         assert (written_q[{read_bank, read_addr}]);
       end
       if (finish_valid) begin
@@ -374,7 +402,7 @@ module sorter_path_formal
         end
       end
       // Reach check for the cover run, the end of a tile of two runs
-      cover (tok_fire && (tok.kind == TokEnd) && (count > CountW'(RunKeys)));
+      cover (tok_fire && (tok.kind == TokEnd) && (count > CountW'(RunKeysHere)));
       cover (tok_fire && (tok.kind == TokEnd) && (count == CountW'(MaxKeys)));
     end
   end

@@ -1,0 +1,24 @@
+[options]
+mode bmc
+depth 20
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DSYNTHESIS -G SortEntries=16 dgs_pkg.sv dgs_sorter_pkg.sv dgs_fifo.sv dgs_sorter_merge_core.sv dgs_sorter_merge4.sv dgs_sorter_load.sv dgs_sorter_merge_node.sv dgs_sorter_merger.sv sorter_path_formal.sv --top sorter_path_formal
+prep -top sorter_path_formal
+memory_map
+setundef -zero -init
+
+[files]
+../../../rtl/common/dgs_assert.svh
+../../../rtl/pkg/dgs_pkg.sv
+../../../rtl/sorter/dgs_sorter_pkg.sv
+../../../rtl/common/dgs_fifo.sv
+../../../rtl/sorter/dgs_sorter_merge_core.sv
+../../../rtl/sorter/dgs_sorter_merge4.sv
+../../../rtl/sorter/dgs_sorter_load.sv
+../../../rtl/sorter/dgs_sorter_merge_node.sv
+../../../rtl/sorter/dgs_sorter_merger.sv
+sorter_path_formal.sv
