@@ -376,10 +376,19 @@ instead. Reset is asserted in the first clock of every trace.
    ``sorter_merge_core``, "``dgs_sorter_merge_core``, runs of up to 2 groups (8 keys), key values 0 to 3", "each output group is sorted, and each group of a pair starts at or above the end of the previous one", bmc depth 10
    ``sorter_merger``, "``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two runs of one word (up to 8 keys), key values 0 to 7", "TokStart, exactly the job's count of items and TokEnd, items strictly increasing, no pad key among them, and a watched key of the job delivered exactly once, also after a flush", bmc depth 19
    ``sorter_run_writer``, "``dgs_sorter_run_writer``, runs of 1 to 9 keys", "bursts are aligned to their size, cover the beats of each run in order at the run's addresses, and the W beats carry every key of the run once in merge order, then pad keys", bmc depth 14
-   ``sorter_load``, "``dgs_sorter_load``, 128 sort entries, one tile of one beat with 1 to 4 keys, key values 0 to 7", "the run's groups are written in order to the tile's region, each group sorted and none below the one before, and once the groups written cover the count, exactly the count of keys has been written and a watched value as often as it came in", bmc depth 35
-   ``sorter_scratch_merge``, "``dgs_sorter_merger``, 128 sort entries, a scratch tile of one run of 1 to 4 keys in any of the four regions, key values 0 to 7", "TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, reads only in the run's words of the tile's bank, and the tile's regions freed at its end", bmc depth 17
-   ``sorter_path``, "``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger`` on one scratch of 32 sort entries with runs of 2 groups (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up to two runs and four groups, key values 0 to 15", "every write inside the tile's runs in its load bank, only key or pad values written, the descriptor's count, runs and region, stream reads only of words the loader wrote for the tile in its bank, then TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, and the tile's regions freed once at its end", bmc depth 20
-   ``sorter_path_full_rate``, "as ``sorter_path``, with every offer, grant and ready given at once", as ``sorter_path``, bmc depth 26
+   ``sorter_load``, "``dgs_sorter_load``, 128 sort entries with runs of 16 groups (64 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once the words up to the count are written. At the hand-off every word written and the descriptor's count, runs, last-run length and regions", bmc depth 36
+   ``sorter_scratch_merge``, "``dgs_sorter_merger``, 512 sort entries with runs of 64 groups (256 keys), a scratch tile of one run of 1 to 4 keys in any region, key values 0 to 7", "TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, reads only of the tile's words at their bank and address, and the tile's regions freed once at its end", bmc depth 17
+   ``sorter_scratch_merge_two_regions``, "as ``sorter_scratch_merge``, at 16 sort entries with runs of 2 groups (8 keys) and 1 to 9 keys with values 0 to 15, so that a tile of 9 keys takes two runs in two regions", as ``sorter_scratch_merge``, bmc depth 16
+   ``sorter_path``, "``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger`` on one scratch of 32 sort entries with runs of 2 groups (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up to two runs, key values 0 to 15", "free regions taken, every write inside the tile's words, only key or pad values written, the descriptor's count, runs, last-run length and regions, stream reads only of the tile's words and only after the loader wrote them, then TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, and the tile's regions freed once at its end", bmc depth 20
+   ``sorter_path_two_regions``, "as ``sorter_path``, at 16 sort entries, where a tile of 9 keys takes two regions", as ``sorter_path``, bmc depth 20
+   ``sorter_path_full_rate``, "as ``sorter_path``, with every offer, grant and ready given at once", as ``sorter_path``, bmc depth 31
+
+The scratch harnesses place a tile by the interlaced rule of the sorter.
+Word w of a region lies in bank w[0] at bank address {region, w >> 1}, a
+region holds S/2 keys, and a tile of two regions fills its first region
+before its second. Every run but the last holds ``RunGroups`` words. The
+harnesses restate this rule in their own code and do not call
+``dgs_sorter_pkg::scratch_loc``.
 
 The environment of each harness is its assumptions:
 
@@ -445,22 +454,28 @@ The environment of each harness is its assumptions:
   keeps the solver on the low key bits. Reset still clears what it clears
   in the RTL.
 - ``sorter_load``: one tile and then its one beat, each offered at a time
-  the solver picks and held until taken, all four regions free, scratch
-  write grants and the merger's ready at random, no clear. Every register
-  starts at zero.
-- ``sorter_scratch_merge``: the tile is offered once. The scratch returns
-  the run's word one clock after each grant, with distinct keys in
-  increasing order and pad keys after the count. No term, clear or memory
-  job is driven. Every register starts at zero.
+  the solver picks and held until taken, free regions constant and chosen
+  by the solver, the write grant of each bank and the merger's ready at
+  random, no clear. Every register starts at zero.
+- ``sorter_scratch_merge`` and ``sorter_scratch_merge_two_regions``: the
+  tile is offered once, in a region chosen by the solver and, above S/2
+  keys, in a second one. Its last run holds from the words of its keys up to
+  ``RunGroups`` words, which takes in a run padded to its full length as
+  well as one padded to its last group. The scratch returns the tile's word
+  one clock after each grant, with distinct keys in increasing order within
+  each run and pad keys after the count. No term, clear or memory job is
+  driven. Every register starts at zero.
 - ``sorter_path``: reset only in the first clock. The tile and each of
   its beats are offered at a time the solver picks and held until taken,
   with distinct keys up to the count and free values in the lanes past it.
   The free regions are constant and chosen by the solver. The harness
-  holds both scratch banks. A stream read takes its bank ahead of a
-  scratch write, as the bank ports of ``dgs_sorter`` do, and read grants,
-  write grants on a free bank and the stream's ready are otherwise at
-  random. A bank that was not read in the clock before returns pad keys.
-  No term, clear or memory job is driven. Every register starts at zero.
+  holds both scratch banks. A stream read takes its bank ahead of the
+  loader's write queue for that bank, as the bank ports of ``dgs_sorter``
+  do, and read grants, write grants on a free bank and the stream's ready
+  are otherwise at random. A bank that was not read in the clock before
+  returns pad keys. No term, clear or memory job is driven. Every register
+  starts at zero. ``sorter_path_two_regions`` is the same harness at 16
+  sort entries.
 - ``sorter_path_full_rate``: as ``sorter_path``, but the tile, its beats,
   every scratch write and read and the stream's ready are given in every
   clock (``Stalls`` set to 0). This is the fastest trace of the harness,
@@ -477,10 +492,14 @@ assumptions leave the interesting traces within it. It must reach:
 - a pair of two-group runs merged out (``sorter_merge_core``);
 - the end of a job of two runs (``sorter_merger``);
 - a run of five or more keys written out (``sorter_run_writer``);
-- a group of four keys written to the scratch (``sorter_load``);
-- the end of a scratch tile of four keys (``sorter_scratch_merge``);
-- the end of a tile of nine keys in two runs (``sorter_path``, to depth 37
-  for both of its proofs, deeper than either);
+- the first group of a tile of four keys written to the scratch
+  (``sorter_load``);
+- the end of a scratch tile of four keys (``sorter_scratch_merge``) and of
+  nine keys in two regions (``sorter_scratch_merge_two_regions``, to depth
+  23);
+- the end of a tile of nine keys in two runs (``sorter_path``, to depth 39
+  for both of its proofs, deeper than either) and in two regions
+  (``sorter_path_two_regions``, to depth 39);
 - an ID issued again after its last beat, and a beat of a later request
   filled while an earlier request of the client is open (``mem_rd``);
 - the watched key's slot evicted, and a band-end flush started with the key
@@ -514,43 +533,72 @@ its case, and the depths are short of the largest cases:
   step 8 too. A burst of 8 or 16 beats is not sent whole within depth 9, so
   the response checks apply to bursts of up to four beats, while the AW and
   W checks apply to every beat sent.
-- ``sorter_load``: the loader writes its first group at step 34. The order of
-  later groups and the hand-off of the tile, which first comes at step 49,
-  lie beyond depth 35. Bounded runs to depths 52 and 37 with up to eight keys
-  did not finish in 330 s and 390 s.
-- ``sorter_scratch_merge``: a scratch tile of four keys ends at step 16. With
-  up to eight keys a tile ends at step 20, and a bounded run to depth 21 did
-  not finish in 574 s.
+- ``sorter_load``: the loader writes its first group at step 35, a clock
+  later than before its bank write queues. The order of later groups, the
+  hand-off of the tile and the descriptor checks lie beyond depth 36.
+- ``sorter_scratch_merge``: a scratch tile of four keys ends at step 16.
+- ``sorter_scratch_merge_two_regions``: the merger first reads the second
+  region at step 4, and the items of a tile of nine keys come at steps 13
+  to 21, with TokEnd at step 22 (cover runs of this harness). At depth 16
+  every read is checked, and the order and pad checks apply to the first
+  three items, but no two-region tile reaches TokEnd. A run toward depth 22
+  had spent 289 s in the solver at step 18 and was stopped.
 
 ``sorter_path`` runs from the loader's tile and list beats through the
-scratch banks to the merger's stream. The loader, the pass unit and the
-merger take the run length in groups as ``RunGroups``, 16 groups of four keys
-in every build, and the harness sets it to 2, so that a run holds 8 keys.
-With 32 sort entries a tile of 9 keys takes two beats and two runs, the last
-group holding pad keys only, and the merger reads the runs from two leaves.
-Such a tile first ends at step 36, which the cover run reaches (it starts its
-checks at step 34 with ``skip``). A proof to depth 37 does not fit the CI,
-because at full rate the solver needed 112 s to reach step 26, 224 s to step
-27 and 592 s to step 28. The CI therefore runs two shorter proofs:
+scratch banks to the merger's stream. The loader and the merger take the run
+length in groups as ``RunGroups``, min(64, S/8) groups of four keys in the
+shipped builds, so 64 groups (256 keys) from 512 sort entries up. The
+harness sets it to 2, so that a run holds 8 keys. With 32 sort entries a
+tile of 9 keys takes two beats and two runs in one region, and the merger
+reads the runs from two leaves. At 16 sort entries a region holds 8 keys, so
+the same tile takes two regions. At full rate a tile is handed to the merger
+at step 14, the first stream read comes at step 16 and the first item at
+step 25, and a tile of n keys in one run ends at step 25 + n. The tile of 9
+keys ends at step 38 at both sizes, which the cover runs reach (they start
+their checks at step 36 with ``skip``). A proof to depth 39 does not fit
+the CI. At full rate the solver passed step 29 after 86 s, step 30 after
+145 s and step 31 after 197 s, and a tile of two runs needs seven steps
+more. The CI therefore runs three shorter proofs:
 
 - ``sorter_path`` to depth 20, with stalls. The write, descriptor and read
   checks apply to every step, and the loader hands a tile of one run to
   the merger within that depth, but no tile reaches its stream end.
-- ``sorter_path_full_rate`` to depth 26, without stalls (``Stalls`` set to
-  0). A tile of one key ends at step 24 and a tile of four keys at step 27
-  (cover runs of this harness), so the TokEnd, count and watched-key checks
-  apply to tiles of fewer than four keys.
+- ``sorter_path_two_regions`` to depth 20, with stalls. A tile of 9 keys
+  writes its second region from step 12, is handed over at step 16 and is
+  first read at step 18, so the write, descriptor and read checks reach a
+  two-region tile, but no stream end is reached.
+- ``sorter_path_full_rate`` to depth 31, without stalls (``Stalls`` set to
+  0). Tiles of up to five keys end within the depth, so the TokEnd, count
+  and watched-key checks apply to tiles of one word and of two words, the
+  latter in both banks.
 
 The order and exactly-once checks of a tile of more than one run are
 therefore shown reachable but not proved. The harness also takes one tile at
-a time (no second tile in a bank, no reuse of freed regions), never starts
-``dgs_sorter_pass`` (a merge pass needs more than 16 runs), and models the
-bank ports by its own copy of the sorter's rule, with the other merger's
-reads only as refused grants. At the shipped run length of 16 groups, whose
-first hand-off comes at step 49, ``sorter_load`` and ``sorter_scratch_merge``
-cover the loader and the merger in two parts that do not fully meet: the pad
-groups after the first are assumed by the merger proof but not proved of the
-loader.
+a time (no second tile in a region, no reuse of freed regions), and models
+the bank ports by its own copy of the sorter's rule, with the other merger's
+reads only as refused grants.
+
+``sorter_load`` runs at 128 sort entries, whose runs of 16 groups are the
+longest whose first write falls within a depth that fits the CI, and
+``sorter_scratch_merge`` at 512 sort entries with the shipped 64 groups.
+The two proofs meet only in part: the pad groups after the first and the
+hand-off are assumed by the merger proof but not proved of the loader.
+
+The loader pads every run to ``RunGroups`` groups, so at the shipped run
+length a tile's first word leaves the last merge stage only after the 33rd
+group of its run has entered that stage. We ran the loader's harness and
+``sorter_path`` at 512 sort entries with runs of 64 groups as a check
+outside ``make formal``:
+
+.. csv-table::
+   :header: "Harness at 512 sort entries", "Mode", "Time", "Result"
+
+   ``sorter_load``, bmc depth 36, 88 s, "PASS, and its cover run to the same depth reached no scratch write"
+   ``sorter_path``, bmc depth 20, 126 s, "PASS, with no scratch write possible within the depth"
+
+Within these depths the harnesses check only that nothing is written and no
+tile is handed over early, so neither run is a proof of the loader at the
+shipped run length.
 
 In simulation, ``test-sorter`` checks the joined path at the shipped run
 length. ``dgs_sorter_path_props``, bound into ``dgs_sorter``, keeps a sorted
@@ -575,22 +623,23 @@ client with the address of its oldest open write.
 
 ``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
 described in the splat fetch unit note. With the cover runs, ``make formal``
-holds 29 proofs, and all of them passed in the ``.ci/run`` of commit
-bef9bf9, in 195 s on four jobs beside the mutant rows on 8 cores and in
+holds 33 proofs. The 29 proofs of commit bef9bf9 all passed in its
+``.ci/run``, in 195 s on four jobs beside the mutant rows on 8 cores and in
 827 s on one job on 2 cores.
 
 What the proofs do not cover:
 
 - In the loader, tiles of more than four keys, the groups after the first
-  and the hand-off of a tile. In the merger, scratch tiles of more than four
-  keys. Neither proof takes scratch tiles of more than one run (the first
-  run alone is 64 keys) or of more than one beat, the merge passes (a pass
-  starts at 17 runs, 1,025 keys), the scratch arbitration, terminations or
-  clears. Memory jobs larger than two runs of one word, run write-back and
-  the spill unit have no proof, and exactly-once delivery through the whole
-  key path of a long list (load, passes, write-back, prefetch, merge) is not
-  proved end to end. The scratch path from the loader's input to the
-  merger's output has no single proof (see above).
+  and the hand-off of a tile, and at the shipped run length any write at
+  all. In the merger at the shipped run length, scratch tiles of more than
+  four keys or of more than one run, and at 16 sort entries the end of a
+  tile of two regions. No proof takes terminations, clears, a second tile
+  in the scratch or the other merger's reads beyond refused grants. Memory
+  jobs larger than two runs of one word, run write-back and the spill unit
+  have no proof, and exactly-once delivery through the whole key path of a
+  long list (load, write-back, prefetch, merge) is not proved end to end.
+  The scratch path from the loader's input to the merger's output is proved
+  only at 16 and 32 sort entries with runs of 8 keys (see above).
 - In the combining buffer, tiles of more than three keys, which leaves out
   a slot that fills at position 31 and a tile that crosses a block. The
   proof does not drive stop, clear or the count check. The band-end check
