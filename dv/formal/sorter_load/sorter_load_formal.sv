@@ -4,7 +4,7 @@ module sorter_load_formal
 #(
     parameter  int unsigned ValueW      = 3,
     parameter  int unsigned MaxKeys     = 4,
-    parameter  int unsigned SortEntries = 128,
+    parameter  int unsigned SortEntries = 512,
     parameter  int unsigned RunGroups   = run_groups(SortEntries),
     localparam int unsigned BankAddrW   = $clog2(SortEntries / 4)
 ) (
@@ -130,15 +130,14 @@ module sorter_load_formal
   end
 
   // EXPECTED PLACEMENT
-  // Every run but the last holds RunGroups groups, and the last one at least its keys. Word w of
-  // a region lies in bank w[0] at bank address {region, w >> 1}.
-  logic [CountW-1:0] groups, key_words, runs, last_needed;
+  // The list is padded to a whole group only, and every run but the last holds RunGroups groups.
+  // Word w of a region lies in bank w[0] at bank address {region, w >> 1}.
+  logic [CountW-1:0] groups, runs, last_words;
   logic [Regions-1:0] regions_q;
 
-  assign groups = CountW'(done.groups);
-  assign key_words = (CountW'(count) + CountW'(3)) >> 2;
+  assign groups = (CountW'(count) + CountW'(3)) >> 2;
   assign runs = CountW'((int'(count) + RunKeysHere - 1) / RunKeysHere);
-  assign last_needed = key_words - (runs - 1'b1) * CountW'(RunGroups);
+  assign last_words = groups - (runs - 1'b1) * CountW'(RunGroups);
 
   function automatic logic [BankAddrW-1:0] word_addr(input slot_tile_t placed,
                                                      input int unsigned word);
@@ -157,8 +156,8 @@ module sorter_load_formal
   logic [KeyW-1:0] pair_last_q, pair_first_q, pair_last, pair_first;
 
   assign write = write_valid & write_grant_i;
-  assign keys_written = (written_next[0] >= ((key_words + 1'b1) >> 1)) &&
-      (written_next[1] >= (key_words >> 1));
+  assign keys_written = (written_next[0] >= ((groups + 1'b1) >> 1)) &&
+      (written_next[1] >= (groups >> 1));
 
   always_comb begin
     watched_in = '0;
@@ -238,7 +237,7 @@ module sorter_load_formal
       end
       assert (real_next <= CountW'(count));
       assert (watched_next <= watched_in);
-      // Keys sort ahead of pad keys, so every key is written once the words up to the count are
+      // Every key is written once every word of the tile is
       if (keys_written) begin
         assert (real_next == CountW'(count));
         assert (watched_next == watched_in);
@@ -251,13 +250,12 @@ module sorter_load_formal
         assert (done.info.count == ListCountW'(count));
         assert (done.regions == regions_q);
         assert (done.regions[done.first_region]);
+        assert (done.groups == GroupCountW'(groups));
         assert (done.runs == RunCountW'(runs));
-        assert ((CountW'(done.last_words) >= last_needed) &&
-                (done.last_words <= (RunWordW + 1)'(RunGroups)));
-        assert (32'(done.groups) == 32'(runs - 1'b1) * RunGroups + 32'(done.last_words));
+        assert (CountW'(done.last_words) == last_words);
       end
-      // Reach check for the cover run, the first group of the most keys written
-      cover (write[0] && (written_q[0] == '0) && (count == 4'(MaxKeys)));
+      // Reach check for the cover run, a tile of the most keys handed to the merger
+      cover (done_valid && done_ready_i && (count == 4'(MaxKeys)));
     end
   end
 

@@ -268,16 +268,17 @@ module sorter_path_formal
   end
 
   // TILE WORDS
-  // Every run but the last holds RunGroups groups, and the last one at least its keys. Word w of
-  // a region lies in bank w[0] at bank address {region, w >> 1}, and a tile of two regions fills
-  // its first region first. A scratch location maps back to a word of the tile only inside its
-  // regions and its runs.
-  logic [CountW-1:0] runs, last_needed;
+  // The list is padded to a whole group only, and every run but the last holds RunGroups groups.
+  // Word w of a region lies in bank w[0] at bank address {region, w >> 1}, and a tile of two
+  // regions fills its first region first. A scratch location maps back to a word of the tile
+  // only inside its regions and its groups.
+  logic [CountW-1:0] groups, runs, last_words;
   logic two_regions;
 
   assign two_regions = (int'(count) > SortEntries / 2);
+  assign groups = (count + CountW'(3)) >> 2;
   assign runs = CountW'((int'(count) + RunKeysHere - 1) / RunKeysHere);
-  assign last_needed = ((count + CountW'(3)) >> 2) - (runs - 1'b1) * CountW'(RunGroups);
+  assign last_words = groups - (runs - 1'b1) * CountW'(RunGroups);
 
   function automatic logic tile_word(input slot_tile_t placed, input logic bank,
                                      input logic [BankAddrW-1:0] addr);
@@ -286,9 +287,9 @@ module sorter_path_formal
     region = 2'(int'(addr) / (RegionWords / 2));
     word   = 2 * (int'(addr) % (RegionWords / 2)) + int'(bank);
     if (region == placed.first_region) begin
-      return (word < int'(placed.groups));
+      return (word < int'(groups));
     end else if (two_regions && (region == placed.second_region)) begin
-      return (word + RegionWords < int'(placed.groups));
+      return (word + RegionWords < int'(groups));
     end
     return 1'b0;
   endfunction
@@ -370,10 +371,9 @@ module sorter_path_formal
         assert (done.regions == regions_q);
         assert (done.regions[done.first_region]);
         if (two_regions) assert (done.regions[done.second_region]);
+        assert (done.groups == GroupCountW'(groups));
         assert (done.runs == RunCountW'(runs));
-        assert ((CountW'(done.last_words) >= last_needed) &&
-                (done.last_words <= (RunWordW + 1)'(RunGroups)));
-        assert (32'(done.groups) == 32'(runs - 1'b1) * RunGroups + 32'(done.last_words));
+        assert (CountW'(done.last_words) == last_words);
       end
       if (read_valid) begin
         assert (ready_valid || merger_busy);

@@ -1,14 +1,14 @@
 [options]
 mode cover
 vcd off
-depth 39
-skip 36
+depth 37
+skip 34
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -G SortEntries=16 dgs_pkg.sv dgs_sorter_pkg.sv dgs_fifo.sv dgs_sorter_merge_core.sv dgs_sorter_merge4.sv dgs_sorter_load.sv dgs_sorter_merge_node.sv dgs_sorter_merger.sv sorter_path_formal.sv --top sorter_path_formal
+read_slang -DSYNTHESIS -G SortEntries=16 dgs_pkg.sv dgs_ram_pkg.sv dgs_sorter_pkg.sv dgs_fifo.sv dgs_ram_1r1w.sv dgs_sorter_merge_core.sv dgs_sorter_run_buffer.sv dgs_sorter_merge4.sv dgs_sorter_load.sv dgs_sorter_merge_node.sv dgs_sorter_merger.sv sorter_path_formal.sv --top sorter_path_formal
 prep -top sorter_path_formal
 memory_map
 setundef -zero -init
@@ -16,9 +16,12 @@ setundef -zero -init
 [files]
 ../../../rtl/common/dgs_assert.svh
 ../../../rtl/pkg/dgs_pkg.sv
+../../../rtl/common/dgs_ram_pkg.sv
 ../../../rtl/sorter/dgs_sorter_pkg.sv
 ../../../rtl/common/dgs_fifo.sv
+../../../rtl/common/dgs_ram_1r1w.sv
 ../../../rtl/sorter/dgs_sorter_merge_core.sv
+../../../rtl/sorter/dgs_sorter_run_buffer.sv
 ../../../rtl/sorter/dgs_sorter_merge4.sv
 ../../../rtl/sorter/dgs_sorter_load.sv
 ../../../rtl/sorter/dgs_sorter_merge_node.sv
