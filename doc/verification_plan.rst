@@ -376,19 +376,19 @@ instead. Reset is asserted in the first clock of every trace.
    ``sorter_merge_core``, "``dgs_sorter_merge_core``, runs of up to 2 groups (8 keys), key values 0 to 3", "each output group is sorted, and each group of a pair starts at or above the end of the previous one", bmc depth 10
    ``sorter_merger``, "``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two runs of one word (up to 8 keys), key values 0 to 7", "TokStart, exactly the job's count of items and TokEnd, items strictly increasing, no pad key among them, and a watched key of the job delivered exactly once, also after a flush", bmc depth 19
    ``sorter_run_writer``, "``dgs_sorter_run_writer``, runs of 1 to 9 keys", "bursts are aligned to their size, cover the beats of each run in order at the run's addresses, and the W beats carry every key of the run once in merge order, then pad keys", bmc depth 14
-   ``sorter_load``, "``dgs_sorter_load``, 128 sort entries with runs of 16 groups (64 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once the words up to the count are written. At the hand-off every word written and the descriptor's count, runs, last-run length and regions", bmc depth 36
+   ``sorter_load``, "``dgs_sorter_load``, 512 sort entries with runs of 64 groups (256 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region and inside the tile's groups, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once every word is written. At the hand-off every word written and the descriptor's count, groups, runs, last-run length and regions", bmc depth 32
    ``sorter_scratch_merge``, "``dgs_sorter_merger``, 512 sort entries with runs of 64 groups (256 keys), a scratch tile of one run of 1 to 4 keys in any region, key values 0 to 7", "TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, reads only of the tile's words at their bank and address, and the tile's regions freed once at its end", bmc depth 17
    ``sorter_scratch_merge_two_regions``, "as ``sorter_scratch_merge``, at 16 sort entries with runs of 2 groups (8 keys) and 1 to 9 keys with values 0 to 15, so that a tile of 9 keys takes two runs in two regions", as ``sorter_scratch_merge``, bmc depth 16
-   ``sorter_path``, "``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger`` on one scratch of 32 sort entries with runs of 2 groups (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up to two runs, key values 0 to 15", "free regions taken, every write inside the tile's words, only key or pad values written, the descriptor's count, runs, last-run length and regions, stream reads only of the tile's words and only after the loader wrote them, then TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, and the tile's regions freed once at its end", bmc depth 20
+   ``sorter_path``, "``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger`` on one scratch of 32 sort entries with runs of 2 groups (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up to two runs and three groups, key values 0 to 15", "free regions taken, every write inside the tile's words, only key or pad values written, the descriptor's count, groups, runs, last-run length and regions, stream reads only of the tile's words and only after the loader wrote them, then TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, and the tile's regions freed once at its end", bmc depth 20
    ``sorter_path_two_regions``, "as ``sorter_path``, at 16 sort entries, where a tile of 9 keys takes two regions", as ``sorter_path``, bmc depth 20
    ``sorter_path_full_rate``, "as ``sorter_path``, with every offer, grant and ready given at once", as ``sorter_path``, bmc depth 31
 
 The scratch harnesses place a tile by the interlaced rule of the sorter.
 Word w of a region lies in bank w[0] at bank address {region, w >> 1}, a
 region holds S/2 keys, and a tile of two regions fills its first region
-before its second. Every run but the last holds ``RunGroups`` words. The
-harnesses restate this rule in their own code and do not call
-``dgs_sorter_pkg::scratch_loc``.
+before its second. A list is padded to a whole group of four keys only, and
+every run but the last holds ``RunGroups`` words. The harnesses restate
+this rule in their own code and do not call ``dgs_sorter_pkg::scratch_loc``.
 
 The environment of each harness is its assumptions:
 
@@ -492,14 +492,13 @@ assumptions leave the interesting traces within it. It must reach:
 - a pair of two-group runs merged out (``sorter_merge_core``);
 - the end of a job of two runs (``sorter_merger``);
 - a run of five or more keys written out (``sorter_run_writer``);
-- the first group of a tile of four keys written to the scratch
-  (``sorter_load``);
+- the hand-off of a tile of four keys (``sorter_load``);
 - the end of a scratch tile of four keys (``sorter_scratch_merge``) and of
   nine keys in two regions (``sorter_scratch_merge_two_regions``, to depth
   23);
-- the end of a tile of nine keys in two runs (``sorter_path``, to depth 39
+- the end of a tile of nine keys in two runs (``sorter_path``, to depth 37
   for both of its proofs, deeper than either) and in two regions
-  (``sorter_path_two_regions``, to depth 39);
+  (``sorter_path_two_regions``, to depth 37);
 - an ID issued again after its last beat, and a beat of a later request
   filled while an earlier request of the client is open (``mem_rd``);
 - the watched key's slot evicted, and a band-end flush started with the key
@@ -533,9 +532,14 @@ its case, and the depths are short of the largest cases:
   step 8 too. A burst of 8 or 16 beats is not sent whole within depth 9, so
   the response checks apply to bursts of up to four beats, while the AW and
   W checks apply to every beat sent.
-- ``sorter_load``: the loader writes its first group at step 35, a clock
-  later than before its bank write queues. The order of later groups, the
-  hand-off of the tile and the descriptor checks lie beyond depth 36.
+- ``sorter_load``: the loader writes the group of a tile of up to four keys
+  at step 30 and hands the tile over at step 31, so depth 32 takes every
+  check of a tile of one word. A tile of eight keys fills a word in each
+  bank and is handed over at step 33. With up to eight keys a run at 512
+  sort entries had passed step 31 after 253 s, and a run at 128 sort
+  entries (runs of 16 groups, hand-off at step 23) step 22 after 433 s.
+  Both were stopped, so tiles of two words are checked at the loader only
+  in ``sorter_path``.
 - ``sorter_scratch_merge``: a scratch tile of four keys ends at step 16.
 - ``sorter_scratch_merge_two_regions``: the merger first reads the second
   region at step 4, and the items of a tile of nine keys come at steps 13
@@ -549,23 +553,25 @@ scratch banks to the merger's stream. The loader and the merger take the run
 length in groups as ``RunGroups``, min(64, S/8) groups of four keys in the
 shipped builds, so 64 groups (256 keys) from 512 sort entries up. The
 harness sets it to 2, so that a run holds 8 keys. With 32 sort entries a
-tile of 9 keys takes two beats and two runs in one region, and the merger
-reads the runs from two leaves. At 16 sort entries a region holds 8 keys, so
-the same tile takes two regions. At full rate a tile is handed to the merger
-at step 14, the first stream read comes at step 16 and the first item at
-step 25, and a tile of n keys in one run ends at step 25 + n. The tile of 9
-keys ends at step 38 at both sizes, which the cover runs reach (they start
-their checks at step 36 with ``skip``). A proof to depth 39 does not fit
-the CI. At full rate the solver passed step 29 after 86 s, step 30 after
-145 s and step 31 after 197 s, and a tile of two runs needs seven steps
-more. The CI therefore runs three shorter proofs:
+tile of 9 keys takes two beats and two runs in one region, the second run
+of one group, and the merger reads the runs from two leaves. At 16 sort
+entries a region holds 8 keys, so the same tile takes two regions. At full
+rate a tile is handed to the merger at step 12, the first stream read comes
+at step 14 and the first item at step 22. Tiles of one to four keys end at
+step 22 plus their count, tiles of five to eight keys at steps 30 to 33 and
+the tile of 9 keys at step 36 at both sizes, which the cover runs reach
+(they start their checks at step 34 with ``skip``). A proof to depth 37
+does not fit the CI. At full rate the solver passed step 28 after 89 s,
+step 29 after 160 s and step 30 after 223 s in ``make formal``, on a
+machine shared with other work. The CI therefore runs three shorter
+proofs:
 
 - ``sorter_path`` to depth 20, with stalls. The write, descriptor and read
   checks apply to every step, and the loader hands a tile of one run to
   the merger within that depth, but no tile reaches its stream end.
 - ``sorter_path_two_regions`` to depth 20, with stalls. A tile of 9 keys
-  writes its second region from step 12, is handed over at step 16 and is
-  first read at step 18, so the write, descriptor and read checks reach a
+  writes its second region from step 12, is handed over at step 15 and is
+  first read at step 17, so the write, descriptor and read checks reach a
   two-region tile, but no stream end is reached.
 - ``sorter_path_full_rate`` to depth 31, without stalls (``Stalls`` set to
   0). Tiles of up to five keys end within the depth, so the TokEnd, count
@@ -578,27 +584,17 @@ a time (no second tile in a region, no reuse of freed regions), and models
 the bank ports by its own copy of the sorter's rule, with the other merger's
 reads only as refused grants.
 
-``sorter_load`` runs at 128 sort entries, whose runs of 16 groups are the
-longest whose first write falls within a depth that fits the CI, and
-``sorter_scratch_merge`` at 512 sort entries with the shipped 64 groups.
-The two proofs meet only in part: the pad groups after the first and the
-hand-off are assumed by the merger proof but not proved of the loader.
-
-The loader pads every run to ``RunGroups`` groups, so at the shipped run
-length a tile's first word leaves the last merge stage only after the 33rd
-group of its run has entered that stage. We ran the loader's harness and
-``sorter_path`` at 512 sort entries with runs of 64 groups as a check
-outside ``make formal``:
-
-.. csv-table::
-   :header: "Harness at 512 sort entries", "Mode", "Time", "Result"
-
-   ``sorter_load``, bmc depth 36, 88 s, "PASS, and its cover run to the same depth reached no scratch write"
-   ``sorter_path``, bmc depth 20, 126 s, "PASS, with no scratch write possible within the depth"
-
-Within these depths the harnesses check only that nothing is written and no
-tile is handed over early, so neither run is a proof of the loader at the
-shipped run length.
+At the shipped run length ``sorter_load`` and ``sorter_scratch_merge`` both
+run at 512 sort entries. For tiles of one to four keys they meet: the loader
+proof ends at the hand-off with the word and descriptor that the merger
+proof starts from, except that the merger proof takes distinct keys only
+and a scratch that answers every read one clock after its grant. We also
+ran ``sorter_path`` at 512 sort entries with runs of 64 groups, as a cover
+run at full rate outside ``make formal``. There a tile is handed over at
+step 31, the first stream read comes at step 33 and the first item at step
+41, and tiles of one and two keys end at steps 42 and 43. The run took 15
+minutes to reach step 43 and was stopped there, so no bounded proof of the
+joined path at this run length fits the CI.
 
 In simulation, ``test-sorter`` checks the joined path at the shipped run
 length. ``dgs_sorter_path_props``, bound into ``dgs_sorter``, keeps a sorted
@@ -623,17 +619,16 @@ client with the address of its oldest open write.
 
 ``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
 described in the splat fetch unit note. With the cover runs, ``make formal``
-holds 33 proofs. The 29 proofs of commit bef9bf9 all passed in its
+holds 38 proofs. The 29 proofs of commit bef9bf9 all passed in its
 ``.ci/run``, in 195 s on four jobs beside the mutant rows on 8 cores and in
 827 s on one job on 2 cores.
 
 What the proofs do not cover:
 
-- In the loader, tiles of more than four keys, the groups after the first
-  and the hand-off of a tile, and at the shipped run length any write at
-  all. In the merger at the shipped run length, scratch tiles of more than
-  four keys or of more than one run, and at 16 sort entries the end of a
-  tile of two regions. No proof takes terminations, clears, a second tile
+- In the loader at the shipped run length, tiles of more than four keys.
+  In the merger at the shipped run length, scratch tiles of more than four
+  keys or of more than one run, and at 16 sort entries the end of a tile of
+  two regions. No proof takes terminations, clears, a second tile
   in the scratch or the other merger's reads beyond refused grants. Memory
   jobs larger than two runs of one word, run write-back and the spill unit
   have no proof, and exactly-once delivery through the whole key path of a
