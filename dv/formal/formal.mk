@@ -8,7 +8,7 @@ FORMAL_SECONDS ?= 900
 FORMAL_PROOFS = $(sort $(wildcard dv/formal/*/*.sby))
 
 # The longest proofs, longest first. They start ahead of the rest so that they do not end last.
-FORMAL_FIRST ?= splat_queue sorter_load sorter_path_full_rate sorter_scratch_merge_two_regions sorter_merger sorter_scratch_merge_reach sorter_run_writer sorter_scratch_merge
+FORMAL_FIRST ?= splat_queue sorter_path_runs256 sorter_load sorter_path_full_rate sorter_scratch_merge_two_regions sorter_merger sorter_scratch_merge_reach sorter_run_writer sorter_scratch_merge
 FORMAL_ORDER = $(foreach proof,$(FORMAL_FIRST),$(filter %/$(proof).sby,$(FORMAL_PROOFS))) \
   $(filter-out $(foreach proof,$(FORMAL_FIRST),%/$(proof).sby),$(FORMAL_PROOFS))
 FORMAL_KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``formal-\([a-z0-9_]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
