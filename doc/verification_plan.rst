@@ -382,6 +382,7 @@ instead. Reset is asserted in the first clock of every trace.
    ``sorter_path``, "``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger`` on one scratch of 32 sort entries with runs of 2 groups (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up to two runs and three groups, key values 0 to 15", "free regions taken, every write inside the tile's words, only key or pad values written, the descriptor's count, groups, runs, last-run length and regions, stream reads only of the tile's words and only after the loader wrote them, then TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, and the tile's regions freed once at its end", bmc depth 20
    ``sorter_path_two_regions``, "as ``sorter_path``, at 16 sort entries, where a tile of 9 keys takes two regions", as ``sorter_path``, bmc depth 20
    ``sorter_path_full_rate``, "as ``sorter_path``, with every offer, grant and ready given at once", as ``sorter_path``, bmc depth 31
+   ``sorter_path_runs256``, "as ``sorter_path_full_rate``, at 512 sort entries with runs of 64 groups (256 keys), so one run per tile", as ``sorter_path``, bmc depth 34
 
 The scratch harnesses place a tile by the interlaced rule of the sorter.
 Word w of a region lies in bank w[0] at bank address {region, w >> 1}, a
@@ -485,7 +486,8 @@ The environment of each harness is its assumptions:
   start. Every register and the beat ring start at zero, as in the merger
   proof.
 
-Each bounded proof but ``mem_rob`` has a second file, ``<proof>_reach.sby``,
+Each bounded proof but ``mem_rob`` and ``sorter_path_runs256`` has a second
+file, ``<proof>_reach.sby``,
 that runs the same harness in cover mode to the same depth, to show that the
 assumptions leave the interesting traces within it. It must reach:
 
@@ -588,13 +590,18 @@ At the shipped run length ``sorter_load`` and ``sorter_scratch_merge`` both
 run at 512 sort entries. For tiles of one to four keys they meet: the loader
 proof ends at the hand-off with the word and descriptor that the merger
 proof starts from, except that the merger proof takes distinct keys only
-and a scratch that answers every read one clock after its grant. We also
-ran ``sorter_path`` at 512 sort entries with runs of 64 groups, as a cover
-run at full rate outside ``make formal``. There a tile is handed over at
-step 31, the first stream read comes at step 33 and the first item at step
-41, and tiles of one and two keys end at steps 42 and 43. The run took 15
-minutes to reach step 43 and was stopped there, so no bounded proof of the
-joined path at this run length fits the CI.
+and a scratch that answers every read one clock after its grant.
+
+``sorter_path_runs256`` runs the joined path at the shipped run length, at
+full rate. A cover run of this harness outside ``make formal`` found the
+hand-off at step 31, the first stream read at step 33 and the first item at
+step 41, and tiles of one and two keys end at steps 42 and 43. That run took
+15 minutes to reach step 43 and was stopped there. The proof to depth 34
+passed in 248 s (``make formal`` with this proof alone), so the write,
+descriptor and read checks apply to tiles of 1 to 9 keys up to their first
+stream reads, but no item and no stream end falls within it. This cover run
+is the only reach check of the proof, and it is not part of ``make
+formal``.
 
 In simulation, ``test-sorter`` checks the joined path at the shipped run
 length. ``dgs_sorter_path_props``, bound into ``dgs_sorter``, keeps a sorted
@@ -619,7 +626,7 @@ client with the address of its oldest open write.
 
 ``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
 described in the splat fetch unit note. With the cover runs, ``make formal``
-holds 38 proofs. The 29 proofs of commit bef9bf9 all passed in its
+holds 39 proofs. The 29 proofs of commit bef9bf9 all passed in its
 ``.ci/run``, in 195 s on four jobs beside the mutant rows on 8 cores and in
 827 s on one job on 2 cores.
 
@@ -633,8 +640,9 @@ What the proofs do not cover:
   jobs larger than two runs of one word, run write-back and the spill unit
   have no proof, and exactly-once delivery through the whole key path of a
   long list (load, write-back, prefetch, merge) is not proved end to end.
-  The scratch path from the loader's input to the merger's output is proved
-  only at 16 and 32 sort entries with runs of 8 keys (see above).
+  The scratch path from the loader's input to the merger's stream end is
+  proved only at 16 and 32 sort entries with runs of 8 keys, and at the
+  shipped run length only up to the first stream reads (see above).
 - In the combining buffer, tiles of more than three keys, which leaves out
   a slot that fills at position 31 and a tile that crosses a block. The
   proof does not drive stop, clear or the count check. The band-end check
