@@ -35,22 +35,20 @@ Missed targets
   high synthesis effort 98 ps. The next step is copies of the delay-line
   outputs per multiplier slice and a stage of its own for the reciprocal's
   multiply.
-- Layout of the blend array: ``make pnr-raster`` misses WC setup by 670.0 ps
-  (TNS -63,114.7 ps) in the one ``make pnr`` call on commit 5ed0d76, where
-  the other 12 runs pass. The worst paths run from a token port through
-  about 700 ps of buffers and the token select into the setup's pivot
-  registers, and from a feed's coefficient register into its rebase
-  product (-627.8 ps). The call on commit 92f845b missed by 894.7 ps on the
-  token path. The region rule of commit 9e35925, which keeps the cells that
-  a port drives out of the setup's region, made ``make pnr-raster`` alone
-  pass with +7.3 ps on that RTL, its best figure, but did not hold in the
-  call on commit 5ed0d76. On that commit the array's token port was not
-  registered, and the pivot logic took the selected token in the same clock.
-  Both token streams now pass a register stage at the port, and each feed
-  has a register between its constant products and their sum. Layout has not
-  been run on this RTL, so the miss stands until ``make pnr`` shows
-  otherwise. ``make synth-raster_shell`` alone gives -4 ps by the layout
-  estimate and +42.5 ps of netlist setup on commit 89f8c82.
+- Layout of the blend array in one ``make pnr`` call: the call on commit
+  5ed0d76 missed WC setup in ``pnr-raster`` by 670.0 ps (TNS -63,114.7 ps),
+  from the unregistered token port into the setup's pivot registers and
+  inside a feed's rebase product. With the token ports registered and a
+  register between each feed's products and their sum, ``make pnr-raster``
+  alone on commit 89f8c82 missed by 287.8 ps, now from the job field
+  ``k_sigma_q`` into the setup's square and from the ``job_i`` port into
+  ``k_sigma_q``. With a port register for the array's job fields, ``make
+  pnr-raster`` alone on commit b04f580 meets both corners (WC +43.3 / +32.7
+  ps, BC +539.4 / +5.0 ps, proved), around the row layout of commit 5ed0d76,
+  whose RTL is unchanged. No single ``make pnr`` call has run on one commit
+  since 5ed0d76. The control unit's RTL has changed since its layout (the
+  flush register), and only the sorter and the array were laid out again,
+  so release 1.0 still waits for one whole call.
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every

@@ -473,7 +473,7 @@ proof takes it as any value of the netlist.
    ``pnr-sorter``, a270e93, "261,207", "72,457.8", 72, "+207.4, 0.0", +19.6, "+594.0, 0.0", +6.1, "0, 0", "proved, x as any value", "1,052 + 189", 3.7
    ``pnr-binner``, 5ed0d76, "846,642", "211,644.7", 341, "+33.0, 0.0", +30.3, "+476.7, 0.0", +7.3, "0, 0", "proved, x as any value", "3,320 + 610", 12.1
    ``pnr-raster_row``, 5ed0d76, "414,339", "55,985.9", 0, "+38.8, 0.0", +16.7, "+128.1, 0.0", +6.8, "0, 0", "proved", "1,091 + 263", 5.3
-   ``pnr-raster``, 5ed0d76, "504,832", "2,007,947.9", 56, "-670.0, -63,114.7", +31.0, "+337.8, 0.0", +5.3, "0, 0", "proved, x as any value", "2,177 + 125", 8.3
+   ``pnr-raster``, b04f580, "516,055", "2,010,484.1", 56, "+43.3, 0.0", +32.7, "+539.4, 0.0", +5.0, "0, 0", "proved, x as any value", "1,974 + 164", 8.2
 
 Every run but the two sorter runs comes from one ``make pnr`` call on commit
 5ed0d76, three runs at a time on 8 cores with 3 threads each, which took 112
@@ -482,7 +482,10 @@ Twelve of the 13 runs passed there. The sorter rows come from ``make
 pnr-sorter`` and ``make pnr-sorter1024`` on commit a270e93 (runs of 256
 keys), run side by side with 2 threads each, and both pass. Their hold
 buffers were 4,065 after the clock tree, 1,690 after global routing and
-6,267 in all at 4,096 entries, and 4,306, 1,076 and 5,405 at 1,024. The array (``pnr-raster``) misses WC setup by 670.0 ps (see
+6,267 in all at 4,096 entries, and 4,306, 1,076 and 5,405 at 1,024. The
+array row comes from ``make pnr-raster`` alone on commit b04f580, around the
+row layout of the call, and passes. In the call the array missed WC setup by
+670.0 ps (see
 "Lane row and array of rows"). The
 64-lane array (``pnr-raster64``) and the lanes alone (``pnr-raster_lane``,
 ``pnr-raster_lane64``) were not laid out.
@@ -604,10 +607,19 @@ select and pivot logic start from a register. The setup's record select waits on
 kind. Each feed has a register between its constant products and their sum,
 so each of its three stages holds either the products or one 44-bit add.
 The feed register adds a clock to the termination window, and the port stage
-adds a clock between the port's handshake and the controller. Layout and
-``make synth`` have not been run on this RTL. ``make synth-raster_shell`` was
-run alone on commit 89f8c82, with the row model of ``synth-raster_row`` on
-the same commit:
+adds a clock between the port's handshake and the controller. ``make
+pnr-raster`` alone on commit 89f8c82 missed WC setup by 287.8 ps (TNS
+-11,554.4 ps), from the job field ``k_sigma_q`` into the first stage of the
+setup's square ``u_k_sq`` and from the ``job_i`` port into ``k_sigma_q``.
+Commit b04f580 registers the array's job fields at the port before their
+copies, and ``make pnr-raster`` alone on that commit meets both corners:
+516,055 cells, 2,010,484.1 um2, WC +43.3 / +32.7 ps, BC +539.4 / +5.0 ps, no
+unrouted net or DRC violation, proved with x as any value, 109,724 hold
+buffers, 1,974 s of layout and 164 s of equivalence, 8.2 GB. Both runs took
+the row layout of commit 5ed0d76, whose RTL is unchanged. ``make synth``
+has not been run on this RTL. ``make synth-raster_shell`` was run alone on
+commit 89f8c82, with the row model of ``synth-raster_row`` on the same
+commit:
 
 .. list-table::
    :header-rows: 1

@@ -47,9 +47,11 @@ This is not a release. Every feature is built and runs at the top level in
 gate-level runs pass and the fan-out check of `make synth` passes under the
 limits of `doc/timing.rst`, but two sign-off figures are missed after two
 attempts each. `make synth` of the full-size design misses the clock by 41
-ps by its estimate, in the first stage of binary32 multipliers, and the
-blend array misses WC setup by 670.0 ps in its layout, where the other 12
-runs of one `make pnr` call pass. The tile writer synthesized alone also
+ps by its estimate, in the first stage of binary32 multipliers, and in the
+one `make pnr` call on that commit the blend array missed WC setup by 670.0
+ps. With registered token ports and job fields the array's layout alone now
+passes (commit b04f580), and so do the sorter's (commit a270e93), but no
+whole `make pnr` call has run since. The tile writer synthesized alone also
 misses its estimate, by 103 ps. The known issues list these with the other
 missed targets and the next steps.
 
@@ -131,9 +133,9 @@ shell. Slacks are in picoseconds at the slow (WC) and fast (BC) corners.
 `make pnr` ran as one call on commit 5ed0d76, three runs at a time on 8
 cores, and took 112 minutes. Every run routes every net with no DRC
 violation and is proved equal to its RTL, and twelve of the 13 meet setup
-and hold at both corners. The array misses WC setup by 670.0 ps, from the
-token ports through the token select into the setup's pivot registers and
-inside the feeds' row rebase, and the known issues give the next step.
+and hold at both corners. The array missed WC setup by 670.0 ps there.
+The sorter and array rows below come from their runs alone on later commits,
+and the other rows from that call.
 `doc/timing.rst` gives the areas, times, hold buffers and settings. The
 gate-level runs (`make test-gl-smoke`, `make test-gl-reset-x`) pass on a
 netlist of the 64-lane, 1,024-entry build of the same commit.
@@ -152,7 +154,7 @@ netlist of the 64-lane, 1,024-entry build of the same commit.
 | `pnr-sorter` (commit a270e93) | +207.4 / +19.6 | +594.0 / +6.1 | met |
 | `pnr-sorter1024` (commit a270e93) | +214.8 / +15.4 | +552.1 / +5.3 | met |
 | `pnr-raster_row`, lane row | +38.8 / +16.7 | +128.1 / +6.8 | met |
-| `pnr-raster`, array of 16 rows | -670.0 / +31.0 | +337.8 / +5.3 | WC setup missed |
+| `pnr-raster`, array of 16 rows (commit b04f580) | +43.3 / +32.7 | +539.4 / +5.0 | met |
 
 ## Known issues
 
