@@ -388,6 +388,17 @@ design. Neither has been proved equivalent by an equivalence tool.
   No proof over the controller, the tree, the rows and the output buffer
   together was attempted.
 
+Mutants awaiting a test or proof
+--------------------------------
+
+- ``M61``: the merge stage's pair-queue head, used only while no pair is
+  open, defaults to a lone run instead of a pair of full runs. It survives
+  ``test-sorter``. By reasoning it cannot be seen, because a pair is counted
+  in the clock its first group is taken, before that group can reach the
+  merge core, so the core holds no key while the default applies and
+  neither default lets it fire or end a pair. Both waivers are taken, and no
+  equivalence proof has passed yet, so the row is listed here.
+
 Mutants proved equivalent
 -------------------------
 
