@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written by reviewers who had no part
 in it and who saw only the requirements and the plan. Each finding came with a
 failing case. A second review of the plan added five more cases (S1 to S5),
-and a review of the blend array's distribution tree added R16 to R20.
+and a review of the blend array's distribution tree added R16 to R20. The
+review of the foveated tile rate added R21 to R26, of which R22 is fixed so far.
 The table keeps each finding, the fix, and the test or run that covers it. A
 test marked "open" does not exist yet or does not pass, and is also in the
 known-issues list (``doc/known_issues.rst``).
@@ -33,6 +34,7 @@ known-issues list (``doc/known_issues.rst``).
    R18, "A memory error while tile t is half drained leaves t's upper pixel rows in the rows, so the next job waits for banks that never free or writes them into its first tile.", medium, "A flush reaches every row on the same clock and clears its slot control, done flag and shift enables, and the array is idle only when every row and the output buffer are empty.", "``test-top-abort-drain`` and ``test-top-error-drain`` stop a job while a tile is half drained (19 and 21 of 24 sweep points) and check the next job tile by tile. ``test-raster`` flushes while the tree holds splats and while a tile is half drained, and checks idle."
    R19, "A tile whose last splat terminates it is followed at once by the next tile, and the AND of the row flags, still high, terminates the new tile. The same happens to a job's first tile after a terminated last tile.", medium, "Each row returns its flag with the tile sequence of its slot, and the controller accepts a flag only for the current tile.", "``test-raster`` runs terminated tiles followed at once by one-splat tiles, and a job after a terminated last tile, at each lane count. ``test-top-term-next`` and ``test-top-term-next-lanes64`` start jobs after jobs whose last tiles terminated."
    R20, "With all three planes written, each tile needs at least 225 cycles of write bursts against about 270 cycles of array time, so runs of cheap tiles stall the array.", medium, None. The measured scene with all three planes keeps the accept rate of colour alone., "``test-top-throughput`` also runs the measured scene with depth and transmittance written: accept rate 0.9373 and 192,136 job cycles, beside 0.9373 and 192,104 for colour alone (commit be5865e)."
+   R22, "A coarse list of about 2,190 keys (pitch 4 of the foveated tile rate) exceeds S/2, so it took both slots and waited for the previous tile, and with runs of 64 it needed two merge passes, which left the array idle for about 1,640 clocks.", high, "The load writes sorted runs of 256 keys, so a list of up to S keys needs no pass, and a list of S/2 + 1 to S keys takes any two free regions of the four.", "``test-sorter`` phase two on chip: two lists just below S stream at once on every build. ``test-top-throughput`` gives the array's wait clocks at tile changes with the feature off (714 on commit b04f580 against 781 with runs of 64). Open: the wait clocks with the foveated tile rate on, which is not built."
    S1, "A 45-degree needle with variances 90,000 and 0.5 px^2 has a conic of 1.0000056, -0.9999944, 1.0000056. With 16-bit significands it becomes singular and the pixel 300 px along the axis gets 230 instead of 139.", high, "The record holds the factored conic a, r = b/a and e = 1/Syy, each computed from the covariance, and q = a(dx + r dy)^2 + e dy^2.", "``test-binner`` and ``test-binner-cover`` (the 45-degree needle), ``test-front`` and ``test-top-needles``."
    S2, "With S = 4,096, a tile of 5,000 keys streams from memory runs while the list of the next tile, read ahead into the same client's share, sits in front of the run data in in-order return, and the job hangs.", high, "When a list exceeds S, no list of a later tile is read until that tile has issued its last run read or has terminated.", "``test-sorter`` runs the shape scaled to S. ``test-top-read-ahead`` (1,250 then 100 keys at S = 1,024) and ``test-top-read-ahead-default`` (5,000 then 400 keys at S = 4,096) render the model's image under random latency and backpressure with no watchdog expiry. The sorter's rule against reading ahead is not proved formally. ``make formal`` proves the port's part of in-order return: ``mem_rd`` (the whole read side, bmc depth 10) shows that no ID in flight is issued again and that each beat fills the share slot reserved for it, and ``mem_rob`` (a 4-beat share, bmc depth 16) shows that a share drains its slots in reservation order, so a client receives its requests' beats in request order."
    S3, "Tiles of 414 keys that terminate after 177 cycles leave only 73 cycles between the first lookup of tile t+2 and its turn, against a 150-cycle miss, so the accept rate falls to 82%.", medium, "The scratch is split into four regions of S/2 keys, so tiles t+2 and t+3 load while t and t+1 stream.", The terminating-tiles phase of ``test-sorter``: 64 tiles of 414 keys cut at 177 lose no raster clock. ``test-top-throughput`` measures the accept rate (R12).

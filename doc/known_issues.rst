@@ -73,6 +73,9 @@ Missed targets
 Not built or not run
 --------------------
 
+- The foveated variable tile rate, the first feature of the later work, is
+  not built. Of its design review only R22 is fixed (runs of 256 keys), and
+  its test with the feature on is open.
 - The default build is synthesized as the block around 16 timing-model
   cells of the lane row and the row alone (``make synth`` on commit
   5ed0d76), not as one netlist. Netlist timing of the block fails on
@@ -91,13 +94,15 @@ Not built or not run
 - Formal proofs of terminations and the spill unit, and of the read side's
   grant bound while eligibility changes. The scratch path has one joined
   proof (``sorter_path``) from the loader's input to the merger's output at
-  runs of 2 groups (``RunGroups``), one tile at a time. Its cover run
-  reaches the end of a tile of two runs at step 36, but the proofs that fit
-  the CI time stop at depths 20 and 26, so the order, count and exactly-once
-  checks at the tile's end are proved only for tiles of one run with fewer
-  than four keys. The loader and the merger are proved in two parts that do
-  not fully meet (``sorter_load``, ``sorter_scratch_merge``), at the run
-  length of 16 groups that these proofs were run with, not at today's 64. In
+  runs of 2 groups (``RunGroups``), one tile at a time, with a two-region
+  case at 16 sort entries. A tile of two runs first ends at step 36, beyond
+  the depths that fit the CI time (20 with stalls, 31 at full rate), so its
+  end is reached only by cover runs, and the end checks are proved for
+  tiles of up to five keys. At the shipped run length of 256 keys
+  (``sorter_path_runs256``, depth 34) the proof reaches the first stream
+  reads but no item. The loader and the merger are also proved in two parts
+  at 512 sort entries (``sorter_load``, ``sorter_scratch_merge``), which
+  meet at the hand-off for tiles of one to four keys. In
   simulation ``test-sorter`` checks the joined path at every size
   (``dgs_sorter_path_props``). Per-client read order across IDs rests on two
   proofs (``mem_rd`` and ``mem_rob``). The write side (``mem_wr``) is proved
@@ -396,8 +401,13 @@ Mutants awaiting a test or proof
   ``test-sorter``. By reasoning it cannot be seen, because a pair is counted
   in the clock its first group is taken, before that group can reach the
   merge core, so the core holds no key while the default applies and
-  neither default lets it fire or end a pair. Both waivers are taken, and no
-  equivalence proof has passed yet, so the row is listed here.
+  neither default lets it fire or end a pair. Both waivers are taken. The
+  miter ``dv/mutants/miter_M61.sh`` (SymbiYosys from reset, both copies in
+  lockstep, with the keys of every open pair counted) proves the stage and
+  its mutant equal at 1, 2 and 4 groups per run in about 3.5 minutes, gave
+  no answer at 8 groups in 15 minutes, and does not take the RAM form of 16
+  and 32 groups. The shipped builds use all six sizes, so the row is listed
+  here and the script is not run by ``make mutants``.
 
 Mutants proved equivalent
 -------------------------

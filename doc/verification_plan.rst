@@ -406,7 +406,11 @@ instead. Reset is asserted in the first clock of every trace.
    ``mem_wr``, "``dgs_mem_wr`` at its one size: 32 write slots, the client number as AXI ID, 4-bit weights", "every AW and every W burst follows the grant order with the request's ID, address and length and the client's beats in order, WLAST on the last, a slot is never allocated while it is held and only a held slot is freed, every response goes to the client of its ID with the address of that client's oldest open write and the memory's error bit, and the outstanding counts equal grants less responses", bmc depth 9
    ``mem_wr_grant``, "as ``mem_wr``, weights of 0 to 3", "while a client requests, the other clients get at most the sum of their weights in grants (a weight of 0 counts 1)", "prove, k-induction depth 3"
    ``sorter_merge_node``, ``dgs_sorter_merge_node``, "with sorted input streams the output is nondecreasing between clears, and a watched key value is counted out exactly as often as it was taken in, less the copies still in the node's FIFO", "prove, k-induction depth 4"
-   ``sorter_merge_core``, "``dgs_sorter_merge_core``, runs of up to 2 groups (8 keys), key values 0 to 3", "each output group is sorted, and each group of a pair starts at or above the end of the previous one", bmc depth 10
+   ``sorter_merge_core``, "``dgs_sorter_merge_core``, runs of up to 2 groups (8 keys), separate run counts for the two sides that may arrive late, a lone run, 1-bit keys", "each output group is sorted, each group of a pair starts at or above the end of the previous one, the tile mark on the pair's last group, and a watched key counted out as often as in", bmc depth 10
+   ``sorter_merge4``, "``dgs_sorter_merge4`` at 1 group per run in flops, tiles of random length in groups, 1-bit keys", "output groups sorted within each output run, output run k matching input pair k in length and in the count of a watched key, ``out_last_o`` exactly on the tile's last group, and no output run ending before its input pair is complete", bmc depth 12
+   ``sorter_merge4_g2``, "as ``sorter_merge4``, 2 groups per run", as ``sorter_merge4``, bmc depth 12
+   ``sorter_merge4_ram``, "as ``sorter_merge4``, run buffers forced into the RAM wrapper", as ``sorter_merge4``, bmc depth 13
+   ``sorter_merge4_g2_ram``, "as ``sorter_merge4_g2``, run buffers forced into the RAM wrapper", as ``sorter_merge4``, bmc depth 13
    ``sorter_merger``, "``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two runs of one word (up to 8 keys), key values 0 to 7", "TokStart, exactly the job's count of items and TokEnd, items strictly increasing, no pad key among them, and a watched key of the job delivered exactly once, also after a flush", bmc depth 19
    ``sorter_run_writer``, "``dgs_sorter_run_writer``, runs of 1 to 9 keys", "bursts are aligned to their size, cover the beats of each run in order at the run's addresses, and the W beats carry every key of the run once in merge order, then pad keys", bmc depth 14
    ``sorter_load``, "``dgs_sorter_load``, 512 sort entries with runs of 64 groups (256 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region and inside the tile's groups, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once every word is written. At the hand-off every word written and the descriptor's count, groups, runs, last-run length and regions", bmc depth 32
@@ -665,6 +669,10 @@ holds 39 proofs. The 29 proofs of commit bef9bf9 all passed in its
 
 What the proofs do not cover:
 
+- In the merge stage (``sorter_merge4``), anything past the first 12 or 13
+  clocks after reset: a few pairs at 1 group per run and one or two at 2
+  groups, no full buffer, no clear, and keys of one bit. The stages of 16
+  and 32 groups are checked in simulation only (``test-sorter-merge4``).
 - In the loader at the shipped run length, tiles of more than four keys.
   In the merger at the shipped run length, scratch tiles of more than four
   keys or of more than one run, and at 16 sort entries the end of a tile of

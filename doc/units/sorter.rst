@@ -696,6 +696,20 @@ models the walk to get the expected tile order.
    * - flush
      - a flush in the middle of a job, a band taken under the flush, idle with
        nothing outstanding, then a clean job
+   * - list lengths
+     - 1, 255, 256, 257, 1,024, S/2 + 1, S - 1, S and S + 1 keys, each alone at
+       latency 20 with no empty clock inside the stream, then back to back,
+       then shuffled under random latency and backpressure
+   * - equal keys across runs
+     - identical keys around every multiple of 64 and 256 list positions, in
+       lists of S, 777, 2S + 5 and S - 1 keys, quiet and under stress
+   * - two on chip
+     - S - 1 then S - 2 keys and the reverse: the second tile's TokStart and
+       first item must come before the first tile's TokEnd
+   * - term in list
+     - a term at a random item of a one-region list (S/4), a two-region list
+       (S - 3) and a long list (2S + 5, in its final merge), each followed by
+       S - 1 and S - 2 keys checked in full, quiet and under stress
 
 In every phase the checker takes each stream token by token: tiles appear on
 the stream of their parity in increasing sequence (skipping only a long tile
@@ -799,6 +813,6 @@ Known weaknesses
   the merger on memory jobs, and exactly-once delivery through the merge node,
   the merger and the run writer, at small sizes and partly bounded (see the
   verification plan). The loader, the spill unit and terminations of
-  scratch tiles are not covered by a proof. The proofs of the scratch path
-  were run at runs of 16 groups and the earlier banking, and were not run
-  again for this design.
+  scratch tiles are not covered by a proof. The scratch path's proofs run on
+  this design at runs of 2 and 64 groups (see the verification plan), and
+  reach a tile's end only at runs of 2 groups and up to five keys.
