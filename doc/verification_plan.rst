@@ -760,14 +760,17 @@ unit folders) from a snapshot of the tree, ``MUTANT_JOBS`` at a time. It
 fails on a row that is neither killed, equivalent, gone nor unbuildable,
 unless ``doc/known_issues.rst`` lists it.
 
-The table has 59 rows. In the ``.ci/run`` of commit bef9bf9, ``make
-mutants`` killed 44 of them and passed. The other 15 rows have lost their
-lines (``M05``, ``M07``, ``M08``, ``M17``, ``M21``, ``M26``, ``M29``,
-``M38``, ``M58``), do not build (``M47``, ``M60``), are proved equivalent
-(``M35``, ``M53``) or are waived in the known issues (``M34``, ``M56``).
-On commit 54cb9b5, 21 of the 40 live rows were control lines by the draw
-script's rule, which meets the requirement of 30 live rows, half in control
-logic.
+The table has 67 rows. In the ``.ci/run`` of commit bce79d5, ``make
+mutants`` killed 49 of them and passed. The other 18 rows have lost their
+lines (``M01``, ``M05``, ``M07``, ``M08``, ``M17``, ``M21``, ``M26``,
+``M29``, ``M38``, ``M58``), do not build (``M47``, ``M60``, ``M66``), are
+proved equivalent (``M35``, ``M53``), are waived (``M34``, ``M56``) or await
+a test or proof (``M61``), as the known issues list. Rows ``M61`` to ``M68``
+were drawn on the lines of the sorter's load, merge stages, run buffer and
+region control changed for runs of 256 keys (``DRAW_SINCE``, seed
+``runs256``). On commit 54cb9b5, 21 of the 40 live rows were control lines
+by the draw script's rule, which meets the requirement of 30 live rows,
+half in control logic.
 
 The baselines are taken from the ``make test`` run before it. The raster and
 sorter testbenches end the run at the first watchdog expiry, so a stall row
