@@ -92,13 +92,15 @@ The test command is `make test`. `.ci/run` installs its packages and the
 Python environment (`make venv`), runs `make lint`, `make test` and `make
 elab`, then `make formal` beside `make mutants`, with `make coverage` in the
 background at a lower priority. Every job count follows `nproc` and the
-memory. On a clean clone of commit 6612da7 (the RTL of commit 5ed0d76) with
-an empty HOME, alone on the machine, it passed in 2,461 s on 8 cores, past
-the aim of 30 minutes: 92 tests, 29 proofs, 44 of 59 mutant rows killed and
-the rest line-gone, not building, proved equivalent or waived as the known
-issues list, and 99.8% of lines and 99.4% of branches covered.
-Commit bef9bf9 passed in 4,499 s on 2 cores (`taskset -c 0,1`, limit 120
-minutes), and no such run was made on today's RTL.
+memory. On a clean clone of commit bce79d5 with an empty HOME, on 8 cores
+shared with other jobs, every step passed in 2,893 s except the coverage
+report, which stopped on an exclusion whose line had moved in the sorter
+change. With that line corrected (commit f52696d) the report passes on the same
+run's data. The run gave 93 tests, 39 proofs, 49 of 67 mutant rows killed
+and the rest line-gone, not building, proved equivalent, waived or awaiting
+a test as the known issues list, and 99.8% of lines and 99.3% of branches
+covered. Commit bef9bf9 passed in 4,499 s on 2 cores (`taskset -c 0,1`,
+limit 120 minutes), and no such run was made on today's RTL.
 
 `make synth` and `make pnr` run outside CI. The tool commands and versions
 are in `tools/`, and `tools/README.rst` says which tool runs each step.
@@ -119,7 +121,7 @@ the rest.
 | Record-gather bytes, measured scene | 1,910,400 against 3,610,992 (commit b04f580) | `test-top-throughput` | at most keys x 32 / 2 |
 | Blend array wait clocks at tile changes, measured scene | 714 over 511 changes (commit b04f580), 781 with runs of 64 keys (commit 0db29c8) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
-| Line and branch coverage, cover points | 99.8%, 99.4%, 72 of 73 points (commit 6612da7) | `coverage` | 90% each, and the plan's cover points |
+| Line and branch coverage, cover points | 99.8%, 99.3%, 72 of 73 points (commit bce79d5, report of commit f52696d) | `coverage` | 90% each, and the plan's cover points |
 | Setup slack, default build, synthesis estimate | -41 ps (block with row models -41 ps, row +17 ps, commit 5ed0d76) | `synth` | 480 MHz (2,080 ps) |
 | Register nets of the blend array's shell over their limit | none; 129 multiplier operand nets of 17 to 26 loads against 32, no other register net over 16 (commit 5ed0d76) | `synth` | none, by the limits of `doc/timing.rst` |
 | Setup slack, sorter alone, synthesis estimate | +39 ps at 4,096 entries, +27 ps at 1,024 (commit a270e93) | `synth-sorter`, `synth-sorter1024` | 480 MHz (2,080 ps) |
