@@ -66,6 +66,11 @@ model_run = STA_SLOW_LIBS="$(SYN_SLOW_LIBS)" STA_FAST_LIBS="$(SYN_FAST_LIBS)" ST
 syn_slack = sed -n -e 's/.* is met with \([0-9.]*\) ps to spare.*/\1/p' \
   -e 's/.* is missed by \([0-9.]*\) ps.*/-\1/p' $(1)/summary.txt | head -n 1
 
+# $(call syn_worst_paths,OUTDIR,COUNT): the COUNT latest paths of the estimate in OUTDIR, over every
+# module built apart, as slack in ps, start and end
+syn_worst_paths = awk '/^Module /{ module = $$2 } /^Path from .* slack -?[0-9.]+$$/ { slack = $$NF; \
+  sub(/:$$/, "", $$5); print slack, module, $$3, $$5 }' $(1)/estimate.txt | sort -g | head -n $(2)
+
 # $(call syn_cell_count,OUTDIR,CELLS): how many instances of the library cells CELLS the netlist in OUTDIR holds
 syn_cell_count = test -s $(1)/cells.txt && awk -v names="$(2)" \
   'BEGIN { split(names, list, " "); for (i in list) wanted[list[i]] = 1 } $$3 in wanted { n += $$1 } \

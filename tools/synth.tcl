@@ -85,7 +85,8 @@ read_rtl {*}$options {*}$files
 read_sdc $sdc
 
 # Synthesis aims past the clock by a late derate of its own, because it trades
-# all spare time for area and layout takes back tens of picoseconds
+# all spare time for area and layout takes back tens of picoseconds. The
+# derate is an aim only, and the estimate of FLOW-040 is at the SDC's clock.
 if {[info exists env(SYN_LATE_DERATE)] && $env(SYN_LATE_DERATE) ne ""} {
   set_timing_derate -late $env(SYN_LATE_DERATE)
 }
@@ -98,6 +99,8 @@ if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
 }
 
 # REPORTS
+# The reports time the netlist at the clock of the constraints, without the aim's derate
+unset_timing_derate
 file mkdir $outdir
 report_results > $outdir/results.txt
 report_estimate -path_count 4 > $outdir/estimate.txt
