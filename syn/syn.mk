@@ -54,7 +54,8 @@ syn_sta = rm -f $(SYN_DIR)/$(1)/sta_summary.txt $(SYN_DIR)/$(1)/fanout.txt; \
   if [ -f $(SYN_DIR)/$(1)/fanout.txt ]; then grep -E '^(max fanout violations|[a-z]+ nets over the limit) ' $(SYN_DIR)/$(1)/fanout.txt; fi; \
   else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
 
-# Late derate of synthesis alone, over the clock that layout and timing take
+# Late derate of synthesis alone, over the clock that layout and timing take.
+# It moves the aim only, and every estimate and report is at the SDC's clock.
 SYN_LATE_DERATE ?= 1.03
 
 # Netlist timing after each run. SYN_STA=0 leaves it out where its memory
@@ -223,7 +224,8 @@ synth-units: $(filter-out synth-top synth-top_shell synth-top_gl_shell synth-ras
 
 # The default build at 256 lanes in one figure: the row alone and the block
 # around the row model, which holds every path across the row boundary. The
-# array's fan-out is checked last, so that the figure is printed either way.
+# array's fan-out is checked before the slack fails the target, so that both
+# are printed either way.
 synth:
 	@$(MAKE) --no-print-directory synth-raster_row
 	@$(MAKE) --no-print-directory synth-raster_row_model
@@ -233,11 +235,18 @@ synth:
 	if [ -z "$$block" ] || [ -z "$$row" ]; then echo "synth: no setup estimate in a summary"; exit 1; fi; \
 	worst=$$(printf '%s\n%s\n' "$$block" "$$row" | sort -g | head -n 1); \
 	echo "synth: default build, 256 lanes, worst setup slack $$worst ps by the layout estimate" \
-	  "(block with row models $$block ps, row alone $$row ps)"
+	  "at the SDC's clock (block with row models $$block ps, row alone $$row ps)"; \
+	echo "synth: latest paths of the estimate, slack in ps"; \
+	{ $(call syn_worst_paths,$(SYN_DIR)/top_shell,10); $(call syn_worst_paths,$(SYN_DIR)/raster_row,10) | \
+	  sed 's/^\([^ ]*\) /\1 row: /'; } | sort -g | head -n 10 | sed 's/^/  /'
 	@macros=$$($(call syn_cell_count,$(SYN_DIR)/top_shell,$(SYN_MACROS))); \
 	if [ -z "$$macros" ]; then echo "synth: no cell usage of the block"; exit 1; fi; \
 	echo "synth: block with row models, $$macros RAM macros"
 	@$(MAKE) --no-print-directory synth-fanout-check
+	@for run in top_shell raster_row; do \
+	  slack=$$($(call syn_slack,$(SYN_DIR)/$$run)); \
+	  case "$$slack" in ''|-*) echo "synth: $$run misses the clock by the estimate, or has none"; exit 1;; esac; \
+	done
 
 # Array fan-out of the last synth-raster_shell, against both limits
 .PHONY: synth-fanout-check
