@@ -102,7 +102,12 @@ The view part computes x, y and z with the specified sequence
 ``((m0*px + m1*py) + m2*pz) + m3``, each step a rounded binary32 operation,
 so the depth is bit-exact to the specification. Then follow 1/z by the
 reciprocal, the mean ``u = (fx/z)*x + cx`` by multiply-add, and the two rows
-of J times W. The covariance part forms N = (J W)(R S), a 2x3 matrix, so that
+of J times W. One view select register drives the operand selects of all
+twelve products of J times W, so these multipliers have the split stage. The
+rows then leave one clock after ``ProjJacobianLat``, at ``ProjMergeLat``
+together with the world part, and need no delay line before the covariance.
+An elaboration check stops a build where they would come after the merge.
+The covariance part forms N = (J W)(R S), a 2x3 matrix, so that
 Sigma_2 = N N^T. We compute the determinant as the sum of the squared 2x2
 minors of N plus ``d*(Sxx + Syy) + d^2`` for the dilation d, with Sxx and
 Syy taken before the dilation is added. Every term is non-negative, so a needle-thin splat does not lose its small eigenvalue to
@@ -127,19 +132,28 @@ SH color
 --------
 
 At job start a sequencer with one multiply-add computes ``W^T t`` for both
-views (18 chained terms, one every ``FpMaddLat + 1`` clocks, 90 clocks with
-the present latencies) and keeps it as the negated camera centre. The unit
-holds ``sh_ready_o`` low until then. The first record comes back from memory
-later than that at the measured scene's 150-cycle latency.
+views (18 chained terms, one every ``FpMulSplitLat + FpAddLat + 1`` clocks,
+108 clocks with the present latencies) and keeps it as the negated camera
+centre. The unit holds ``sh_ready_o`` low until then. The first record comes
+back from memory later than that at the measured scene's 150-cycle latency.
+The multiply-add's operands come through the view and term selects, so its
+multiplier has the split stage.
 
 Per item, ``p - c`` is normalized with the reciprocal square root and the
 basis is built from the direction by products, sums and multiply-adds, with
-every basis function aligned to one latency. The coefficients wait for the
-basis in a 32-entry RAM whose read address trails a free-running write
+every basis function aligned to one latency. At degree 3 each direction
+register feeds six multipliers, so every multiplier that takes the direction
+has the split stage. The basis therefore arrives one clock after the package
+schedule (``ShDirLat`` plus ``ShBasis1Lat``, ``ShBasis2Lat`` or
+``ShBasis3Lat``), and ``dgs_sh`` passes that latency to ``dgs_sh_basis``,
+which stops elaboration if it differs from its own. The coefficients wait
+for the basis in a 32-entry RAM whose read address trails a free-running write
 pointer by one clock less than that latency, so the coefficients are not
 carried through a delay line. The read data is registered before the
 multipliers, which keeps the RAM wrapper's read select out of their first
-stage. Then 48 multipliers form the products, products past the job's
+stage. Then 48 multipliers with the split stage form the products, because
+in the block run the path from a coefficient register into a 24 x 12 partial
+product missed the clock (see ``doc/timing.rst``). Products past the job's
 degree are replaced by +0, three adder trees of 16 leaves sum each channel,
 and 0.5 is added. The clamp sends negative values and NaN to +0 and values of
 1.0 and above to 1.0. With ``ShDegreeMax = 0`` only the DC term is built: no
@@ -162,8 +176,9 @@ Latencies and rates
 -------------------
 
 The figures are for the present operator latencies (add and multiply 2,
-multiply-add 4, reciprocal and reciprocal square root 5, square root 6,
-conversion 1). The measured ones were taken by ``make test-front``.
+multiply with the split stage 3, multiply-add 4, reciprocal and reciprocal
+square root 5, square root 6, conversion 1). The measured ones were taken by
+``make test-front``.
 
 .. list-table::
    :header-rows: 1
@@ -182,11 +197,11 @@ conversion 1). The measured ones were taken by ``make test-front``.
      - 600 Gaussian-views in 666 clocks with one view and none refused,
        measured
    * - SH color
-     - 42, measured (``ShLat`` = 38 inside), and 9 with ``ShDegreeMax = 0``
-     - 600 Gaussian-views in 642 clocks with one view and none refused,
+     - 44, measured (``ShLat`` = 40 inside), and 10 with ``ShDegreeMax = 0``
+     - 600 Gaussian-views in 644 clocks with one view and none refused,
        measured
    * - SH camera
-     - 18 x (``FpMaddLat`` + 1) = 90 after job start
+     - 18 x (``FpMulSplitLat`` + ``FpAddLat`` + 1) = 108 after job start
      - once per job
 
 Error bounds against float64
@@ -287,7 +302,11 @@ projection output record of the testbench to a file, for this RTL and for the
 RTL before those two changes, and compared the files. All records are equal
 bit for bit. The only differences lie in the two jobs that the testbench cuts
 short by a flush and by a reset, where the number of records that leave the
-unit before the cut differs by one, because the latency differs by a clock. Synthesis
+unit before the cut differs by one, because the latency differs by a clock.
+The split multiplier stages in SH and in J times W were compared the same
+way, for projection and color records, against the RTL before them. Every
+record that both give is equal bit for bit, and only the flush and reset
+jobs differ, by up to seven records that leave before the cut. Synthesis
 lint of ``dgs_fetch``, ``dgs_project`` and ``dgs_sh`` found no latch, loop,
 undriven or multiply driven net.
 
@@ -347,49 +366,60 @@ them is a switch in the design.
 Timing
 ------
 
-``make synth-project`` synthesizes ``dgs_project`` alone at the slow corner
-against ``syn/dgs_top.sdc``, with the output buffer's RAM built from the
-platform's register file macros. Netlist timing uses ideal clocks.
+``make synth-project`` and ``make synth-sh`` synthesize ``dgs_project`` and
+``dgs_sh`` alone at the slow corner against ``syn/dgs_top.sdc``, with the
+RAMs built from the platform's macros. The figures below are from both
+targets with ``SYN_THREADS=2 SYN_STA=0``, so the netlists of this RTL were
+not timed.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - ``synth-project``
+     - ``synth-sh``
    * - cells, registers
-     - 315,200, of which 40,985 registers
+     - 308,679, of which 41,825 registers
+     - 216,250, of which 31,551 registers
    * - area
-     - 44,370 um^2
+     - 43,829 um^2
+     - 33,245 um^2
    * - setup slack, synthesis estimate
-     - +16 ps
-   * - setup slack, netlist at the slow corner (``sta-project``)
-     - +148 ps
-   * - hold slack, netlist at the fast corner
-     - -19 ps
+     - +3 ps
+     - +60 ps
 
-The estimate's latest path runs from the item delay line
-(``u_meta_out``) into the first stage of a multiplier of the Jacobian
-(``u_view.g_jw_row[0].g_jw_col[1].u_cross_term``). The first stages of the
-other adders, multipliers and root seeds lie within a few tens of picoseconds
-of it, because synthesis trades the time left over for area. Before the
-adder's first stage was reorganized (see the binary32 operators) and the RAM
-wrapper registered its writes, the same run met the estimate by 3 ps, with
-309,481 cells, netlist setup of +67 ps and hold of -22 ps. An older run, before
-the output buffer held macros, had missed it by 20 ps from a product register
-into a rotation sum. The netlist's worst setup path runs from a sum of the
-covariance into a multiplier (``u_cov.g_minor[2].u_pos``).
+The latest path of ``synth-project`` runs from the view bit of the input
+register (``in_q``) through the view select into the first stage of a
+view-space product (``u_view.g_row[2].g_col[1].u_mul``). These nine products
+keep the 24 x 12 form, because a split stage there would add a clock to
+every later step of the projection schedule. Before the J times W products
+took the split stage, the latest path ran from the item delay line
+(``u_meta_out``), one of whose stages equals their view select, into
+``u_view.g_jw_row[0].g_jw_col[1].u_cross_term``. The first stages of the
+other adders, multipliers and root seeds lie within a few tens of
+picoseconds of the latest path, because synthesis trades the time left over
+for area.
 
-Every hold failure of the netlist lies at the write pins of the output
-buffer's macros, which the RAM wrapper drives straight from its write
-register (see ``doc/timing.rst``). Hold buffers at those pins are left to
-layout, which has not been run for this unit.
+The latest path of ``synth-sh`` runs from a coefficient register into a
+24 x 8 product of a colour multiplier
+(``g_channel[1].g_product[14].u_mul``). Next come the reciprocal square root
+into the direction product (+63 ps) and a basis result into a colour
+product (+69 ps).
+
+On an earlier RTL, ``make sta-project`` gave +148 ps of netlist setup at the
+slow corner and -19 ps of hold at the fast corner. Every hold failure of
+that netlist lay at the write pins of the output buffer's macros, which the
+RAM wrapper drives straight from its write register (see
+``doc/timing.rst``). Hold buffers at those pins are left to layout, which has
+not been run for this unit.
 
 Known weaknesses
 ----------------
 
 - The synthesis estimate of ``make synth-project`` meets the 2,080 ps clock
-  by only 16 ps, and netlist hold fails by 19 ps at the output buffer's
-  macro pins until layout repairs it.
+  by only 3 ps, on the view select into the view-space products, and
+  netlist hold failed by 19 ps at the output buffer's macro pins on an
+  earlier RTL until layout repairs it.
 - The projection holds about 107 multipliers, 75 adders, 3 reciprocals, a
   reciprocal square root and two square roots, and its delay lines hold
   several thousand flops. The radius ceiling is a 24-bit shift and increment

@@ -29,6 +29,7 @@ module dgs_project
   localparam int unsigned SetupW = $clog2(SetupCycles + 1);
   localparam int unsigned ViewDimFixW = ViewDimW + 1;
   localparam int unsigned ReachW = ViewDimW + 2;
+  localparam int unsigned JwLat = ProjJacobianLat + FpMulSplitLat - FpMulLat;  // split products
 
   // JOB FIELDS
   // Taken in every clock, since the control unit holds the job from the clock
@@ -204,7 +205,9 @@ module dgs_project
       .plane_cull_o(plane_cull)
   );
 
-  dgs_project_view u_view (
+  dgs_project_view #(
+      .JwLat(JwLat)
+  ) u_view (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .view_params_i(job_q.view),
@@ -227,7 +230,7 @@ module dgs_project
 
   dgs_delay #(
       .Width(6 * 32),
-      .Depth(ProjMergeLat - ProjJacobianLat)
+      .Depth(ProjMergeLat - JwLat)
   ) u_jw_merge (
       .clk_i(clk_i),
       .d_i  (jw),
@@ -579,5 +582,9 @@ module dgs_project
   `DGS_ASSERT_KNOWN(ProjKnown,
                     proj_valid_o ? {proj_o.idx, proj_o.view, proj_o.last, proj_o.cull} : '0, clk_i,
                     rst_ni)
+
+  if (JwLat > ProjMergeLat) begin : g_merge_check
+    $error("dgs_project: J times W arrives after the merge");
+  end
 
 endmodule

@@ -4,7 +4,9 @@
 module dgs_project_view
   import dgs_pkg::*;
   import dgs_front_pkg::*;
-(
+#(
+    parameter int unsigned JwLat = 0  // clocks from pos_i to jw_o, checked below
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  proj_view_t [1:0]      view_params_i,
@@ -13,7 +15,7 @@ module dgs_project_view
     output fp32_t                 z_o,            // at ProjXyzLat
     output fp32_t                 u_o,            // at ProjMeanLat
     output fp32_t                 v_o,
-    output fp32_t      [1:0][2:0] jw_o            // J times W, at ProjJacobianLat
+    output fp32_t      [1:0][2:0] jw_o            // J times W, at JwLat
 );
 
   localparam int unsigned IzToMean = FpMulLat;
@@ -204,12 +206,16 @@ module dgs_project_view
   );
 
   // J TIMES W
-  // Row a of J*W is j_diag[a]*W[a][c] - j_cross[a]*W[2][c].
+  // Row a of J*W is j_diag[a]*W[a][c] - j_cross[a]*W[2][c]. The twelve products take split
+  // stages, because one view select register drives the operand selects of all of them, so the
+  // rows leave a clock after ProjJacobianLat.
   fp32_t [1:0][2:0] diag_term, cross_term;
 
   for (genvar a = 0; a < 2; a++) begin : g_jw_row
     for (genvar c = 0; c < 3; c++) begin : g_jw_col
-      dgs_fp32_mul u_diag_term (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_diag_term (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (j_diag_rows[a]),
@@ -217,7 +223,9 @@ module dgs_project_view
           .y_o   (diag_term[a][c])
       );
 
-      dgs_fp32_mul u_cross_term (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_cross_term (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (j_cross[a]),
@@ -233,6 +241,10 @@ module dgs_project_view
           .y_o   (jw_o[a][c])
       );
     end
+  end
+
+  if (JwLat != ProjJacobianLat + FpMulSplitLat - FpMulLat) begin : g_latency_check
+    $error("dgs_project_view: JwLat differs from the latency of J times W");
   end
 
 endmodule

@@ -24,11 +24,11 @@ module dgs_sh
   localparam int unsigned NumBasis = (ShDegreeMax + 1) * (ShDegreeMax + 1);
   localparam int unsigned NumCoef = 3 * NumBasis;
   localparam int unsigned BasisLat = (ShDegreeMax == 0) ? 0 :
-      ShDirLat + ((ShDegreeMax == 1) ? ShBasis1Lat :
+      ShDirLat + (FpMulSplitLat - FpMulLat) + ((ShDegreeMax == 1) ? ShBasis1Lat :
                   (ShDegreeMax == 2) ? ShBasis2Lat : ShBasis3Lat);
   localparam int unsigned TreeLevels = $clog2(NumBasis);
   localparam int unsigned NumLeaves = 1 << TreeLevels;
-  localparam int unsigned SumLat = BasisLat + FpMulLat + TreeLevels * FpAddLat;
+  localparam int unsigned SumLat = BasisLat + FpMulSplitLat + TreeLevels * FpAddLat;
   localparam int unsigned ShLat = SumLat + FpAddLat + 1;
   localparam int unsigned BufDepth = 1 << $clog2(ShLat + 8);
   localparam int unsigned CreditW = $clog2(BufDepth + 1);
@@ -60,7 +60,8 @@ module dgs_sh
       CamWait
     } cam_state_e;
 
-    localparam int unsigned WaitW = $clog2(FpMaddLat + 1);
+    localparam int unsigned MaddLat = FpMulSplitLat + FpAddLat;
+    localparam int unsigned WaitW = $clog2(MaddLat + 1);
 
     cam_state_e state_q, state_d;
     logic view_q;
@@ -72,7 +73,11 @@ module dgs_sh
 
     assign matrix = {128'd0, job_q.view[view_q].view_matrix};
 
-    dgs_fp32_madd u_madd (
+    // The operands reach the multiplier through the view and term selects, so its partial
+    // products take a stage of their own.
+    dgs_fp32_madd #(
+        .SplitStage(1'b1)
+    ) u_madd (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (matrix[{term_q, col_q}]),
@@ -114,7 +119,7 @@ module dgs_sh
           col_q  <= '0;
           term_q <= '0;
         end else if (state_q == CamIssue) begin
-          wait_q <= WaitW'(FpMaddLat - 1);
+          wait_q <= WaitW'(MaddLat - 1);
         end else if (state_q == CamWait) begin
           if (!capture) begin
             wait_q <= wait_q - 1'b1;
@@ -142,6 +147,8 @@ module dgs_sh
 
     `DGS_ASSERT(ColumnInRange, col_q <= 2'd2, clk_i, rst_ni)
     `DGS_ASSERT(TermInRange, term_q <= 2'd2, clk_i, rst_ni)
+    `DGS_ASSERT(CaptureAtMaddLatency, capture |-> ($past(state_q, MaddLat) == CamIssue), clk_i,
+                rst_ni)
   end else begin : g_no_camera
     logic unused_start;
     assign unused_start = job_start_i;
@@ -205,7 +212,8 @@ module dgs_sh
     localparam int unsigned CoefAddrW = $clog2(CoefDepth);
 
     dgs_sh_basis #(
-        .ShDegreeMax(ShDegreeMax)
+        .ShDegreeMax(ShDegreeMax),
+        .OutLat     (BasisLat)
     ) u_basis (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -279,9 +287,13 @@ module dgs_sh
     end
   end
 
+  // The products take a split stage, because in the block the path from a coefficient
+  // register into a 24 x 12 half missed the clock.
   for (genvar c = 0; c < 3; c++) begin : g_channel
     for (genvar k = 0; k < NumBasis; k++) begin : g_product
-      dgs_fp32_mul u_mul (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_mul (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (basis[k]),

@@ -6,6 +6,7 @@ module dgs_sh_basis
   import dgs_front_pkg::*;
 #(
     parameter int unsigned ShDegreeMax = 3,
+    parameter int unsigned OutLat = 0,  // clocks from pos_i to basis_o, checked below
     localparam int unsigned NumBasis = (ShDegreeMax + 1) * (ShDegreeMax + 1)
 ) (
     input  logic                 clk_i,
@@ -15,8 +16,12 @@ module dgs_sh_basis
     output fp32_t [NumBasis-1:1] basis_o    // at ShDirLat plus the basis latency
 );
 
-  localparam int unsigned BasisLat = (ShDegreeMax == 1) ? ShBasis1Lat :
-      (ShDegreeMax == 2) ? ShBasis2Lat : ShBasis3Lat;
+  // Every multiplier on the direction has a split stage, because at degree 3 each direction
+  // register drives the first stages of six multipliers. This adds one clock to the package
+  // schedule of every degree.
+  localparam int unsigned DirMulLat = FpMulSplitLat;
+  localparam int unsigned BasisLat = (DirMulLat - FpMulLat) + ((ShDegreeMax == 1) ? ShBasis1Lat :
+      (ShDegreeMax == 2) ? ShBasis2Lat : ShBasis3Lat);
 
   // DIRECTION
   fp32_t [2:0] delta, delta_sq, delta_at_norm, dir;
@@ -96,7 +101,9 @@ module dgs_sh_basis
   // DEGREE 1: -C1 y, C1 z, -C1 x
   fp32_t [3:1] first;
 
-  dgs_fp32_mul u_basis1 (
+  dgs_fp32_mul #(
+      .SplitStage(1'b1)
+  ) u_basis1 (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   (fp_neg(ShC1)),
@@ -104,7 +111,9 @@ module dgs_sh_basis
       .y_o   (first[1])
   );
 
-  dgs_fp32_mul u_basis2 (
+  dgs_fp32_mul #(
+      .SplitStage(1'b1)
+  ) u_basis2 (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   (ShC1),
@@ -112,7 +121,9 @@ module dgs_sh_basis
       .y_o   (first[2])
   );
 
-  dgs_fp32_mul u_basis3 (
+  dgs_fp32_mul #(
+      .SplitStage(1'b1)
+  ) u_basis3 (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .a_i   (fp_neg(ShC1)),
@@ -123,7 +134,7 @@ module dgs_sh_basis
   for (genvar k = 1; k < 4; k++) begin : g_first_align
     dgs_delay #(
         .Width(32),
-        .Depth(BasisLat - FpMulLat)
+        .Depth(BasisLat - DirMulLat)
     ) u_align (
         .clk_i(clk_i),
         .d_i  (first[k]),
@@ -138,7 +149,9 @@ module dgs_sh_basis
     fp32_t u6;
     fp32_t [8:4] second;
 
-    dgs_fp32_mul u_xx (
+    dgs_fp32_mul #(
+        .SplitStage(1'b1)
+    ) u_xx (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (dir[X]),
@@ -146,7 +159,9 @@ module dgs_sh_basis
         .y_o   (xx)
     );
 
-    dgs_fp32_mul u_yy (
+    dgs_fp32_mul #(
+        .SplitStage(1'b1)
+    ) u_yy (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (dir[Y]),
@@ -154,7 +169,9 @@ module dgs_sh_basis
         .y_o   (yy)
     );
 
-    dgs_fp32_mul u_zz (
+    dgs_fp32_mul #(
+        .SplitStage(1'b1)
+    ) u_zz (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (dir[Z]),
@@ -162,7 +179,9 @@ module dgs_sh_basis
         .y_o   (zz)
     );
 
-    dgs_fp32_mul u_xy (
+    dgs_fp32_mul #(
+        .SplitStage(1'b1)
+    ) u_xy (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (dir[X]),
@@ -170,7 +189,9 @@ module dgs_sh_basis
         .y_o   (xy)
     );
 
-    dgs_fp32_mul u_yz (
+    dgs_fp32_mul #(
+        .SplitStage(1'b1)
+    ) u_yz (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (dir[Y]),
@@ -178,7 +199,9 @@ module dgs_sh_basis
         .y_o   (yz)
     );
 
-    dgs_fp32_mul u_xz (
+    dgs_fp32_mul #(
+        .SplitStage(1'b1)
+    ) u_xz (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .a_i   (dir[X]),
@@ -263,7 +286,7 @@ module dgs_sh_basis
 
     dgs_delay #(
         .Width(3 * 32),
-        .Depth(BasisLat - 2 * FpMulLat)
+        .Depth(BasisLat - DirMulLat - FpMulLat)
     ) u_align_457 (
         .clk_i(clk_i),
         .d_i  ({second[7], second[5], second[4]}),
@@ -272,7 +295,7 @@ module dgs_sh_basis
 
     dgs_delay #(
         .Width(32),
-        .Depth(BasisLat - 2 * FpMulLat - 2 * FpAddLat)
+        .Depth(BasisLat - DirMulLat - FpMulLat - 2 * FpAddLat)
     ) u_align_6 (
         .clk_i(clk_i),
         .d_i  (second[6]),
@@ -281,7 +304,7 @@ module dgs_sh_basis
 
     dgs_delay #(
         .Width(32),
-        .Depth(BasisLat - 2 * FpMulLat - FpAddLat)
+        .Depth(BasisLat - DirMulLat - FpMulLat - FpAddLat)
     ) u_align_8 (
         .clk_i(clk_i),
         .d_i  (second[8]),
@@ -295,7 +318,9 @@ module dgs_sh_basis
       fp32_t c9_at_u, c11_at_u, c12_at_u, c13_at_u, c14_at_u, c15_at_u;
       fp32_t [15:9] third;
 
-      dgs_fp32_mul u_c9 (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_c9 (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (ShC3[0]),
@@ -303,7 +328,9 @@ module dgs_sh_basis
           .y_o   (c9)
       );
 
-      dgs_fp32_mul u_c11 (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_c11 (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (ShC3[2]),
@@ -311,7 +338,9 @@ module dgs_sh_basis
           .y_o   (c11)
       );
 
-      dgs_fp32_mul u_c12 (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_c12 (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (ShC3[3]),
@@ -319,7 +348,9 @@ module dgs_sh_basis
           .y_o   (c12)
       );
 
-      dgs_fp32_mul u_c13 (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_c13 (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (ShC3[4]),
@@ -327,7 +358,9 @@ module dgs_sh_basis
           .y_o   (c13)
       );
 
-      dgs_fp32_mul u_c14 (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_c14 (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (ShC3[5]),
@@ -335,7 +368,9 @@ module dgs_sh_basis
           .y_o   (c14)
       );
 
-      dgs_fp32_mul u_c15 (
+      dgs_fp32_mul #(
+          .SplitStage(1'b1)
+      ) u_c15 (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
           .a_i   (ShC3[6]),
@@ -353,7 +388,7 @@ module dgs_sh_basis
 
       dgs_delay #(
           .Width(32),
-          .Depth(2 * FpMulLat)
+          .Depth(DirMulLat + FpMulLat)
       ) u_z_delay (
           .clk_i(clk_i),
           .d_i  (dir[Z]),
@@ -501,7 +536,7 @@ module dgs_sh_basis
 
       dgs_delay #(
           .Width(2 * 32),
-          .Depth(BasisLat - 2 * FpMulLat - FpMaddLat)
+          .Depth(BasisLat - DirMulLat - FpMulLat - FpMaddLat)
       ) u_align_9_15 (
           .clk_i(clk_i),
           .d_i  ({third[15], third[9]}),
@@ -510,7 +545,7 @@ module dgs_sh_basis
 
       dgs_delay #(
           .Width(32),
-          .Depth(BasisLat - 3 * FpMulLat)
+          .Depth(BasisLat - DirMulLat - 2 * FpMulLat)
       ) u_align_10 (
           .clk_i(clk_i),
           .d_i  (third[10]),
@@ -519,7 +554,7 @@ module dgs_sh_basis
 
       dgs_delay #(
           .Width(2 * 32),
-          .Depth(BasisLat - 2 * FpMulLat - 2 * FpAddLat)
+          .Depth(BasisLat - DirMulLat - FpMulLat - 2 * FpAddLat)
       ) u_align_11_13 (
           .clk_i(clk_i),
           .d_i  ({third[13], third[11]}),
@@ -528,7 +563,7 @@ module dgs_sh_basis
 
       dgs_delay #(
           .Width(32),
-          .Depth(BasisLat - 2 * FpMulLat - FpAddLat - FpMaddLat)
+          .Depth(BasisLat - DirMulLat - FpMulLat - FpAddLat - FpMaddLat)
       ) u_align_12 (
           .clk_i(clk_i),
           .d_i  (third[12]),
@@ -537,13 +572,17 @@ module dgs_sh_basis
 
       dgs_delay #(
           .Width(32),
-          .Depth(BasisLat - 2 * FpMulLat - FpAddLat)
+          .Depth(BasisLat - DirMulLat - FpMulLat - FpAddLat)
       ) u_align_14 (
           .clk_i(clk_i),
           .d_i  (third[14]),
           .q_o  (basis_o[14])
       );
     end
+  end
+
+  if (OutLat != ShDirLat + BasisLat) begin : g_latency_check
+    $error("dgs_sh_basis: OutLat differs from the latency of the basis");
   end
 
 endmodule
