@@ -19,6 +19,8 @@ module dgs_fifo #(
     output logic [CountW-1:0] count_o
 );
 
+  localparam int unsigned Slots = 2 ** PtrW;
+
   logic [Width-1:0] mem_q[Depth];
   logic [PtrW-1:0] rd_ptr_d, rd_ptr_q, wr_ptr_d, wr_ptr_q;
   logic [CountW-1:0] count_d, count_q;
@@ -26,11 +28,43 @@ module dgs_fifo #(
 
   assign in_ready_o = (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o = mem_q[rd_ptr_q];
   assign count_o = count_q;
 
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
+
+  // Entry read at a pointer value. A value past the last entry drops each bit
+  // that leads only to missing entries.
+  function automatic int unsigned slot_entry(int unsigned slot);
+    int unsigned entry;
+    entry = 0;
+    for (int bit_index = int'(PtrW) - 1; bit_index >= 0; bit_index--) begin
+      if (((slot >> bit_index) & 1) != 0 && (entry + (1 << bit_index)) < Depth) begin
+        entry += 1 << bit_index;
+      end
+    end
+    return entry;
+  endfunction
+
+  // READ
+  // At a depth that is not a power of two, the pointer values past the last
+  // entry read copies of entries. No pointer takes them, and the copies leave
+  // the read mux as small as it is without them while the read is never x.
+  if (Slots == Depth) begin : g_read_direct
+    assign out_data_o = mem_q[rd_ptr_q];
+  end else begin : g_read_folded
+    logic [Width-1:0] read_slot[Slots];
+
+    for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+      localparam int unsigned Entry = slot_entry(slot);
+      assign read_slot[slot] = mem_q[Entry];
+    end
+
+    assign out_data_o = read_slot[rd_ptr_q];
+
+    `DGS_ASSERT(pointers_in_range, (rd_ptr_q < PtrW'(Depth)) && (wr_ptr_q < PtrW'(Depth)), clk_i,
+                rst_ni)
+  end
 
   // POINTERS
   always_comb begin
