@@ -84,6 +84,10 @@ and written in one clock, the same 8 entries took 59.
 - The sequencer sees the queue count only while the head is loaded. The
   entry comes from the head register one clock after the pop, as before, and
   ``job_o`` is loaded from the head register while the sequencer is idle.
+- The beat number is two bits wide, and it is 3 only while no beat is
+  written. The write data select reads beat 2 for it, which is the three-way
+  mux that the beats need anyway, so the select is never x. An assertion
+  checks that every write is of beats 0 to 2.
 
 The submit is accepted while queued jobs + running job + unread status words
 < 9 and the queue is not full. Every job is counted exactly once in that sum
@@ -157,6 +161,9 @@ Status FIFO and interrupt
 
 The status FIFO is a ``dgs_fifo`` of 9 x 52 bits (tag, code, keys). The
 capacity rule guarantees room for every post, and an assertion checks it.
+Its 4-bit pointers wrap after entry 8, which an assertion checks. The seven
+pointer values past it read entry 8, so the read mux is no larger than for 9
+entries and its output is never x.
 STAT_HEAD and STAT_KEYS read 0 when the FIFO is empty. STAT_KEYS of a started
 job is the KEYS count up to the post, and 0 for a PARAM or cancelled job.
 ``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bits 1:0, taken from flops.

@@ -40,7 +40,8 @@ module dgs_ctrl_queue
   localparam int unsigned BeatW = (EntryW + Beats - 1) / Beats;
   localparam int unsigned PaddedW = Beats * BeatW;
   localparam int unsigned BeatIdxW = $clog2(Beats);
-  localparam int unsigned RamDepth = Depth * (2 ** BeatIdxW);
+  localparam int unsigned BeatSlots = 2 ** BeatIdxW;
+  localparam int unsigned RamDepth = Depth * BeatSlots;
 
   logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
   logic [CountW-1:0] count_d, count_q, cancel_d, cancel_q;
@@ -94,6 +95,7 @@ module dgs_ctrl_queue
   // least three clocks per write, so the staging registers hold still for
   // those beats and the next submit never meets a write in progress.
   logic [PaddedW-1:0] submit_entry;
+  logic [BeatSlots*BeatW-1:0] submit_beats;
   logic load_direct;
   logic writing_q;
   logic [BeatIdxW-1:0] write_beat_d, write_beat_q;
@@ -119,7 +121,11 @@ module dgs_ctrl_queue
     end
   end
 
-  assign ram_wdata = submit_entry[ram_wbeat*BeatW+:BeatW];
+  // Beat number 3 comes up only while no beat is written. It selects beat 2
+  // again, which is the mux that three beats need anyway, so the write data is
+  // never x.
+  assign submit_beats = {submit_entry[PaddedW-1-:BeatW], submit_entry};
+  assign ram_wdata = submit_beats[ram_wbeat*BeatW+:BeatW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,6 +269,7 @@ module dgs_ctrl_queue
                     clk_i, rst_ni)
   `DGS_ASSERT(count_in_range, count_q <= CountW'(Depth), clk_i, rst_ni)
   `DGS_ASSERT(cancel_in_range, cancel_q <= count_q, clk_i, rst_ni)
+  `DGS_ASSERT(beat_in_range, ram_we |-> (ram_wbeat < BeatIdxW'(Beats)), clk_i, rst_ni)
   `DGS_ASSERT(jobs_counted_once,
               (int'(count_q) + int'(running_i) + int'(unread_o)) <= StatusFifoDepth, clk_i, rst_ni)
 
