@@ -183,6 +183,9 @@ A stream's token of tile s is looked up only while s is the raster's tile, the
 next or the one after, so a region never holds two tiles. The entries of a
 region that are not yet taken by the raster may not exceed ``job.run_ahead``
 for items (0 acts as 1, and above 510 as 510), and 512 for all tokens.
+Region numbers are two bits wide, and value 3 never occurs, which an
+assertion checks. The occupancy and end flag selects read region 2 for it,
+which is the three-way mux they need anyway, so they are never x.
 
 The raster's position is kept here as its tile and the count of items it has
 taken. It moves to the next tile when the raster takes a TokEnd from the current

@@ -32,6 +32,7 @@ module dgs_splat_fetch (
 
   localparam int unsigned Regions = 3;
   localparam int unsigned RegionW = $clog2(Regions);
+  localparam int unsigned RegionSlots = 2 ** RegionW;
   localparam int unsigned RegionEntries = 512;
   localparam int unsigned RegionCountW = $clog2(RegionEntries + 1);
   localparam int unsigned MissDepth = 8;  // per fill-number parity
@@ -178,6 +179,8 @@ module dgs_splat_fetch (
   logic [Regions-1:0] issue_region, issue_region_q, take_region, ended_q;
   logic [1:0][Regions-1:0] issue_to;
   logic [9:0] cap;
+  logic [RegionSlots-1:0][RegionCountW-1:0] used_slot;
+  logic [RegionSlots-1:0] ended_slot;
 
   assign cap = (job_q.run_ahead == '0) ? 10'd1 :
       (job_q.run_ahead > 9'(RegionEntries - 2)) ? 10'(RegionEntries - 2) : 10'(job_q.run_ahead);
@@ -202,6 +205,11 @@ module dgs_splat_fetch (
       end
     end
   end
+
+  // Region number 3 never occurs. It reads region 2 again, which is the mux
+  // that three regions need anyway, so these reads are never x.
+  assign used_slot  = {used[Regions-1], used};
+  assign ended_slot = {ended_q[Regions-1], ended_q};
 
   // TAG SWEEP AT JOB START, every bank at once
   logic sweep_q;
@@ -260,7 +268,7 @@ module dgs_splat_fetch (
   // The current tile's stream leads until it has passed its TokEnd, and then carries the tile
   // after next, so the next tile's stream leads. The stream that leads is never held back by
   // the other one.
-  assign cur_done = ended_q[cur_region_q];
+  assign cur_done = ended_slot[cur_region_q];
   assign lead = cur_seq_q[0] ^ cur_done;
 
   for (genvar p = 0; p < 2; p++) begin : g_source
@@ -276,8 +284,8 @@ module dgs_splat_fetch (
     assign in_window = (seq == cur_seq_q) || (seq == next_seq_q) || (seq == after_seq_q);
     assign offset = (seq == cur_seq_q) ? 2'd0 : (seq == next_seq_q) ? 2'd1 : 2'd2;
     assign region = region_step(cur_region_q, offset);
-    assign room = (source[p].tok.kind == TokItem) ? (10'(used[region]) < cap) :
-        (used[region] < RegionCountW'(RegionEntries));
+    assign room = (source[p].tok.kind == TokItem) ? (10'(used_slot[region]) < cap) :
+        (used_slot[region] < RegionCountW'(RegionEntries));
     for (genvar r = 0; r < Regions; r++) begin : g_to
       assign issue_to[p][r] = issue[p] && (region == RegionW'(r));
     end
@@ -945,5 +953,6 @@ module dgs_splat_fetch (
               (next_seq_q == cur_seq_q + 1'b1) && (after_seq_q == cur_seq_q + TileSeqW'(2)), clk_i,
               rst_ni)
   `DGS_ASSERT(serve_current, serve_q[cur_seq_q[0]] == Regions'(1 << cur_region_q), clk_i, rst_ni)
+  `DGS_ASSERT(region_in_range, cur_region_q < RegionW'(Regions), clk_i, rst_ni)
 
 endmodule
