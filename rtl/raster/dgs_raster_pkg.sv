@@ -70,7 +70,7 @@ package dgs_raster_pkg;
   localparam int unsigned RowLanes = TileDim;
   localparam int unsigned FeedLat = 4;
   localparam int unsigned TreeLat = FeedLat + 1;  // setup output to lane stage 0
-  localparam int unsigned SetupLat = 22;
+  localparam int unsigned SetupLat = 23;
 
   // FLUSH TREE
   // A port register and a copy per group of loads, so the setup, the central

@@ -20,6 +20,7 @@ module dgs_raster_setup
 
   localparam int unsigned A = FpAddLat;
   localparam int unsigned M = FpMulLat;
+  localparam int unsigned MS = FpMulSplitLat;
 
   // Operation start and ready times, in clocks after the unpack register
   localparam int unsigned T1 = 1;
@@ -27,21 +28,21 @@ module dgs_raster_setup
   localparam int unsigned TX = TB + A;
   localparam int unsigned TL = T1 + M;
   localparam int unsigned TRY = TX + M;
-  localparam int unsigned TP1 = TL + M;
+  localparam int unsigned TP1 = TL + MS;
   // The products behind y0 and w start a clock after their adder, so that they
   // take a register copy of its output rather than its own output register.
   localparam int unsigned TH0 = (TL > TX + 1) ? TL : TX + 1;
   localparam int unsigned TH = TH0 + M;
   localparam int unsigned TW = TRY + A;
-  localparam int unsigned TP1R = TP1 + M;
-  localparam int unsigned THY = TH + M;
+  localparam int unsigned TP1R = TP1 + MS;
+  localparam int unsigned THY = TH + MS;
   localparam int unsigned TC02 = TP1R + A;
   localparam int unsigned TG = TW + M;
   localparam int unsigned TP1W0 = (TW + 1 > TP1) ? TW + 1 : TP1;
   localparam int unsigned TP1W = TP1W0 + M;
   localparam int unsigned TC010 = (TP1W > TH) ? TP1W : TH;
   localparam int unsigned TC01 = TC010 + A;
-  localparam int unsigned TGW = TG + M;
+  localparam int unsigned TGW = TG + MS;
   localparam int unsigned TC000 = (TGW > THY) ? TGW : THY;
   localparam int unsigned TC00 = TC000 + A;
   localparam int unsigned TEnd = TC00;
@@ -381,6 +382,10 @@ module dgs_raster_setup
   assign p1_p1r = p1[Copies-1:0];
 
   // PRODUCTS AND SUMS
+  // A multiplier that reads another multiplier's result register straight in
+  // takes the split first stage. The path from u_p1's result into the partial
+  // products of u_p1r missed the clock in synthesis, and u_p1, u_hy and u_gw
+  // read their operand the same way.
   fp32_t [OutCopies-1:0] w_p1w;
   fp32_t p1w_c01, gw_c00;
 
@@ -394,6 +399,7 @@ module dgs_raster_setup
       .y_o(ry)
   );
   dgs_fp32_mul #(
+      .SplitStage(1'b1),
       .Copies(Copies),
       .OutCopies(OutCopies)
   ) u_p1 (
@@ -423,6 +429,7 @@ module dgs_raster_setup
       .y_o(w)
   );
   dgs_fp32_mul #(
+      .SplitStage(1'b1),
       .Copies(Copies)
   ) u_p1r (
       .clk_i(clk_i),
@@ -432,6 +439,7 @@ module dgs_raster_setup
       .y_o(p1r)
   );
   dgs_fp32_mul #(
+      .SplitStage(1'b1),
       .Copies(Copies)
   ) u_hy (
       .clk_i(clk_i),
@@ -508,6 +516,7 @@ module dgs_raster_setup
   );
 
   dgs_fp32_mul #(
+      .SplitStage(1'b1),
       .Copies(Copies)
   ) u_gw (
       .clk_i(clk_i),
