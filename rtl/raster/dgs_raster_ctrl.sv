@@ -162,8 +162,7 @@ module dgs_raster_ctrl
   assign cur_end = cur_active_q && !term_pending_q && splat_valid_i[cur_stream] &&
       !drop[cur_stream] && (cur_tok.kind == TokEnd);
   assign start_cap = armed_q && !block && (hold_q == '0) && !nxt_valid_q &&
-      splat_valid_i[nxt_stream] && !drop[nxt_stream] &&
-      (splat_tok_i[nxt_stream].kind == TokStart);
+      splat_valid_i[nxt_stream] && !drop[nxt_stream] && (want_tok.kind == TokStart);
 
   // TERMINATION DETECT
   // A row raises its flag once the last pixel group of a slot has passed the
@@ -279,7 +278,7 @@ module dgs_raster_ctrl
       nxt_select_q <= '0;
     end else if (!clear_q[1]) begin
       if (start_cap) begin
-        nxt_select_q <= {(TokSlices + 1) {splat_tok_i[nxt_stream].tile.seq[0]}};
+        nxt_select_q <= {(TokSlices + 1) {want_tok.tile.seq[0]}};
       end
       if (start) begin
         cur_select_q <= nxt_select_q;
@@ -444,7 +443,7 @@ module dgs_raster_ctrl
 
   logic unused_ctl;
   assign unused_ctl = ^{slot_tile.view, slot_tile.last, slot_tile.tx, slot_tile.ty, cur_tok.tile,
-                        want_tok.kind, want_tok.rec};
+                        want_tok.rec};
 
   // ASSERTIONS
   `DGS_ASSERT(ItemSeq, take_item |-> (splat_tok_i[cur_stream].tile.seq == cur_tile_q.seq), clk_i,
