@@ -543,17 +543,17 @@ are the keys of pass two up to the stop, not the count of pass one. A job that
 never started has STAT_KEYS 0.
 
 PAIRS also counts splats that the blend array evaluates after a tile has
-terminated. The termination pulse comes 46 clocks after the array's controller
-takes the terminating splat: 22 clocks of setup, 5 clocks of distribution (the
+terminated. The termination pulse comes 47 clocks after the array's controller
+takes the terminating splat: 23 clocks of setup, 5 clocks of distribution (the
 broadcast copy, the row products, two row rebase registers and the row's input
 register), the lane's input register and 16 lane stages to the lane's done
 flag, the row's done register and the controller's termination register. The
 controller takes each splat from a register stage at the array's port, at
 least one clock after the splat's handshake there. Rows sample their flags at
-the last phase of a slot, so with 128 and 64 lanes the pulse comes 47 and 49
+the last phase of a slot, so with 128 and 64 lanes the pulse comes 48 and 50
 clocks after the slot. A terminated tile therefore evaluates at most 1 +
-floor(45 x Lanes/256) splats after the splat at which its last pixel
-terminated (46 with 256 lanes, 23 with 128 and 12 with 64), and drops the rest
+floor(46 x Lanes/256) splats after the splat at which its last pixel
+terminated (47 with 256 lanes, 24 with 128 and 12 with 64), and drops the rest
 of its list without
 evaluating it. These splats leave the output unchanged.
 

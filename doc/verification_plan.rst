@@ -411,6 +411,9 @@ instead. Reset is asserted in the first clock of every trace.
    ``sorter_merge4_g2``, "as ``sorter_merge4``, 2 groups per run", as ``sorter_merge4``, bmc depth 12
    ``sorter_merge4_ram``, "as ``sorter_merge4``, run buffers forced into the RAM wrapper", as ``sorter_merge4``, bmc depth 13
    ``sorter_merge4_g2_ram``, "as ``sorter_merge4_g2``, run buffers forced into the RAM wrapper", as ``sorter_merge4``, bmc depth 13
+   ``sorter_merge4_empty_g1``, "``dgs_sorter_merge4`` at 1 group per run in flops, free keys, handshakes, clear and reset", "with no pair queued the run buffers and the core's heads hold no key and the core's counts are zero (``empty_without_pair``), with the pair queue's entries, the lane buffer counts and the keys of every queued pair counted per lane as helper assertions", "prove, k-induction depth 1"
+   ``sorter_merge4_empty_g2``, "as ``sorter_merge4_empty_g1``, 2 groups per run", as ``sorter_merge4_empty_g1``, "prove, k-induction depth 1"
+   ``sorter_merge4_empty_g4``, "as ``sorter_merge4_empty_g1``, 4 groups per run", as ``sorter_merge4_empty_g1``, "prove, k-induction depth 1"
    ``sorter_merger``, "``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two runs of one word (up to 8 keys), key values 0 to 7", "TokStart, exactly the job's count of items and TokEnd, items strictly increasing, no pad key among them, and a watched key of the job delivered exactly once, also after a flush", bmc depth 19
    ``sorter_run_writer``, "``dgs_sorter_run_writer``, runs of 1 to 9 keys", "bursts are aligned to their size, cover the beats of each run in order at the run's addresses, and the W beats carry every key of the run once in merge order, then pad keys", bmc depth 14
    ``sorter_load``, "``dgs_sorter_load``, 512 sort entries with runs of 64 groups (256 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region and inside the tile's groups, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once every word is written. At the hand-off every word written and the descriptor's count, groups, runs, last-run length and regions", bmc depth 32
@@ -663,7 +666,7 @@ client with the address of its oldest open write.
 
 ``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
 described in the splat fetch unit note. With the cover runs, ``make formal``
-holds 39 proofs. The 29 proofs of commit bef9bf9 all passed in its
+holds 42 proofs. The 29 proofs of commit bef9bf9 all passed in its
 ``.ci/run``, in 195 s on four jobs beside the mutant rows on 8 cores and in
 827 s on one job on 2 cores.
 
@@ -938,6 +941,7 @@ reaches must be listed in the exclusion file with the stimulus it needs.
    bands, "one, two and more than two bands in a view, a band at the band-height cap"
    lists, "an empty list, up to S keys, S + 1 to 16S, above 16S, two spill passes"
    termination, "in the sorter's scratch merge, its stream from memory runs and a spill pass, and in the raster at a tile's first, a middle and its last splat"
+   array port, "a tile that terminates while its TokEnd waits in the array's port stage, taken at the port in an earlier clock and not read by the controller in the pulse's clock"
    memory, "an error on each of the five clients, a stall on every AXI4 and AXI4-Lite channel and on each client's request and data lines, all read IDs and all write slots in use"
    reset, "a reset during traffic and during a job, and an access in the first clock after reset"
    queue and abort, "a refused submit of a full queue, ABORT when idle, with jobs queued, while a job loads, in pass one, in binning, in the back end and during a flush"

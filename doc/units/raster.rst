@@ -154,7 +154,9 @@ rules change as follows:
 - A tile can terminate after its ``TokEnd`` has been taken at the port but
   before the controller reads it. Splat fetch has then moved on and ignores
   the termination, which is correct because every token of the tile has
-  left splat fetch. The array drops the ``TokEnd`` that it holds.
+  left splat fetch. The array drops the ``TokEnd`` that it holds. The cover
+  point ``cp_term_after_port_end`` of the top-level testbench counts this
+  order of events (see Verification).
 - A job start or flush empties both stages in its own clock, and a token
   taken in that clock is dropped. ``splat_ready_o`` is no longer forced high
   under ``job_flush_i``. It is high from the clock after.
@@ -230,6 +232,21 @@ adder, so that it reads the line's copies and not the adder's result
 register. The other two multipliers, ``u_k_level`` and ``u_a_l``, take one
 copy of each operand.
 
+Four multipliers read another multiplier's result register straight in:
+``u_p1`` (``aL``), ``u_p1r`` (``p1``), ``u_hy`` (``h``) and ``u_gw`` (``g``).
+These have the split first stage (``SplitStage`` of ``dgs_fp32_mul``), which
+forms three 24 x 8 partial products and adds them in a stage of its own, so
+each takes ``FpMulSplitLat`` = 3 clocks. ``make synth`` had the path from
+``u_p1``'s result into ``u_p1r``'s first stage 30 ps short of the clock, and
+the other three are paths of the same kind. The delay lines are set so that
+every product meets its partner as before. The chain of ``u_p1`` and
+``u_p1r`` takes two clocks more and still ends before the constant term.
+``u_hy`` and ``u_gw`` feed the constant term's last sum (``u_c00``), which
+ends a clock later, and every output of the setup moves with it. ``u_k_level``,
+``u_a_l`` and ``u_e_l`` keep the short form. Their second operand is the
+constant ``L``, so their first stage adds a few shifted copies of one operand
+and is shorter than a full partial product.
+
 The splat scale ``2^K`` bounds the largest eigenvalue of the scaled conic
 (``K`` = larger exponent of ``p20`` and ``p02``, plus 2) and ``L*k^2/512``.
 Every coefficient and the support level are then converted to 44-bit integers
@@ -243,7 +260,7 @@ non-finite coefficient or an invalid record. ``K`` below -26 is raised to
 lane's sums wrap in two's complement, which leaves ``Q`` exact whenever its
 true value fits its word. The scale keeps a copy of each coefficient's sign,
 and of the support level's saturation flag, per 11-bit slice of the word, and
-each copy negates or saturates its own slice. The setup latency is 22 clocks
+each copy negates or saturates its own slice. The setup latency is 23 clocks
 (``SetupLat``).
 
 Range of the splat scale
@@ -410,8 +427,8 @@ capture.
      - the setup's 12 copies and the central slot control's 3 copies
    * - ``clear_q`` of the setup, 12 copies
      - 2
-     - 12 (6 in the last)
-     - the six flags of two control stages each, the doubled last stage in the last copy
+     - 12
+     - the six flags of two control stages each, the last copy those of the last stage and its double
    * - ``central_clear_q``, 3 copies
      - 2
      - 16, 16, 14
@@ -625,7 +642,7 @@ tile of one job never terminates the first tile of the next. The controller
 asserts that every row returns the same tag and that a tile is never
 terminated before it has taken a splat.
 
-The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 46
+The terminating splat's slot (phase 0, clock ``t``) reaches the pulse in 47
 clocks:
 
 .. list-table::
@@ -633,7 +650,7 @@ clocks:
 
    * - Clocks
      - Step
-   * - 22
+   * - 23
      - setup
    * - 5
      - broadcast copy, row products, two row rebase registers, row input (lane stage 0)
@@ -645,9 +662,9 @@ clocks:
      - controller termination register, pulse in the same clock
 
 With ``G = 256/Lanes`` pixel groups the row samples at the slot's last phase,
-so the pulse is at ``t + 45 + G``. The controller takes a splat at every slot
+so the pulse is at ``t + 46 + G``. The controller takes a splat at every slot
 boundary ``t + k*G`` up to and including the pulse's clock, so a terminated
-tile evaluates at most ``1 + floor(45 * Lanes/256)`` splats after the
+tile evaluates at most ``1 + floor(46 * Lanes/256)`` splats after the
 terminating one:
 
 .. list-table::
@@ -657,13 +674,13 @@ terminating one:
      - Pulse after the terminating slot
      - Splats evaluated after the terminating splat
    * - 256
-     - 46 clocks
-     - 46
-   * - 128
      - 47 clocks
-     - 23
+     - 47
+   * - 128
+     - 48 clocks
+     - 24
    * - 64
-     - 49 clocks
+     - 50 clocks
      - 12
 
 These splats count as evaluated pairs and leave the output unchanged. Before
@@ -673,7 +690,8 @@ and 11 splats. The tree puts three more registers in front of the row and the
 lane's own input register one more, and the lane's polynomial takes one stage
 fewer, so the window grew by three clocks. The setup's fourth rebase register
 added one more, and the feeds' product register another, which adds a splat at
-256 lanes only.
+256 lanes only. The split first stage of the setup's multipliers added one
+more, which adds a splat at 256 and 128 lanes.
 
 The splat fetch clears a tile's stream in the clock after its termination.
 A token that the port has not taken may then be withdrawn, and the array's
@@ -913,7 +931,7 @@ Known limits
   the needle, and three roundings of ``p11`` and ``p02`` move ``y`` by up to
   ``3 * 2^-24 * p02 * (j - j0)^2``, which is 0.03 for a needle at the
   dilation bound 15 rows from the pivot.
-- Termination is seen 46 clocks after the completing splat's slot at 256
+- Termination is seen 47 clocks after the completing splat's slot at 256
   lanes, and the splats taken meanwhile count as evaluated pairs.
 - With 128 and 64 lanes the chains start to drain only after every pixel
   group is captured, and a tile ends only at a slot boundary, so short tiles
@@ -933,9 +951,6 @@ Known limits
 - A tile change loses a clock when the current tile's ``TokEnd`` reaches the
   head register in the clock after the port took it, because the next
   tile's first item is then taken at the port a clock too late.
-- No test has a cover point for a termination that reaches splat fetch after
-  the tile's ``TokEnd`` was taken at the port, so it is not known whether the
-  top-level tests reach that order of events.
 
 Synthesis
 ---------
@@ -992,6 +1007,14 @@ Its worst path now runs from ``rebase1_q`` into the linear terms of
 netlist was not timed in that run. That run predates the operand and result
 copies of the setup's operators, the fourth offset copy and the scale's sign
 copies, and no synthesis of the setup with them is recorded.
+
+With the split first stage in ``u_p1``, ``u_p1r``, ``u_hy`` and ``u_gw``,
+``make synth-raster_setup SYN_THREADS=2 SYN_STA=0`` gave 44,030 cells (10,121
+registers), area 6,466.2 um2, met by 61 ps in the layout estimate. The latest
+path runs from a copy register of the ``e*L`` delay line into the low
+partial product of ``u_h``, and the next register path from ``u_w``'s result
+into ``u_g`` (64 ps). The latest path into a split first stage comes from the
+``y0`` delay line into ``u_hy`` (68 ps). The netlist was not timed.
 
 Verification
 ------------
@@ -1100,3 +1123,23 @@ cycles, and the short run took 22.57, 16.00 and 64.93 clocks per tile. Run 2
 took 775 work cycles with the port stages before the rule on the next tile's
 stream was added, so the 14 clocks between are tile changes that wait for
 the next tile's first item.
+
+With the split setup multipliers (23 clocks of setup), the three runs of
+``make test-raster`` passed with every RGBA8 channel within 1 LSB, no
+binary16 channel beyond 2 ulps and no dilation-bound channel beyond 1 LSB. At
+256 lanes they took 729 of 949, 753 of 789 and 779 of 1,497 work cycles, and
+the short run took 23.40, 16.00 and 61.73 clocks per tile.
+
+The top-level cover point ``cp_term_after_port_end`` is hit when a tile
+terminates while its ``TokEnd`` waits in the port stage of its stream, taken
+at the port in an earlier clock and not read by the controller in the
+pulse's clock. We ran ``test-top-term-points``, ``test-top-term-next``,
+``test-top-term-merge`` and ``test-top-throughput`` at 256 lanes with the
+point compiled in, and none of them reached it. ``make
+test-top-term-port-end`` runs the termination scene through the three jobs
+of the backpressure test (fixed latency, read stalls, write stalls), each
+checked against the model. In the job under write stalls the
+tile writer falls behind, the output buffer has no free place, and a tile's
+``TokEnd`` waits in the head register until the tile's termination arrives.
+That run hit the point once. In the 64-lane coverage build, ``make
+cov-run-top-term-points`` counted it once as well.

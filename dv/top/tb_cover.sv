@@ -373,6 +373,27 @@ module tb_cover;
   cover property (@(posedge clk) mem_err && raster_half);
   cp_start_after_terminated_last :
   cover property (@(posedge clk) raster_start && last_terminated);
+
+  // A tile terminates while its TokEnd waits in the port stage of its stream, taken at the
+  // port in an earlier clock and not read by the controller in the pulse's clock
+  logic [1:0] end_in_head, end_in_skid;
+  logic term_end_held;
+
+  for (genvar h = 0; h < 2; h++) begin : g_port_end
+    assign end_in_head[h] = tb_top.u_dut.u_raster.g_port[h].u_port.head_valid_q &&
+        !tb_top.u_dut.u_raster.g_port[h].u_port.pop &&
+        tb_top.u_dut.u_raster.g_port[h].u_port.head_q.kind == TokEnd &&
+        tb_top.u_dut.u_raster.g_port[h].u_port.head_q.tile.seq == raster_term_seq;
+    assign end_in_skid[h] = tb_top.u_dut.u_raster.g_port[h].u_port.skid_valid_q[0] &&
+        tb_top.u_dut.u_raster.g_port[h].u_port.skid_q.kind == TokEnd &&
+        tb_top.u_dut.u_raster.g_port[h].u_port.skid_q.tile.seq == raster_term_seq;
+  end
+
+  assign term_end_held = raster_term && |(end_in_head | end_in_skid);
+
+  cp_term_after_port_end :
+  cover property (@(posedge clk) term_end_held);
+
   cp_dilation_bound :
   cover property (@(posedge clk) job_start && job.dilation == 32'h3A80_0000);
 

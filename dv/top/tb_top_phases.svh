@@ -270,8 +270,8 @@ endtask
 // the model's least count are evaluated too, so they are taken off), and each terminated tile
 // may evaluate at most TermLateSplats of its dropped splats, the termination window of the
 // interface for the build's lane count.
-localparam int TermWindow256 = 46;
-localparam int TermWindow128 = 23;
+localparam int TermWindow256 = 47;
+localparam int TermWindow128 = 24;
 localparam int TermWindow64 = 12;
 localparam int TermLateSplats = Lanes == 64 ? TermWindow64 :
     Lanes == 128 ? TermWindow128 : TermWindow256;

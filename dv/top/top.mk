@@ -418,6 +418,15 @@ test-top-lanes-extremes: $(TOP_SO)
 	$(call top_lanes_dump,91,+TEST=scene +SCENE=dilation +VARIANT=0,dilation)
 	$(call top_lanes_dump,92,+TEST=scene +SCENE=lane_words,lane_words)
 
+# TERMINATION BEHIND A TAKEN END TOKEN
+# Write stalls fill the array's output buffer, so that a tile's TokEnd waits in the port stage
+# when the tile terminates (cp_term_after_port_end of dv/top/tb_cover.sv).
+TOP_TESTS += test-top-term-port-end
+.PHONY: test-top-term-port-end
+
+test-top-term-port-end: $(TOP_SO)
+	$(call top_sim,93,+TEST=axi_backpressure +SCENE=termination_points +VARIANT=0)
+
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
 # cell models and the macro models, outside the test run. Both start the block from unknown
