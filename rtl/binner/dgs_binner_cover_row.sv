@@ -119,6 +119,7 @@ module dgs_binner_cover_row
 
   // SLICE HALF-WIDTH SQUARED, (k^2 - e dy^2) / a at each chosen edge
   cf_t ed_r_q, ed_l_q;
+  cf_t ed_r_sq_q, ed_l_sq_q, ed_r_rd_q, ed_l_rd_q;  // copies, one per product operand
   logic inner_r_6q, inner_l_6q, inner_r_7q, inner_l_7q;
   cf_prod_t sq_r_part_q, sq_l_part_q, rd_r_part_q, rd_l_part_q;
   cf_t sq_r_q, sq_l_q, rd_r_q, rd_l_q;
@@ -136,15 +137,19 @@ module dgs_binner_cover_row
     if (en_i) begin
       ed_r_q <= cf_from_fix(edge_r_q);
       ed_l_q <= cf_from_fix(edge_l_q);
+      ed_r_sq_q <= cf_from_fix(edge_r_q);
+      ed_l_sq_q <= cf_from_fix(edge_l_q);
+      ed_r_rd_q <= cf_from_fix(edge_r_q);
+      ed_l_rd_q <= cf_from_fix(edge_l_q);
       inner_r_6q <= inner_r_q;
       inner_l_6q <= inner_l_q;
       c6_q <= c5_q;
       r_l_6q <= c5_q.r;
 
-      sq_r_part_q <= cf_mul_part(ed_r_q, ed_r_q);
-      sq_l_part_q <= cf_mul_part(ed_l_q, ed_l_q);
-      rd_r_part_q <= cf_mul_part(c6_q.r, ed_r_q);
-      rd_l_part_q <= cf_mul_part(r_l_6q, ed_l_q);
+      sq_r_part_q <= cf_mul_part(ed_r_q, ed_r_sq_q);
+      sq_l_part_q <= cf_mul_part(ed_l_q, ed_l_sq_q);
+      rd_r_part_q <= cf_mul_part(c6_q.r, ed_r_rd_q);
+      rd_l_part_q <= cf_mul_part(r_l_6q, ed_l_rd_q);
       inner_r_7q <= inner_r_6q;
       inner_l_7q <= inner_l_6q;
       c7_q <= c6_q;
@@ -364,5 +369,8 @@ module dgs_binner_cover_row
   assign valid_o = out_valid_q;
   assign tx_lo_o = tx_lo_q;
   assign tx_hi_o = tx_hi_q;
+
+  `DGS_ASSERT(EdgeCopiesEqual, $past(en_i) |-> ((ed_r_sq_q === ed_r_q) && (ed_r_rd_q === ed_r_q) &&
+              (ed_l_sq_q === ed_l_q) && (ed_l_rd_q === ed_l_q)), clk_i, rst_ni)
 
 endmodule
