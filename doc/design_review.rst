@@ -29,7 +29,7 @@ known-issues list (``doc/known_issues.rst``).
    R13, "A cache model gave 0.82 misses per evaluated pair against 0.5, and the back end needed 1.38 read beats per clock.", "high, partly open", "Run-ahead cap, strip height from the reuse analysis, and the gather target read against the keys with the ratio to evaluated pairs also reported.", "``test-top-throughput``: gather bytes 1,911,296 against 3,610,992 for the keys and 2,027,136 for 16 bytes per evaluated pair (commit be5865e)."
    R14, "At 1440 x 1440 and 512K Gaussians every band re-reads its records and the combining buffer makes short bursts, about 30 Hz per eye.", "high, partly open", "Bands are only a fallback, and the specification asks for a spatially coherent storage order.", "``make perf-binner-full`` (outside CI): at 1440 x 1440 with 524,288 Gaussians the scatter runs at 5.73 keys per clock in Morton order and 0.22 in random order, for an estimated stereo job of 5.5 and 33 million cycles against 6.67 million. The specification asks for a spatially coherent storage order, and the random-order miss is listed."
    R15, "A 16-way tournament replays four levels of 64-bit compares per key, about 4.8 ns against 2.08 ns.", high, A tree of 15 two-input merge nodes with small FIFOs., "``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``) and on a scratch tile of one run of up to 4 keys to depth 17 (``sorter_scratch_merge``). ``sorter_path`` joins the loader and the merger at runs of 2 groups, proved to depths 20 and 26 (tiles of one run with fewer than four keys reach their end), and its cover run reaches the end of a two-run tile at step 36."
-   R16, "On a scene where every tile terminates, each clock between the terminating splat and the next tile is a lost issue slot, and the tree adds about four such clocks per tile.", medium, "The row flags go straight into the controller's termination register, and the lane's polynomial takes two stages instead of three. The tree of four registers, the lane's input register and the setup's split rebase lengthen the window by four clocks, because the row rebase, every lane input and the setup's constant term needed a register of their own to close in layout. The feeds' product register adds one more (1 + floor(45 x Lanes/256) splats, 46 at 256 lanes).", "``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (46, 23 and 12 splats). ``test-top-throughput`` gives an accept rate of 0.9355 against 0.90 and 192,890 job cycles against 200,607 (commit 89f8c82)."
+   R16, "On a scene where every tile terminates, each clock between the terminating splat and the next tile is a lost issue slot, and the tree adds about four such clocks per tile.", medium, "The row flags go straight into the controller's termination register, and the lane's polynomial takes two stages instead of three. The tree of four registers, the lane's input register and the setup's split rebase lengthen the window by four clocks, because the row rebase, every lane input and the setup's constant term needed a register of their own to close in layout. The feeds' product register and the setup's split multiplier stage add one each (1 + floor(46 x Lanes/256) splats, 47 at 256 lanes).", "``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (47, 24 and 12 splats). ``test-top-throughput`` gives an accept rate of 0.9401 against 0.90 and 192,966 job cycles against 201,396 (commit 41f5c50)."
    R17, "With a register on both sides of a row boundary, a pixel row takes two clocks per row it crosses, and an isolated tile drains at 8 pixels per clock.", low, "A row input goes straight into a register and a row output comes straight from one, so a hop between rows is one register, and the row needs no index.", "``test-raster`` runs short tiles back to back at 256, 128 and 64 lanes and checks that each tile leaves on 16 consecutive clocks, with tiles 16, 18 and 20 clocks apart."
    R18, "A memory error while tile t is half drained leaves t's upper pixel rows in the rows, so the next job waits for banks that never free or writes them into its first tile.", medium, "A flush reaches every row on the same clock and clears its slot control, done flag and shift enables, and the array is idle only when every row and the output buffer are empty.", "``test-top-abort-drain`` and ``test-top-error-drain`` stop a job while a tile is half drained (19 and 21 of 24 sweep points) and check the next job tile by tile. ``test-raster`` flushes while the tree holds splats and while a tile is half drained, and checks idle."
    R19, "A tile whose last splat terminates it is followed at once by the next tile, and the AND of the row flags, still high, terminates the new tile. The same happens to a job's first tile after a terminated last tile.", medium, "Each row returns its flag with the tile sequence of its slot, and the controller accepts a flag only for the current tile.", "``test-raster`` runs terminated tiles followed at once by one-splat tiles, and a job after a terminated last tile, at each lane count. ``test-top-term-next`` and ``test-top-term-next-lanes64`` start jobs after jobs whose last tiles terminated."

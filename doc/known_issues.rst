@@ -152,9 +152,9 @@ Not built or not run
 Weaknesses
 ----------
 
-- A terminated tile still evaluates up to 1 + floor(45 x Lanes/256) splats
-  after the one that terminated its last pixel (46 at 256 lanes), as the
-  interface note states. The window is the 44-clock path from the
+- A terminated tile still evaluates up to 1 + floor(46 x Lanes/256) splats
+  after the one that terminated its last pixel (47 at 256 lanes), as the
+  interface note states. The window is the 45-clock path from the
   controller's intake through setup, the distribution tree and the lane's
   input register to the lane's done flag, and the row's and the controller's
   done registers. The port stage in front of the controller adds at least a
@@ -162,13 +162,15 @@ Weaknesses
   per stream that the port has taken and the discard window then drops. The
   output is unchanged and only time is lost. ``test-top-term-points`` checks
   the window through PERF_PAIRS of the whole job, so its variant 0 is checked
-  as a sum over three tiles, and no variant of it fills the window (13 late
+  as a sum over three tiles, and no variant of it fills the window (12 late
   pairs at most).
 - A tile can terminate after its ``TokEnd`` was taken at the array's port
   and before the controller reads it. Splat fetch has then moved on and
   ignores the termination, which is correct by the argument in the array
-  notes. No test has a cover point for this order of events, so it is not
-  known whether the top-level tests reach it.
+  notes. The cover point ``cp_term_after_port_end`` counts it. At 256 lanes
+  only ``test-top-term-port-end`` reaches it (write stalls hold the TokEnd in
+  the port stage while the output buffer is full), and its output matches the
+  model. Of the term and throughput tests at 256 lanes none reached it.
 - Each port stage loads its head register when the controller reads it, and
   that enable is a gate net of about 300 loads per stream (282 to 300 in
   ``make synth-raster_shell``, commit 89f8c82), which the fan-out check

@@ -409,7 +409,7 @@ every pixel of the tile is done, the tile terminates and the rest of its list
 is dropped. The blend array learns of the termination a fixed number of
 clocks after it takes the completing splat, and keeps taking the tile's
 splats meanwhile. With G = 256/LANES clocks per splat it evaluates at most
-1 + floor(45/G) splats after the completing one (46, 23 and 12 at 256, 128
+1 + floor(46/G) splats after the completing one (47, 24 and 12 at 256, 128
 and 64 lanes). They leave the output unchanged and count as evaluated pairs.
 
 The blend array is built as LANES/16 rows of 16 lanes. Lane c of row r

@@ -30,7 +30,7 @@ module tb_raster;
   real ref_pix[MaxTiles][TilePixels][5];
   bit ref_term[MaxTiles];
   int ref_done_at[MaxTiles];  // splat that completes the tile, -1 when it never does
-  // Splats left after completion that make a term certain: the pulse comes 46 clocks after
+  // Splats left after completion that make a term certain: the pulse comes 47 clocks after
   // the completing splat's slot at 256 lanes, and a splat takes 256/Lanes clocks.
   localparam int TermClocks = 48;
 
