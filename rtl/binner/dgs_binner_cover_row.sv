@@ -55,6 +55,7 @@ module dgs_binner_cover_row
   logic side_valid_unused;
   cf_t dy0_cf_q, dy1_cf_q;
   cf_prod_t m0_part_q, m1_part_q;
+  cf_t extent_m1_2q;  // copy of c2_q.extent for the second product
   cf_t m0_q, m1_q;
   fix_t edge_r_q, edge_l_q;
   logic inner_r_q, inner_l_q;
@@ -70,6 +71,7 @@ module dgs_binner_cover_row
       dy0_2q <= dy0_q;
       dy1_2q <= dy1_q;
       c2_q <= c1_q;
+      extent_m1_2q <= c1_q.extent;
     end
   end
 
@@ -77,7 +79,7 @@ module dgs_binner_cover_row
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       m0_part_q <= cf_mul_part(dy0_cf_q, c2_q.extent);
-      m1_part_q <= cf_mul_part(dy1_cf_q, c2_q.extent);
+      m1_part_q <= cf_mul_part(dy1_cf_q, extent_m1_2q);
       dy0_3q <= dy0_2q;
       dy1_3q <= dy1_2q;
       c3_q <= c2_q;
@@ -132,6 +134,8 @@ module dgs_binner_cover_row
   logic [6:0] inner_r_pipe_q, inner_l_pipe_q;
   cf_t rd_r_pipe_q[6], rd_l_pipe_q[6];
   cf_t r_l_6q;  // copy of c6_q.r for the left product
+  cf_t e_l_8q;  // copy of c8_q.e for the left product
+  cf_t inv_a_l_12q;  // copy of c12_q.inv_a for the left product
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -161,9 +165,10 @@ module dgs_binner_cover_row
       inner_r_pipe_q[0] <= inner_r_7q;
       inner_l_pipe_q[0] <= inner_l_7q;
       c8_q <= c7_q;
+      e_l_8q <= c7_q.e;
 
       t_r_part_q <= cf_mul_part(sq_r_q, c8_q.e);
-      t_l_part_q <= cf_mul_part(sq_l_q, c8_q.e);
+      t_l_part_q <= cf_mul_part(sq_l_q, e_l_8q);
       c9_q <= c8_q;
 
       t_r_q <= cf_mul_norm(t_r_part_q);
@@ -177,9 +182,10 @@ module dgs_binner_cover_row
       d_r_q <= cf_add_norm(d_r_sum_q);
       d_l_q <= cf_add_norm(d_l_sum_q);
       c12_q <= c11_q;
+      inv_a_l_12q <= c11_q.inv_a;
 
       s_r_part_q <= cf_mul_part(d_r_q, c12_q.inv_a);
-      s_l_part_q <= cf_mul_part(d_l_q, c12_q.inv_a);
+      s_l_part_q <= cf_mul_part(d_l_q, inv_a_l_12q);
 
       s_r_q <= cf_mul_norm(s_r_part_q);
       s_l_q <= cf_mul_norm(s_l_part_q);
@@ -372,5 +378,7 @@ module dgs_binner_cover_row
 
   `DGS_ASSERT(EdgeCopiesEqual, $past(en_i) |-> ((ed_r_sq_q === ed_r_q) && (ed_r_rd_q === ed_r_q) &&
               (ed_l_sq_q === ed_l_q) && (ed_l_rd_q === ed_l_q)), clk_i, rst_ni)
+  `DGS_ASSERT(FieldCopiesEqual, $past(en_i) |-> ((extent_m1_2q === c2_q.extent) &&
+              (e_l_8q === c8_q.e) && (inv_a_l_12q === c12_q.inv_a)), clk_i, rst_ni)
 
 endmodule
