@@ -62,7 +62,10 @@ module dgs_fp32_mul #(
   end
 
   // PRODUCT
+  localparam int unsigned TopCopies = 3;  // low and high significand halves, guard and exponent
+
   logic [ProdW-1:0] product;
+  logic [TopCopies-1:0] product_top;
   logic signed [ExpW-1:0] prod_exp;
   logic prod_sign, prod_zero, prod_inf, prod_nan;
 
@@ -89,7 +92,10 @@ module dgs_fp32_mul #(
     end
 
     // STAGE 2
+    // The top bit selects the normalize shift of the whole significand, so it is
+    // registered in copies that each take one group of those selects.
     logic [ProdW-1:0] product_d, product_q;
+    logic [TopCopies-1:0] top_q;
     logic signed [ExpW-1:0] exp_q2;
     logic sign_q2, zero_q2, inf_q2, nan_q2;
 
@@ -98,6 +104,7 @@ module dgs_fp32_mul #(
 
     always_ff @(posedge clk_i) begin
       product_q <= product_d;
+      top_q     <= {TopCopies{product_d[ProdW-1]}};
       exp_q2    <= exp_q;
       sign_q2   <= sign_q;
       zero_q2   <= zero_q;
@@ -105,8 +112,9 @@ module dgs_fp32_mul #(
       nan_q2    <= nan_q;
     end
 
-    assign product   = product_q;
-    assign prod_exp  = exp_q2;
+    assign product     = product_q;
+    assign product_top = top_q;
+    assign prod_exp    = exp_q2;
     assign prod_sign = sign_q2;
     assign prod_zero = zero_q2;
     assign prod_inf  = inf_q2;
@@ -124,8 +132,9 @@ module dgs_fp32_mul #(
     end
 
     // SUM HALVES
-    assign product   = {part_hi_q, {HalfW{1'b0}}} + ProdW'(part_lo_q);
-    assign prod_exp  = exp_q;
+    assign product     = {part_hi_q, {HalfW{1'b0}}} + ProdW'(part_lo_q);
+    assign product_top = {TopCopies{product[ProdW-1]}};
+    assign prod_exp    = exp_q;
     assign prod_sign = sign_q;
     assign prod_zero = zero_q;
     assign prod_inf  = inf_q;
@@ -138,14 +147,17 @@ module dgs_fp32_mul #(
   logic sticky;
   logic signed [ExpW-1:0] exp_norm;
 
+  assign sig_norm[HalfW-1:0] = product_top[0] ? product[ProdW-1-HalfW-:HalfW] :
+      product[ProdW-2-HalfW-:HalfW];
+  assign sig_norm[SigW-1:HalfW] = product_top[1] ? product[ProdW-1-:HalfW] :
+      product[ProdW-2-:HalfW];
+
   always_comb begin
-    if (product[ProdW-1]) begin
-      sig_norm = product[ProdW-1-:SigW];
+    if (product_top[2]) begin
       guard    = product[SigW-1];
       sticky   = |product[SigW-2:0];
       exp_norm = prod_exp + ExpW'(1);
     end else begin
-      sig_norm = product[ProdW-2-:SigW];
       guard    = product[SigW-2];
       sticky   = |product[SigW-3:0];
       exp_norm = prod_exp;
@@ -183,6 +195,8 @@ module dgs_fp32_mul #(
   `DGS_ASSERT(NanCanonical, $isunknown(y_q[0])
               || (y_q[0][30:23] != 8'hff) || (y_q[0][22:0] == '0) || (y_q[0] == 32'h7fc0_0000),
               clk_i, rst_ni)
+  `DGS_ASSERT(TopCopiesEqual, $isunknown(product)
+              || (product_top == {TopCopies{product[ProdW-1]}}), clk_i, rst_ni)
   if (Copies > 1) begin : g_operand_copies
     `DGS_ASSERT(OperandCopiesEqual, $isunknown({a_i, b_i}
                 ) || ((a_i == {Copies{a_i[0]}}) && (b_i == {Copies{b_i[0]}})), clk_i, rst_ni)
