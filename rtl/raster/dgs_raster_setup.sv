@@ -296,7 +296,7 @@ module dgs_raster_setup
       .Copies(Copies)
   ) u_d_r_p1r (
       .clk_i(clk_i),
-      .d_i  (r_p1[0]),
+      .d_i  (r_p1[Copies-1]),
       .q_o  (r_p1r)
   );
   dgs_delay #(
