@@ -188,12 +188,57 @@ module dgs_tile_writer (
     meta_q1.trans_addr <= '0;
   end
 
+  // ADDRESS SUMS
+  // Each base and offset add takes two clocks, the low half with its carry in
+  // the first, because a 40-bit add behind the stride product's register sat
+  // at the clock in the block's synthesis.
+  localparam int unsigned AddrLoW = AddrW / 2;
+  localparam int unsigned AddrHiW = AddrW - AddrLoW;
+
+  typedef struct packed {
+    logic [AddrLoW:0]   lo;       // low half and its carry
+    logic [AddrHiW-1:0] base_hi;
+    logic [AddrHiW-1:0] off_hi;
+  } addr_part_t;
+
+  function automatic addr_part_t addr_part(input addr_t base, input addr_t offset);
+    addr_part_t part;
+    part.lo      = (AddrLoW + 1)'(base[AddrLoW-1:0]) + (AddrLoW + 1)'(offset[AddrLoW-1:0]);
+    part.base_hi = base[AddrW-1:AddrLoW];
+    part.off_hi  = offset[AddrW-1:AddrLoW];
+    return part;
+  endfunction
+
+  function automatic addr_t addr_join(input addr_part_t part);
+    return {part.base_hi + part.off_hi + AddrHiW'(part.lo[AddrLoW]), part.lo[AddrLoW-1:0]};
+  endfunction
+
+  meta_t meta_q2;
+  addr_part_t color_part_q, depth_part_q, trans_part_q;
+
+  always_ff @(posedge clk_i) begin
+    meta_q2 <= meta_q1;
+    color_part_q <= addr_part(view_q2.color_base, addr_t'(color_off_q));
+    depth_part_q <= addr_part(view_q2.depth_base, addr_t'(depth_off_q));
+    trans_part_q <= addr_part(view_q2.trans_base, addr_t'(trans_off_q));
+  end
+
+  logic row_valid_q3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q3 <= 1'b0;
+    end else begin
+      row_valid_q3 <= row_valid_q2 && !job_flush_i;
+    end
+  end
+
   always_comb begin
-    meta_d = meta_q1;
-    meta_d.valid = row_valid_q2;
-    meta_d.color_addr = view_q2.color_base + addr_t'(color_off_q);
-    meta_d.depth_addr = view_q2.depth_base + addr_t'(depth_off_q);
-    meta_d.trans_addr = view_q2.trans_base + addr_t'(trans_off_q);
+    meta_d = meta_q2;
+    meta_d.valid = row_valid_q3;
+    meta_d.color_addr = addr_join(color_part_q);
+    meta_d.depth_addr = addr_join(depth_part_q);
+    meta_d.trans_addr = addr_join(trans_part_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,13 +252,13 @@ module dgs_tile_writer (
     end
   end
 
-  // meta_in is three clocks after intake, the format result FormatLat after row_q
-  logic [FormatLat-3:0] meta_valid_q;
+  // meta_in is four clocks after intake, the format result FormatLat after row_q
+  logic [FormatLat-4:0] meta_valid_q;
   meta_t meta_data;
 
   dgs_delay #(
       .Width($bits(meta_t)),
-      .Depth(FormatLat - 2)
+      .Depth(FormatLat - 3)
   ) u_meta_delay (
       .clk_i(clk_i),
       .d_i  (meta_in),
@@ -226,13 +271,13 @@ module dgs_tile_writer (
     end else if (job_flush_i) begin
       meta_valid_q <= '0;
     end else begin
-      meta_valid_q <= {meta_valid_q[FormatLat-4:0], meta_in.valid};
+      meta_valid_q <= {meta_valid_q[FormatLat-5:0], meta_in.valid};
     end
   end
 
   always_comb begin
     meta_out = meta_data;
-    meta_out.valid = meta_valid_q[FormatLat-3];
+    meta_out.valid = meta_valid_q[FormatLat-4];
   end
 
   // FORMAT
@@ -518,7 +563,7 @@ module dgs_tile_writer (
   end
 
   assign idle_o = queues_empty && (outstanding_q == '0) && !row_valid_q && !row_valid_q2 &&
-      !meta_in.valid && (meta_valid_q == '0);
+      !row_valid_q3 && !meta_in.valid && (meta_valid_q == '0);
 
   // Job fields of other units, and stride products past the address width
   logic unused;
