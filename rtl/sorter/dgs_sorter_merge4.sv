@@ -65,7 +65,7 @@ module dgs_sorter_merge4
   // An entry opens with the pair's first group and holds full counts until the pair's last
   // group arrives. The merge may start on the open entry because a count falls only to the
   // groups already written, which reach the core a clock after the entry at the earliest.
-  pair_t pair_q[PairDepth];
+  pair_t pair_q[PairDepth], pair_view[2**PairPtrW];
   pair_t pair_write, pair_head;
   logic [CntW-1:0] a_groups, b_groups;
   logic [PairPtrW-1:0] pair_write_ptr_q, pair_read_ptr_q;
@@ -111,9 +111,19 @@ module dgs_sorter_merge4
 
   // Full counts with no pair open, so that the core's counts never meet them
   always_comb begin
-    pair_head = pair_q[pair_read_ptr_q];
+    pair_head = pair_view[pair_read_ptr_q];
     if (pairs_q == '0) begin
       pair_head = '{lone: 1'b0, groups: CntW'(Groups), last: 1'b0};
+    end
+  end
+
+  // The read sees the queue padded with constant entries to a power of two, so that its
+  // index cannot pass the end. The pointers wrap at the depth and never select a pad entry.
+  for (genvar k = 0; k < 2 ** PairPtrW; k++) begin : g_pair_view
+    if (k < PairDepth) begin : g_entry
+      assign pair_view[k] = pair_q[k];
+    end else begin : g_pad
+      assign pair_view[k] = '0;
     end
   end
 
@@ -193,5 +203,17 @@ module dgs_sorter_merge4
   `DGS_ASSERT(pairs_in_range, pairs_q <= (PairPtrW + 1)'(PairDepth), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(pair_end_without_pair, pair_end && (pairs_q == '0), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(pair_queue_overflow, take && pair_start && !pair_space, clk_i, rst_ni)
+
+  // The pair-queue head is read only while a pair is queued. With none queued, the run
+  // buffers and the core's heads hold no key and the core's counts are zero, so the core
+  // can neither fire nor end a pair whatever counts the head gives.
+`ifndef SYNTHESIS
+  logic stage_empty;
+
+  assign stage_empty = (a_valid == '0) && (b_valid == '0) && (u_core.a_head_valid_q == '0) &&
+      (u_core.b_head_valid_q == '0) && (u_core.a_count_q == '0) && (u_core.b_count_q == '0);
+
+  `DGS_ASSERT(empty_without_pair, (pairs_q == '0) |-> stage_empty, clk_i, rst_ni)
+`endif
 
 endmodule
