@@ -414,6 +414,7 @@ instead. Reset is asserted in the first clock of every trace.
    ``sorter_merge4_empty_g1``, "``dgs_sorter_merge4`` at 1 group per run in flops, free keys, handshakes, clear and reset", "with no pair queued the run buffers and the core's heads hold no key and the core's counts are zero (``empty_without_pair``), with the pair queue's entries, the lane buffer counts and the keys of every queued pair counted per lane as helper assertions", "prove, k-induction depth 1"
    ``sorter_merge4_empty_g2``, "as ``sorter_merge4_empty_g1``, 2 groups per run", as ``sorter_merge4_empty_g1``, "prove, k-induction depth 1"
    ``sorter_merge4_empty_g4``, "as ``sorter_merge4_empty_g1``, 4 groups per run", as ``sorter_merge4_empty_g1``, "prove, k-induction depth 1"
+   ``sorter_merge4_empty_g8``, "as ``sorter_merge4_empty_g1``, 8 groups per run, in ``make formal-long`` only", as ``sorter_merge4_empty_g1``, "prove, k-induction depth 1"
    ``sorter_merger``, "``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two runs of one word (up to 8 keys), key values 0 to 7", "TokStart, exactly the job's count of items and TokEnd, items strictly increasing, no pad key among them, and a watched key of the job delivered exactly once, also after a flush", bmc depth 19
    ``sorter_run_writer``, "``dgs_sorter_run_writer``, runs of 1 to 9 keys", "bursts are aligned to their size, cover the beats of each run in order at the run's addresses, and the W beats carry every key of the run once in merge order, then pad keys", bmc depth 14
    ``sorter_load``, "``dgs_sorter_load``, 512 sort entries with runs of 64 groups (256 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region and inside the tile's groups, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once every word is written. At the hand-off every word written and the descriptor's count, groups, runs, last-run length and regions", bmc depth 32
@@ -666,7 +667,7 @@ client with the address of its oldest open write.
 
 ``splat_queue`` (prove) and ``splat_victim`` (prove, induction depth 1) are
 described in the splat fetch unit note. With the cover runs, ``make formal``
-holds 42 proofs. The 29 proofs of commit bef9bf9 all passed in its
+holds 42 proofs, and ``make formal-long`` one more. The 29 proofs of commit bef9bf9 all passed in its
 ``.ci/run``, in 195 s on four jobs beside the mutant rows on 8 cores and in
 827 s on one job on 2 cores.
 
@@ -676,6 +677,14 @@ What the proofs do not cover:
   clocks after reset: a few pairs at 1 group per run and one or two at 2
   groups, no full buffer, no clear, and keys of one bit. The stages of 16
   and 32 groups are checked in simulation only (``test-sorter-merge4``).
+- The merge stage's empty-stage proofs (``sorter_merge4_empty_g*``) hold in
+  every reachable state, but only for the stages of 1, 2, 4 and 8 groups per
+  run, whose run buffers are in flops. The 8-group proof took 521 s alone
+  and 622 s beside other proofs, so it runs in ``make formal-long`` and not
+  in CI, where the limit of a proof is 900 s. For the stages of 16 and 32 groups, which keep their run buffers in
+  the RAM wrapper, we tried a harness with the RAM's read data cut and the
+  run buffer's own check ``lane_too_far`` assumed. Its induction step gave
+  no answer in 15 minutes at 16 groups, so no proof is kept for these sizes.
 - In the loader at the shipped run length, tiles of more than four keys.
   In the merger at the shipped run length, scratch tiles of more than four
   keys or of more than one run, and at 16 sort entries the end of a tile of

@@ -162,6 +162,19 @@ head of the second are in, so it adds about Groups clocks of latency to a tile
 that has two runs there. The six stages add up to about 63 clocks (a tile of
 more than 128 keys), against up to 15 with the four stages for runs of 64.
 
+A stage lists its pairs in a queue of 2 x Groups + 8 entries, each with the
+group count of one side and flags for a lone run and for the tile's last
+pair. A pair is queued in the clock its first group is taken, and the merge
+core reads the head entry's counts. The queue is a ring whose pointers wrap
+at its depth, and its read goes through a copy padded with constant entries
+to a power of two, so the read index never passes the end of the array. With
+no pair queued the head gives two full runs. The core then holds no key and
+its counts are zero, so it can neither fire nor end a pair whatever the head
+gives. The stage asserts this (``empty_without_pair``). ``make formal``
+proves it for the stages of 1, 2, 4 and 8 groups per run
+(``sorter_merge4_empty_g*``). The stages of 16 and 32 groups check it in
+simulation only (``test-sorter``, ``test-sorter-merge4``).
+
 Each merge keeps the two runs in four lane buffers per side, key k of a run in
 lane k mod 4. Every clock lane i compares the head of lane i of the first run
 with the head of lane 3 - i of the second and takes the smaller. Both runs
