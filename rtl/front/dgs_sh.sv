@@ -28,7 +28,8 @@ module dgs_sh
                   (ShDegreeMax == 2) ? ShBasis2Lat : ShBasis3Lat);
   localparam int unsigned TreeLevels = $clog2(NumBasis);
   localparam int unsigned NumLeaves = 1 << TreeLevels;
-  localparam int unsigned SumLat = BasisLat + FpMulSplitLat + TreeLevels * FpAddLat;
+  localparam int unsigned SumLat = BasisLat + FpMulSplitLat + TreeLevels * FpAddLat +
+      ((TreeLevels > 0) ? (FpAddAlignLat - FpAddLat) : 0);
   localparam int unsigned ShLat = SumLat + FpAddLat + 1;
   localparam int unsigned BufDepth = 1 << $clog2(ShLat + 8);
   localparam int unsigned CreditW = $clog2(BufDepth + 1);
@@ -276,14 +277,21 @@ module dgs_sh
 
   // PRODUCTS, masked past the job's degree
   // The mask is a register of the job's degree, which holds for the whole job,
-  // so that the first adders of the tree see no decode in front of them.
-  logic [NumBasis-1:0] basis_used;
+  // so that the first adders of the tree see no decode in front of them. Each
+  // channel and half word has a copy of its own, and the first adders align in
+  // a stage of their own, because the mask select in front of an adder's first
+  // stage was the latest path of the block's synthesis.
+  logic [2:0][1:0][NumBasis-1:0] basis_used;
   fp32_t [2:0][NumBasis-1:0] product;
   fp32_t [2:0][TreeLevels:0][NumLeaves-1:0] node;
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < NumBasis; k++) begin
-      basis_used[k] <= k < ((int'(job_q.sh_degree) + 1) * (int'(job_q.sh_degree) + 1));
+    for (int c = 0; c < 3; c++) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int k = 0; k < NumBasis; k++) begin
+          basis_used[c][h][k] <= k < ((int'(job_q.sh_degree) + 1) * (int'(job_q.sh_degree) + 1));
+        end
+      end
     end
   end
 
@@ -305,7 +313,8 @@ module dgs_sh
     // ADDER TREE
     for (genvar k = 0; k < NumLeaves; k++) begin : g_leaf
       if (k < NumBasis) begin : g_term
-        assign node[c][0][k] = basis_used[k] ? product[c][k] : FpZero;
+        assign node[c][0][k] = {basis_used[c][1][k] ? product[c][k][31:16] : FpZero[31:16],
+                                basis_used[c][0][k] ? product[c][k][15:0] : FpZero[15:0]};
       end else begin : g_pad
         assign node[c][0][k] = FpZero;
       end
@@ -314,7 +323,9 @@ module dgs_sh
     for (genvar l = 0; l < TreeLevels; l++) begin : g_level
       for (genvar i = 0; i < NumLeaves; i++) begin : g_node
         if (i < (NumLeaves >> (l + 1))) begin : g_add
-          dgs_fp32_add u_add (
+          dgs_fp32_add #(
+              .AlignStage(l == 0)
+          ) u_add (
               .clk_i (clk_i),
               .rst_ni(rst_ni),
               .a_i   (node[c][l][2*i]),
