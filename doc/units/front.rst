@@ -154,8 +154,11 @@ multipliers, which keeps the RAM wrapper's read select out of their first
 stage. Then 48 multipliers with the split stage form the products, because
 in the block run the path from a coefficient register into a 24 x 12 partial
 product missed the clock (see ``doc/timing.rst``). Products past the job's
-degree are replaced by +0, three adder trees of 16 leaves sum each channel,
-and 0.5 is added. The clamp sends negative values and NaN to +0 and values of
+degree are replaced by +0 under a mask register that each channel and half
+word has a copy of, three adder trees of 16 leaves sum each channel, and 0.5
+is added. The first adders of each tree align in a stage of their own,
+because the mask select in front of them was the latest path of the block's
+synthesis. The clamp sends negative values and NaN to +0 and values of
 1.0 and above to 1.0. With ``ShDegreeMax = 0`` only the DC term is built: no
 camera sequencer, basis or coefficient RAM.
 
@@ -197,8 +200,8 @@ square root 5, square root 6, conversion 1). The measured ones were taken by
      - 600 Gaussian-views in 666 clocks with one view and none refused,
        measured
    * - SH color
-     - 44, measured (``ShLat`` = 40 inside), and 10 with ``ShDegreeMax = 0``
-     - 600 Gaussian-views in 644 clocks with one view and none refused,
+     - 45, measured (``ShLat`` = 41 inside), and 10 with ``ShDegreeMax = 0``
+     - 600 Gaussian-views in 645 clocks with one view and none refused,
        measured
    * - SH camera
      - 18 x (``FpMulSplitLat`` + ``FpAddLat`` + 1) = 108 after job start
