@@ -4,7 +4,7 @@ SYN_THREADS ?= 4
 # The log stays in OUTDIR, and summary.txt keeps the result notes (cells, area, slack).
 syn_run = SYN_LIBS="$(SYN_SLOW_LIBS)" SYN_LEFS="$(SYN_LEFS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
   SYN_BLACKBOXES="$(6)" SYN_LOOPS="$(7)" SYN_MEMORY_MAX_BITS="$(SYN_MEMORY_MAX_BITS)" SYN_STAGES="$(SYN_STAGES)" \
-  SYN_KEEP_REGISTERS="$(SYN_KEEP_REGISTERS)" SYN_LATE_DERATE="$(SYN_LATE_DERATE)" \
+  SYN_KEEP_REGISTERS="$(SYN_KEEP_REGISTERS)" SYN_AIM="$(SYN_AIM)" \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_THREADS) $(5) > $(4)/synth.log 2>&1; status=$$?; \
   sed -n 's/^Note: \[FLOW-04[0-2]\] //p' $(4)/synth.log > $(4)/summary.txt; \
   grep '^ERROR' $(4)/synth.log; \
@@ -67,9 +67,11 @@ syn_slack = sed -n -e 's/.* is met with \([0-9.]*\) ps to spare.*/\1/p' \
   -e 's/.* is missed by \([0-9.]*\) ps.*/-\1/p' $(1)/summary.txt | head -n 1
 
 # $(call syn_worst_paths,OUTDIR,COUNT): the COUNT latest paths of the estimate in OUTDIR, over every
-# module built apart, as slack in ps, start and end
-syn_worst_paths = awk '/^Module /{ module = $$2 } /^Path from .* slack -?[0-9.]+$$/ { slack = $$NF; \
-  sub(/:$$/, "", $$5); print slack, module, $$3, $$5 }' $(1)/estimate.txt | sort -g | head -n $(2)
+# module built apart, as slack at the full period in ps, start and end. The estimate gives each
+# path's slack against the aim, and each module's line the time that the aim leaves unused.
+syn_worst_paths = awk '/^Module / { module = $$2; unused = $$(NF - 1) } \
+  /^Path from .* slack -?[0-9.]+$$/ { sub(/:$$/, "", $$5); printf "%.1f %s %s %s\n", $$NF + unused, module, $$3, $$5 }' \
+  $(1)/estimate.txt | sort -g | head -n $(2)
 
 # $(call syn_cell_count,OUTDIR,CELLS): how many instances of the library cells CELLS the netlist in OUTDIR holds
 syn_cell_count = test -s $(1)/cells.txt && awk -v names="$(2)" \

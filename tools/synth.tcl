@@ -84,11 +84,11 @@ read_rtl {*}$options {*}$files
 
 read_sdc $sdc
 
-# Synthesis aims past the clock by a late derate of its own, because it trades
-# all spare time for area and layout takes back tens of picoseconds. The
-# derate is an aim only, and the estimate of FLOW-040 is at the SDC's clock.
-if {[info exists env(SYN_LATE_DERATE)] && $env(SYN_LATE_DERATE) ne ""} {
-  set_timing_derate -late $env(SYN_LATE_DERATE)
+# Synthesis aims at a share of the period, because it trades all spare time
+# for area and its estimate then lands within tens of picoseconds of the clock.
+# The estimate of FLOW-040 is still taken at the full period of the SDC.
+if {[info exists env(SYN_AIM)] && $env(SYN_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $env(SYN_AIM)]
 }
 
 # Stages guide the equivalence check of the netlist and leave it unchanged
@@ -99,8 +99,6 @@ if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
 }
 
 # REPORTS
-# The reports time the netlist at the clock of the constraints, without the aim's derate
-unset_timing_derate
 file mkdir $outdir
 report_results > $outdir/results.txt
 report_estimate -path_count 4 > $outdir/estimate.txt
