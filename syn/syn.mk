@@ -54,9 +54,9 @@ syn_sta = rm -f $(SYN_DIR)/$(1)/sta_summary.txt $(SYN_DIR)/$(1)/fanout.txt; \
   if [ -f $(SYN_DIR)/$(1)/fanout.txt ]; then grep -E '^(max fanout violations|[a-z]+ nets over the limit) ' $(SYN_DIR)/$(1)/fanout.txt; fi; \
   else echo "sta-$(1): timing of the netlist failed, see $(SYN_DIR)/$(1)/sta.log"; exit 1; fi
 
-# Late derate of synthesis alone, over the clock that layout and timing take.
-# It moves the aim only, and every estimate and report is at the SDC's clock.
-SYN_LATE_DERATE ?= 1.03
+# Share of the period that synthesis aims at. Its estimate and every report
+# are taken at the full period of the SDC, which layout signs off against.
+SYN_AIM ?= 0.97
 
 # Netlist timing after each run. SYN_STA=0 leaves it out where its memory
 # is not to be had, and make sta-<run> runs it later.
