@@ -56,7 +56,10 @@ syn_sta = rm -f $(SYN_DIR)/$(1)/sta_summary.txt $(SYN_DIR)/$(1)/fanout.txt; \
 
 # Share of the period that synthesis aims at. Its estimate and every report
 # are taken at the full period of the SDC, which layout signs off against.
+# The lane rows aim at 0.99, because at 0.97 the row's timing of the whole
+# missed by 31 ps on the colour sums' forward select, which 0.99 meets by 44.
 SYN_AIM ?= 0.97
+synth-raster_row synth-raster_row64 synth-raster_lane synth-raster_lane64: SYN_AIM := 0.99
 
 # Netlist timing after each run. SYN_STA=0 leaves it out where its memory
 # is not to be had, and make sta-<run> runs it later.
