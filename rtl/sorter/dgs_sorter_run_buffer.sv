@@ -55,14 +55,40 @@ module dgs_sorter_run_buffer
     localparam int unsigned Slots = 4;  // two window slots and two landing slots
     localparam int unsigned SlotCountW = $clog2(Slots + 1);
 
+    // INPUT REGISTER
+    // A group is registered before its write, because the merge core's output
+    // network into the wrapper's write register sat at the clock in synthesis.
+    // A registered group holds its place in the count of groups taken.
+    logic [CountW-1:0] held_q;  // groups taken and not yet read
+    logic take, staged_q;
+    group_t staged_group_q;
+
+    assign in_ready_o = (held_q != CountW'(Depth));
+    assign take = in_valid_i && in_ready_o;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        staged_q <= 1'b0;
+      end else if (clear_i) begin
+        staged_q <= 1'b0;
+      end else begin
+        staged_q <= take;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take) begin
+        staged_group_q <= in_group_i;
+      end
+    end
+
     // RAM FIFO
     logic [RamAddrW-1:0] write_addr_q, read_addr_q;
     logic [CountW-1:0] stored_q;  // groups in the RAM not yet read
     logic write, read;
     group_t read_data;
 
-    assign in_ready_o = (stored_q != CountW'(Depth));
-    assign write = in_valid_i && in_ready_o;
+    assign write = staged_q;
 
     dgs_ram_1r1w #(
         .Width(4 * KeyW),
@@ -72,7 +98,7 @@ module dgs_sorter_run_buffer
         .rst_ni (rst_ni),
         .we_i   (write),
         .waddr_i(write_addr_q),
-        .wdata_i(in_group_i),
+        .wdata_i(staged_group_q),
         .re_i   (read),
         .raddr_i(read_addr_q),
         .rdata_o(read_data)
@@ -94,11 +120,13 @@ module dgs_sorter_run_buffer
         write_addr_q <= '0;
         read_addr_q <= '0;
         stored_q <= '0;
+        held_q <= '0;
         reading_q <= 1'b0;
       end else if (clear_i) begin
         write_addr_q <= '0;
         read_addr_q <= '0;
         stored_q <= '0;
+        held_q <= '0;
         reading_q <= 1'b0;
       end else begin
         if (write) begin
@@ -108,6 +136,7 @@ module dgs_sorter_run_buffer
           read_addr_q <= (read_addr_q == RamAddrW'(Depth - 1)) ? '0 : read_addr_q + 1'b1;
         end
         stored_q  <= stored_q + CountW'(write) - CountW'(read);
+        held_q    <= held_q + CountW'(take) - CountW'(read);
         reading_q <= read;
       end
     end
@@ -162,6 +191,7 @@ module dgs_sorter_run_buffer
     `DGS_ASSERT_NEVER(slot_overflow, reading_q && (kept == SlotCountW'(Slots)), clk_i, rst_ni)
     `DGS_ASSERT_NEVER(lane_too_far, (pop_next != '0) && !shift, clk_i, rst_ni)
     `DGS_ASSERT(stored_in_range, stored_q <= CountW'(Depth), clk_i, rst_ni)
+    `DGS_ASSERT(held_counts_staged, held_q == (stored_q + CountW'(staged_q)), clk_i, rst_ni)
   end
 
   `DGS_ASSERT_NEVER(pop_when_empty, (out_pop_i & ~out_valid_o) != '0, clk_i, rst_ni)
