@@ -22,19 +22,6 @@ Missed targets
   spatially coherent storage order, because meeting random order needs about
   8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
   The job estimates rest on the back-end rate of the measured scene.
-- Timing of the tile writer run alone: the synthesis estimate of ``make
-  synth-tile_writer`` misses by 103 ps under the late derate of synthesis
-  (commit 5ed0d76, in ``make pnr``) and missed by 49 ps without it (commit
-  7e83740), from the background and depth delay lines into the first stage
-  of a split multiplier. Its layout meets WC setup with 129.0 ps to spare
-  (``make pnr``, commit 5ed0d76). The
-  writer's adders have an align stage and its multipliers a split stage,
-  which removed the ``1 - T`` adder path (53 ps) but left the miss moving
-  between 49 and 116 ps with small changes of the writer, and a second
-  multiplier form with a carry-save first stage gave 64 ps and a build at
-  high synthesis effort 98 ps. The next step is copies of the delay-line
-  outputs per multiplier slice and a stage of its own for the reciprocal's
-  multiply.
 - Layout of the blend array in one ``make pnr`` call: the call on commit
   5ed0d76 missed WC setup in ``pnr-raster`` by 670.0 ps (TNS -63,114.7 ps),
   from the unregistered token port into the setup's pivot registers and
@@ -53,22 +40,6 @@ Missed targets
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
   run.
-- Timing of the default build by the synthesis estimate: ``make synth``
-  misses the clock by 41 ps on commit 5ed0d76 (block with row models -41
-  ps, row alone +17 ps), in the first stage of binary32 multipliers (an SH
-  coefficient into a partial product, -34 ps, and the setup's ``u_p1``
-  result into ``u_p1r``, -30 ps). Commit 92f845b met it by 16 ps. Two
-  attempts were made on the way to commit 5ed0d76. The first narrowed the
-  binner table's group count, whose 40-bit group base adder missed by 22 ps,
-  and copied a radius operand of the binner's slice products (-7 ps), after
-  which a feed's row rebase missed by 23 ps (summary -53 ps). The second put
-  every synthesis run under a late derate of 3%, which gave -41 ps under the
-  derate. The paths that miss change from run to run with changes elsewhere
-  in the block, and each lies within a few tens of picoseconds of the clock.
-  The next step is the split first stage (``SplitStage``) in the SH and
-  setup multipliers, which adds a clock to its pipeline and, in the setup,
-  to the termination window. The feeds' register between their constant
-  products and their sum is in place and has not been through ``make synth``.
 
 Not built or not run
 --------------------
@@ -183,8 +154,8 @@ Weaknesses
   counter sweep, the control unit's queue), and hold fails by up to 22 ps at
   macro inputs driven straight from registers (19.5 ps in ``make
   synth-project`` and 20.7 ps in ``make synth-tile_writer``, where the RAM
-  wrappers' write registers drive them). The synthesis estimate, which
-  includes repair, meets the clock in those runs but the tile writer's.
+  wrappers' write registers drive them, commit 5ed0d76). The synthesis
+  estimate, which includes repair, meets the clock in those runs.
   Layout repairs both in every unit run with macros, but at the macros'
   write data pins only with a margin or a repair after routing in the
   memory port, splat fetch, the sorter, the tile writer and the binner,
@@ -212,9 +183,12 @@ Weaknesses
   run describes the undone round, not the design that was kept. In the
   binner's run the last round was kept.
 - The control unit is proved equal to its routed netlist only with an x of
-  the RTL taken as any value (``make pnr-ctrl``), because the reference holds
-  x for reads past the end of the status FIFO (9 entries) and of the queue's
-  submit entry. With x kept free the check gave no answer in 1,800 s.
+  the RTL taken as any value (``make pnr-ctrl``). The status FIFO and the
+  queue's write beat no longer read past an end, but the reference still
+  holds an x in the register port (``dgs_ctrl_axil``), where three valid
+  flags are set in if and else-if branches that synthesis completes with an
+  x. The same holds for splat fetch's item count. On commit 5ed0d76, with x
+  kept free, the check gave no answer in 1,800 s.
 - The RAM wrappers give the same result whatever a register file returns on
   a read of the row being written and whatever a single-port RAM's read data
   does during a write (``make test-ram`` runs old, new and unknown data). They
@@ -357,9 +331,6 @@ Weaknesses
   reads its operands from the align register because equal exponents leave
   them unshifted. Assertions (``SkipAddsZero``, ``NearUnshifted``) and the
   tests check both, and no proof does.
-- Several RAM wrappers have depths that are not powers of two, so synthesis
-  lint warns that a read past the end is undefined. Assertions check every
-  address in simulation.
 - The shape list of the RAM wrapper test (``make test-ram``) is kept by hand
   and must grow when a unit adds a wrapper shape.
 
@@ -399,17 +370,22 @@ Mutants awaiting a test or proof
 --------------------------------
 
 - ``M61``: the merge stage's pair-queue head, used only while no pair is
-  open, defaults to a lone run instead of a pair of full runs. It survives
-  ``test-sorter``. By reasoning it cannot be seen, because a pair is counted
-  in the clock its first group is taken, before that group can reach the
-  merge core, so the core holds no key while the default applies and
-  neither default lets it fire or end a pair. Both waivers are taken. The
-  miter ``dv/mutants/miter_M61.sh`` (SymbiYosys from reset, both copies in
-  lockstep, with the keys of every open pair counted) proves the stage and
-  its mutant equal at 1, 2 and 4 groups per run in about 3.5 minutes, gave
-  no answer at 8 groups in 15 minutes, and does not take the RAM form of 16
-  and 32 groups. The shipped builds use all six sizes, so the row is listed
-  here and the script is not run by ``make mutants``.
+  queued, defaults to a lone run instead of a pair of full runs. It survives
+  ``test-sorter``. It cannot be seen if the stage is empty while no pair is
+  queued (no key in the run buffers or the core's heads, zero counts in the
+  core), because then neither default lets the core fire or end a pair. The
+  design asserts that (``empty_without_pair``), and SymbiYosys proves it by
+  induction at 1, 2 and 4 groups per run (``make formal``, under 50 s each)
+  and at 8 (``make formal-long``, 521 s alone). At 16 and 32 groups, where
+  the run buffers sit in the RAM wrapper, a proof with the RAM's read data
+  cut gave no answer in 15 and 20 minutes. ``dv/mutants/equiv_M61.sh``
+  proves the empty stage at 1, 2 and 4 groups on both copies and then the
+  stage and its mutant equal in lockstep at all six sizes, with the run
+  buffers as stubs whose outputs are equal in both copies and the empty
+  stage assumed (124 s). So the equivalence rests on the empty-stage proof,
+  which the script lacks at 8 groups and which no run has at 16 and 32, and
+  the script fails on that. Both waivers are taken (M34, M56), so the row
+  stays listed here.
 
 Mutants proved equivalent
 -------------------------

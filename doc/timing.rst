@@ -196,7 +196,7 @@ The estimate misses the clock in ``synth-tile_writer``, which meets setup in
 its layout (see "Layout results"). The sorter runs of commit a270e93 are
 those of ``make pnr-sorter`` and ``make pnr-sorter1024`` after the sorter's
 runs of 256 keys, with 2 threads. The other runs of commit 5ed0d76 are those of ``make pnr``,
-with 3 threads, and their slacks count the late derate of synthesis (see
+with 3 threads, under a late derate of synthesis that did not move the estimate (see
 "Whole block"). ``synth-splat_lookup`` is a combinational module run
 alone, and inside ``synth-splat_fetch`` it meets timing. The clock stays at
 2,080 ps, and failing paths are to be fixed in the RTL.
@@ -213,35 +213,78 @@ port arcs, setup and hold checks and pin loads. The block run
 the block, those across the row boundary included, is timed in one run. The
 model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
 
-.. csv-table:: Default build at 256 lanes, ``make synth`` on commit 5ed0d76
+.. csv-table:: Default build at 256 lanes, ``make synth`` on commit c6d59d1
    :header: "Figure", "Value", "Make target"
    :widths: 30, 40, 30
 
-   "Worst setup slack, estimate of layout", "-41 ps (block with row models -41, row alone +17)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
-   Cells, "2,510,365 with 16 row cells, and 16 x 382,063 in the rows", "``synth-top_shell``, ``synth-raster_row``"
-   "Cell area, macros and rows included", "1,406,354 um2 (16 x 53,295 in the rows)", ``synth-top_shell``
-   Registers, "1,376,266 (the block 543,386 and 16 x 52,055)", "``synth-top_shell``, ``synth-raster_row``"
-   "RAM macros", 823, "``synth-top_shell`` (``make synth`` prints it)"
+   "Worst setup slack, estimate of layout at 2,080 ps", "+39 ps (block with row models +39, row alone +44)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
+   Cells, "2,571,056 with 16 row cells, and 16 x 382,769 in the rows", "``synth-top_shell``, ``synth-raster_row``"
+   "Cell area, macros and rows included", "1,419,212 um2 (16 x 53,165 in the rows)", ``synth-top_shell``
+   Registers, "1,407,091 (the block 574,211 and 16 x 52,055)", "``synth-top_shell``, ``synth-raster_row``"
+   "RAM macros", 843, "``synth-top_shell`` (``make synth`` prints it)"
    "Worst hold slack on the netlist, fast corner, ideal clocks", "-22.2 ps (block), +8.2 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
-   "Register nets of the array shell over 16 loads", "none, and 129 multiplier operand nets of 17 to 26 loads against their limit of 32 (2,007 gate nets, not held to a limit)", "``synth-raster_shell``, see Array fan-out"
+   "Register nets of the array shell over 16 loads", "none, and 114 multiplier operand nets of 17 to 24 loads against their limit of 32 (2,076 gate nets, not held to a limit)", "``synth-raster_shell``, see Array fan-out"
 
-Every run synthesizes under a late derate of 3% (``SYN_LATE_DERATE`` in
-``syn/syn.mk``), because synthesis trades all spare time for area and its
-estimate then lands within a few tens of picoseconds of the clock on either
-side. The slack that synthesis reports counts the derate. Layout and
-netlist timing take the clock of ``syn/dgs_top.sdc`` without it.
+Synthesis trades all spare time for area, so that its estimate lands within
+a few tens of picoseconds of whatever it aims at, on either side. We let it
+aim at 97% of the period (``SYN_AIM`` in ``syn/syn.mk``, 2,018 ps) and the
+lane rows at 99% (2,059 ps), because at 97% the row's estimate missed by 31
+ps on the colour sums' forward select. The aim is a means only. Every
+estimate, the pass or fail of ``make synth`` and every figure here are taken
+at the 2,080 ps of ``syn/dgs_top.sdc``, which layout signs off against. The
+late derate of 3% that earlier runs used moved no estimate: ``make
+synth-binner_cover`` gave +29 ps without it and +16 ps under a derate of
+10%, and a run of ``synth-fp32_mul`` timed again with the derate removed gave
+the same path times.
 
-``make synth`` misses the clock by 41 ps by the estimate on commit 5ed0d76.
-The latest paths are the first stage of a binary32 multiplier, from an SH
-coefficient register into a 24 x 12 partial product (-34 ps) and from the
-setup's ``u_p1`` result into ``u_p1r`` (-30 ps). The row meets it by 17 ps.
-The same RTL without the derate missed by 53 ps, on a feed's row rebase
-(``coef_b_q`` into ``part_q``, -23 ps listed), and the RTL before the
-binner's group count was cut to its width missed by 22 ps, on the table's
-group base adder, while commit 92f845b met it by 16 ps. None of these paths
-changed between those runs but the binner table's. The estimate of a path
-near the clock moves by some tens of picoseconds with changes elsewhere in
-the block, and the known issues list the miss.
+``make synth`` fails when the block or the row misses the clock by its
+estimate, after it has printed the figures and run the fan-out check. On
+commit c6d59d1 it passes. The ten latest paths of the block's estimate are
+listed below, at the full period. Synthesis builds modules that repeat
+(operators, FIFOs) apart from the block, and times their paths from ports
+with its own estimate of the ports' arrival. The row's latest paths, in its
+operators, are +18.1 to +38.9 ps.
+
+.. csv-table:: Latest paths of ``synth-top_shell`` on commit c6d59d1
+   :header: "Slack (ps)", "Module", "From", "To"
+   :widths: 10, 20, 35, 35
+
+   +38.5, block, ``u_raster.g_row[12].u_feed.part_q``, ``u_raster.g_row[12].u_feed.coef_r_q``
+   +39.7, block, ``u_raster.g_row[3].u_feed.prod_q``, ``u_raster.g_row[3].u_feed.part_q``
+   +40.2, block, ``u_raster.g_row[5].u_feed.prod_q``, ``u_raster.g_row[5].u_feed.part_q``
+   +40.7, block, ``u_raster.g_row[15].u_feed.coef_b_q``, ``u_raster.g_row[15].u_feed.prod_q``
+   +62.4, split multiplier, ``g_split.slice_q``, ``g_split.top_q``
+   +62.8, adder, ``sum_q``, ``y_q``
+   +62.9, reciprocal square root, ``seed_q2``, ``error_q``
+   +63.1, adder, ``sum_q``, ``y_q``
+   +63.1, adder, ``sum_q``, ``y_q``
+   +63.2, adder, ``sum_q``, ``y_q``
+
+On the way to commit c6d59d1 the kinds of path that sat at the clock were
+taken out of the RTL, each with the run that named it:
+
+- Binary32 multipliers whose first stage takes a register behind a select,
+  a delay line shared with other loads or another multiplier's result now
+  have the split first stage: the 48 SH colour products, the SH camera
+  multiply-add, the 15 basis multipliers that take the direction, the
+  projection's ``J x W`` terms and the setup's ``u_p1``, ``u_p1r``, ``u_hy``
+  and ``u_gw``. The split multiplier registers its normalize select in three
+  copies, because in the array shell the single product bit drove 23 to 29
+  loads.
+- Operand copies where one register fed several partial products: the
+  coverage row's edge value (square and ``r`` product), extent, ``e`` and
+  ``1/a``, the SH degree mask per channel and half word, and the setup's ``r``
+  delay line, which now takes the side copy of its operand register.
+- The SH adder trees align in a stage of their own at their first level, the
+  tile writer adds each plane's base and row offset in two clocks, and the
+  sorter's run buffers in RAM register a group before its write, because
+  the merge core's output network into the next stage's write register came
+  within 12 ps of the clock.
+
+The estimate of a path near its aim still moves by some tens of picoseconds
+with changes elsewhere in the block. Runs of the same RTL with the row at
+97% and at 99% gave the block +71 ps and -12 ps, the second on the sorter
+path that the run buffer register then removed.
 
 Netlist timing of the block misses setup on unbuffered nets, which the
 netlist leaves to layout, so that figure is no measure of the design. Hold
