@@ -729,24 +729,23 @@ smoke scene. ``make synth-top_gl`` joins the block around black-box rows
 on it unchanged. The simulator takes the platform's cell models with delays
 and timing checks off and the macro models of ``rtl/macros``.
 
-.. csv-table:: ``make synth-top_gl SYN_STA=0 SYN_THREADS=2`` on commit 5ed0d76
+.. csv-table:: ``make synth-top_gl SYN_STA=0 SYN_THREADS=2`` on commit c6d59d1
    :header: "Make target", "Cells", "Registers", "Area (um2)", "Setup estimate (ps)"
    :widths: 34, 16, 16, 16, 18
 
-   "``synth-top_gl_shell``, 4 rows as black boxes", "2,482,818", "525,389", "531,835", -24
-   ``synth-raster_row64``, "503,565", "84,233", "70,679", +22
+   "``synth-top_gl_shell``, 4 rows as black boxes", "2,537,639", "549,188", "544,923", +60
+   ``synth-raster_row64``, "502,425", "84,233", "70,691", +25
 
-``make synth-top_gl`` took 407 s for the shell and 75 s for the row, beside
+``make synth-top_gl`` took 322 s for the shell and 60 s for the row, beside
 three layout runs of ``make pnr``. The netlist timing was left out for
-memory, and the joined netlist was not timed. The estimates count the late
-derate of synthesis.
+memory, and the joined netlist was not timed.
 
-.. csv-table:: Gate-level tests on the netlist of commit 5ed0d76
+.. csv-table:: Gate-level tests on the netlist of commit c6d59d1
    :header: "Make target", "Start", "Checks", "Result"
    :widths: 18, 18, 40, 24
 
    ``test-gl-reset-x``, "unknown values, reset held 8 clocks", "every bit of valid, ready and last of every channel of both ports, of both response codes and of the interrupt, at each of the 200 clocks after reset; one unknown bit fails the test", "pass, no control output unknown at the end of reset and 14 known for the 200 clocks after it"
-   ``test-gl-smoke``, unknown values, ``test-top-smoke``'s scene and checks against the model, "pass, 100% of 32,768 RGBA8 channels within 1 LSB, a job of 5,987 clocks"
+   ``test-gl-smoke``, unknown values, ``test-top-smoke``'s scene and checks against the model, "pass, 100% of 32,768 RGBA8 channels within 1 LSB, a job of 5,926 clocks"
 
 The gate-level build leaves the blend array's port unwatched
 (``DGS_GATE_LEVEL`` in ``dv/top/tb_gl.f``), because the flat netlist has no
