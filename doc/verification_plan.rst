@@ -1110,6 +1110,7 @@ stated number of clocks after the port's flush (``doc/units/raster.rst``,
    ``test-top-abort-drain``, "ABORT swept over 24 clocks from the start of a stereo job's sixth tile at the array output, so that the raster's flush meets a tile with 1 to 15 of its rows delivered, then a job of another pose checked tile by tile against the model; fails if no run meets a half-drained tile"
    ``test-top-error-drain``, "the same sweep with an SLVERR or DECERR on the next read beat in place of the ABORT, status MEM"
    "``test-top-term-next``, ``-term-next-lanes64``", "a job whose last tile terminates (one tile at its last splat, one tile at its first, and 18 tiles that all terminate, by the model), with a second job queued behind it, both checked tile by tile"
+   ``test-top-term-port-end``, "the scene of ``test-top-term-points`` (variant 0) under write stalls, which fill the array's output buffer so that a tile's TokEnd waits in the port stage when the tile terminates (``cp_term_after_port_end``), checked against the model"
    ``test-top-lanes-extremes``, "needles of zero thickness at DILATION = 2^-10, and splats of 15 to 200 pixels sigma at K_SIGMA = 3.32, whose polynomial words reach a quarter of the far-test bound at the pixel nearest the mean; each scene against the model and byte for byte at 256, 128 and 64 lanes"
    ``test-top-throughput``, "also runs the measured scene with the depth and transmittance planes written and prints its accept rate and job cycles as ``accept_rate_all_planes`` and ``job_cycles_all_planes``, as a report beside the targets"
    ``test-raster``, "in each of the 256, 128 and 64-lane arrays on its own clock, a flush and a job start placed 0 to 12 clocks after the array takes a tile's first item and after it offers a tile's first pixel row, deeper than the two-clock flush path; after each, the next job against the unit's model and bit for bit against an undisturbed run, no row of the flushed job after the flush, and idle within 2,000 clocks; a cover line per build, kind, event and offset fails the run where one is not reached"
