@@ -49,15 +49,15 @@ Not built or not run
   its test with the feature on is open.
 - The default build is synthesized as the block around 16 timing-model
   cells of the lane row and the row alone (``make synth`` on commit
-  5ed0d76), not as one netlist. Netlist timing of the block fails on
+  c6d59d1), not as one netlist. Netlist timing of the block fails on
   unbuffered nets, so only the estimate and the layout runs count there.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units and the array around its
   16 hardened rows.
 - The gate-level runs pass on a netlist of the 64-lane, 1,024-entry build
-  of commit 5ed0d76, joined from two synthesis runs (``make
+  of commit c6d59d1, joined from two synthesis runs (``make
   synth-top_gl``), not on the default build: ``make test-gl-smoke`` renders
-  the smoke scene with 100% of RGBA8 channels within 1 LSB in 5,987 cycles,
+  the smoke scene with 100% of RGBA8 channels within 1 LSB in 5,926 cycles,
   and ``make test-gl-reset-x`` leaves reset with no control output unknown.
   Both start from unknown values, because a start from random two-state
   values took over 12 GB of memory and was stopped. The joined netlist was

@@ -142,12 +142,12 @@ Blend array
    :header: "Make target", "RTL commit", "Cells", "Registers", "Area", "Setup (ps)", "Hold (ps)", "Notes"
    :widths: 16, 8, 8, 8, 7, 6, 6, 41
 
-   ``synth-raster_row``, 5ed0d76, "382,063", "52,055", "53,295", +17, +8.2, "row of 16 lanes of the 256-lane build; ``diff_q`` to ``lin_q``, the table product"
-   ``synth-raster_row64``, 5ed0d76, "503,565", "84,233", "70,679", +22, n/a, "row of the 64-lane build, in ``make synth-top_gl``; a colour product into an accumulator; netlist not timed"
+   ``synth-raster_row``, c6d59d1, "382,769", "52,055", "53,165", +44, +8.2, "row of 16 lanes of the 256-lane build, at an aim of 99%; the colour sums' forward select by the timing of the whole"
+   ``synth-raster_row64``, c6d59d1, "502,425", "84,233", "70,691", +25, n/a, "row of the 64-lane build, in ``make synth-top_gl``, at an aim of 99%; netlist not timed"
    ``synth-raster_lane``, 9d8bf10, "22,783", "3,057", "3,185", +31, +8.2, "lane of the 256-lane build; a forward select copy into an accumulator"
    ``synth-raster_lane64``, 9d8bf10, "30,078", "5,068", "4,222", +13, +8.2, "lane of the 64-lane build; ``alpha_term_q`` into the weight multiplier"
    ``synth-raster_setup``, 078c3aa, "42,310", "9,570", "6,189", +53, n/a, "``rebase1_q`` to ``rebase2_q``, a 44-bit subtract of three operands; netlist not timed"
-   ``synth-raster_shell``, 5ed0d76, "201,287", "47,052", "39,249", -53, -22.2, "16 rows as black boxes; ``u_setup.u_ry`` into the ``u_w`` adder, by the timing of the whole; the block run holds the same shell"
+   ``synth-raster_shell``, c6d59d1, "226,225", "58,497", "43,358", +81, -22.2, "16 rows as black boxes, in ``make synth`` and ``make pnr``; the block run holds the same shell"
    ``synth-raster64_shell``, d7e96e9, "168,348", "27,931", "33,310", -29, -20.8, "4 rows as black boxes; ``u_setup.ctl_q`` through the pixel-group select to a feed's ``coef_b_q``"
 
 The row runs, both shells and the block runs keep registers that equal
@@ -179,27 +179,27 @@ note gives them with their commit.
 
    ``synth-sorter_node``, , 709, 132, 91, +29, +21, "``b_key_i`` (port) to ``b_pop_o`` (port), key compare"
    ``synth-sorter_merger``, , "41,996", "10,665", "6,054", +30, +12, "``read_leaf_q`` to ``g_leaf[14].u_words.count_q``"
-   ``synth-sorter``, a270e93, "234,138", "60,050", "68,896", +39, -21.5, "72 macros; ``keybuf_base_q`` to ``half_base_q``"
-   ``synth-sorter1024``, a270e93, "233,739", "59,985", "52,331", +27, -21.5, "66 macros; ``u_table_entry.rd_ptr_q`` to ``list_beat_addr_q``"
-   ``synth-mem_port``, 5ed0d76, "65,936", "16,474", "22,987", +31, -21.5, "49 macros; ``rd_req_i`` (port) to ``rd_req_ready_o`` (port)"
-   ``synth-fetch``, 5ed0d76, "26,251", "6,124", "3,570", +23, +13.8, "``job_start_i`` (port) to ``req_addr_q``"
-   ``synth-project``, 5ed0d76, "308,554", "40,985", "43,627", +4, -21.5, "4 macros; the ``u_meta_out`` delay line into a multiplier's stage 1 (``u_cross_term``); hold fails at macro pins, which layout repairs"
-   ``synth-sh``, 5ed0d76, "208,101", "26,134", "31,588", +2, -21.5, "36 macros; a basis direction register to a multiplier's stage 1"
-   ``synth-binner_cover``, 5ed0d76, "230,658", "53,661", "37,514", +16, -22.2, "``g_lane[2].u_row.c8_q`` to a neighbour lane's ``t_r_part_q``"
-   ``synth-binner``, 5ed0d76, "732,401", "172,112", "199,841", +19, -22.2, "341 macros; ``u_cover.g_lane[1].u_row.side_inner_l_q`` to ``xa_l_q``"
+   ``synth-sorter``, c6d59d1, "238,930", "61,676", "69,603", +107, -21.5, "72 macros; ``cur_q`` to ``finish_memory_o`` (port)"
+   ``synth-sorter1024``, c6d59d1, "239,122", "61,611", "53,082", +93, -21.5, "66 macros; ``cur_q`` to ``finish_memory_o`` (port)"
+   ``synth-mem_port``, c6d59d1, "66,014", "16,474", "22,990", +100, -21.5, "49 macros; ``rd_req_i`` (port) to ``rd_req_ready_o`` (port)"
+   ``synth-fetch``, c6d59d1, "26,229", "6,124", "3,570", +100, +13.8, "``job_start_i`` (port) to ``req_addr_q``"
+   ``synth-project``, c6d59d1, "310,729", "41,825", "44,061", +83, -21.5, "4 macros; ``u_world`` position register ``world_pos_q`` into a plane multiplier's stage 1"
+   ``synth-sh``, c6d59d1, "214,075", "33,205", "33,297", +86, -21.5, "36 macros; a basis delay line into stage 1 of ``u_basis13``"
+   ``synth-binner_cover``, c6d59d1, "229,495", "53,664", "37,428", +85, -22.2, "20 macros; ``c2_q`` of a row into ``m0_part_q``"
+   ``synth-binner``, c6d59d1, "728,729", "172,112", "199,486", +67, -22.2, "341 macros; ``u_cover`` row ``side_inner_l_q`` to ``xa_l_q``"
    ``synth-splat_lookup``, , "1,453", 0, 168, -26, +92, "``issued_i`` (port) to ``tags_next_o`` (port), combinational, run alone under two port budgets"
-   ``synth-splat_fetch``, 5ed0d76, "102,760", "24,153", "51,698", +4, -10.4, "268 macros; ``read_fresh_q`` to ``slot_state_q``"
-   ``synth-tile_writer``, 5ed0d76, "389,063", "83,101", "57,285", -103, -21.5, "13 macros; a background copy into the first stage of a split multiplier, by the timing of the whole; the layout meets setup"
-   ``synth-ctrl``, 5ed0d76, "47,641", "11,373", "8,664", +68, -21.5, "20 macros; the queue RAM's forward register to the queue head"
+   ``synth-splat_fetch``, c6d59d1, "102,684", "24,153", "51,644", +63, -44.8, "268 macros; ``read_fresh_q`` to ``slot_state_q``"
+   ``synth-tile_writer``, c6d59d1, "388,595", "83,164", "57,284", +63, -21.5, "13 macros; ``seed_q3`` to ``recip_q``, the reciprocal's Newton step"
+   ``synth-ctrl``, c6d59d1, "47,613", "11,374", "8,663", +202, -21.5, "20 macros; ``unit_idle_i`` (port) to the queue RAM's forward register"
 
-The estimate misses the clock in ``synth-tile_writer``, which meets setup in
-its layout (see "Layout results"). The sorter runs of commit a270e93 are
-those of ``make pnr-sorter`` and ``make pnr-sorter1024`` after the sorter's
-runs of 256 keys, with 2 threads. The other runs of commit 5ed0d76 are those of ``make pnr``,
-with 3 threads, under a late derate of synthesis that did not move the estimate (see
-"Whole block"). ``synth-splat_lookup`` is a combinational module run
-alone, and inside ``synth-splat_fetch`` it meets timing. The clock stays at
-2,080 ps, and failing paths are to be fixed in the RTL.
+The rows of commit c6d59d1 are the synthesis runs of the one ``make pnr``
+call on that commit, with 3 threads, at the aim of 97% (see "Whole block").
+Every estimate there meets the clock. Netlist hold fails by about 22 ps at
+RAM macro pins that a register drives straight, which layout repairs, and in
+splat fetch by 44.8 ps before repair. ``synth-splat_lookup`` is a
+combinational module run alone, and inside ``synth-splat_fetch`` it meets
+timing. The clock stays at 2,080 ps, and failing paths are to be fixed in the
+RTL.
 
 Whole block
 -----------

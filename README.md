@@ -116,16 +116,15 @@ the rest.
 | RGBA8 channels within 1 LSB of the float64 model, measured scene | 100.0%, worst 1 LSB | `test-top-throughput` | 99.9%, none beyond 4 LSB |
 | FP16 channels within 2 ulps | 100.0% | `test-top-fp16-out` | 99.9% |
 | Output across lane counts, band splits and sort entries, and under random memory timing | bit-identical | `test-top-lanes-identical`, `-bands-identical`, `-long-identical`, `-random-mem` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.9401 (commit b04f580) | `test-top-throughput` | at least 0.90 |
-| Job cycles, measured scene | 192,495 against 200,868 (commit b04f580) | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,910,400 against 3,610,992 (commit b04f580) | `test-top-throughput` | at most keys x 32 / 2 |
-| Blend array wait clocks at tile changes, measured scene | 714 over 511 changes (commit b04f580), 781 with runs of 64 keys (commit 0db29c8) | `test-top-throughput` | none, a measurement |
+| Blend accept rate while a tile has work, measured scene | 0.9405 (commit c6d59d1) | `test-top-throughput` | at least 0.90 |
+| Job cycles, measured scene | 192,929 against 201,409 (commit c6d59d1) | `test-top-throughput` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,914,208 against 3,610,992 (commit c6d59d1) | `test-top-throughput` | at most keys x 32 / 2 |
+| Blend array wait clocks at tile changes, measured scene | 774 over 511 changes (commit c6d59d1) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Line and branch coverage, cover points | 99.8%, 99.3%, 72 of 73 points (commit bce79d5, report of commit f52696d) | `coverage` | 90% each, and the plan's cover points |
-| Setup slack, default build, synthesis estimate | -41 ps (block with row models -41 ps, row +17 ps, commit 5ed0d76) | `synth` | 480 MHz (2,080 ps) |
-| Register nets of the blend array's shell over their limit | none; 129 multiplier operand nets of 17 to 26 loads against 32, no other register net over 16 (commit 5ed0d76) | `synth` | none, by the limits of `doc/timing.rst` |
-| Setup slack, sorter alone, synthesis estimate | +39 ps at 4,096 entries, +27 ps at 1,024 (commit a270e93) | `synth-sorter`, `synth-sorter1024` | 480 MHz (2,080 ps) |
-| Setup slack, tile writer alone, synthesis estimate | -103 ps (commit 5ed0d76) | `synth-tile_writer` | 480 MHz (2,080 ps) |
+| Setup slack, default build, synthesis estimate at 2,080 ps | +39 ps (block with row models +39 ps, row +44 ps, commit c6d59d1) | `synth` | 480 MHz (2,080 ps) |
+| Register nets of the blend array's shell over their limit | none; 114 multiplier operand nets of 17 to 24 loads against 32, no other register net over 16 (commit c6d59d1) | `synth` | none, by the limits of `doc/timing.rst` |
+| Setup slack of every unit synthesized alone, estimate at 2,080 ps | all met, least +44 ps (the lane row), tile writer +63 ps (commit c6d59d1) | `synth-<run>` in `pnr` | 480 MHz (2,080 ps) |
 
 ## Layout
 
