@@ -504,70 +504,58 @@ proof takes it as any value of the netlist.
    :header: "Make target", "Commit", "Cells", "Area", "Macros", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Unrouted nets, DRC", "Equivalence", "Time (s)", "Peak (GB)"
    :widths: 12, 7, 7, 8, 5, 8, 6, 8, 6, 7, 11, 8, 5
 
-   ``pnr-fetch``, 5ed0d76, "29,386", "3,830.1", 0, "+201.6, 0.0", +24.2, "+717.1, 0.0", +14.7, "0, 0", "proved", "119 + 11", 0.6
-   ``pnr-ctrl``, 5ed0d76, "54,847", "9,670.2", 20, "+639.3, 0.0", +19.5, "+1,038.3, 0.0", +11.7, "0, 0", "proved, x as any value", "174 + 91", 1.1
-   ``pnr-mem_port``, 5ed0d76, "82,721", "24,533.3", 49, "+153.5, 0.0", +25.6, "+499.1, 0.0", +12.6, "0, 0", "proved", "283 + 36", 1.7
-   ``pnr-splat_fetch``, 5ed0d76, "138,458", "58,824.9", 268, "+209.9, 0.0", +23.4, "+617.5, 0.0", +8.8, "0, 0", "proved, x as any value", "621 + 109", 3.4
-   ``pnr-sh``, 5ed0d76, "222,158", "33,542.3", 36, "+167.7, 0.0", +10.4, "+697.1, 0.0", +5.6, "0, 0", "proved, x as any value", "584 + 178", 3.1
-   ``pnr-project``, 5ed0d76, "338,450", "46,229.8", 4, "+139.3, 0.0", +14.7, "+667.5, 0.0", +7.3, "0, 0", "proved", "666 + 261", 4.3
-   ``pnr-sorter1024``, a270e93, "257,708", "55,257.9", 66, "+214.8, 0.0", +15.4, "+552.1, 0.0", +5.3, "0, 0", "proved, x as any value", "908 + 186", 4.0
-   ``pnr-tile_writer``, 5ed0d76, "446,706", "62,415.5", 13, "+129.0, 0.0", +18.8, "+656.6, 0.0", +8.0, "0, 0", "proved, x as any value", "865 + 258", 5.5
-   ``pnr-binner_cover``, 5ed0d76, "246,132", "39,250.5", 20, "+150.6, 0.0", +18.7, "+615.8, 0.0", +7.3, "0, 0", "proved", "615 + 201", 3.4
-   ``pnr-sorter``, a270e93, "261,207", "72,457.8", 72, "+207.4, 0.0", +19.6, "+594.0, 0.0", +6.1, "0, 0", "proved, x as any value", "1,052 + 189", 3.7
-   ``pnr-binner``, 5ed0d76, "846,642", "211,644.7", 341, "+33.0, 0.0", +30.3, "+476.7, 0.0", +7.3, "0, 0", "proved, x as any value", "3,320 + 610", 12.1
-   ``pnr-raster_row``, 5ed0d76, "414,339", "55,985.9", 0, "+38.8, 0.0", +16.7, "+128.1, 0.0", +6.8, "0, 0", "proved", "1,091 + 263", 5.3
-   ``pnr-raster``, b04f580, "516,055", "2,010,484.1", 56, "+43.3, 0.0", +32.7, "+539.4, 0.0", +5.0, "0, 0", "proved, x as any value", "1,974 + 164", 8.2
+   ``pnr-fetch``, c6d59d1, "29,293", "3,827.0", 0, "+207.6, 0.0", +21.0, "+838.7, 0.0", +15.4, "0, 0", "proved", "76 + 8", 0.6
+   ``pnr-ctrl``, c6d59d1, "55,065", "9,681.6", 20, "+591.8, 0.0", +19.1, "+1,028.3, 0.0", +13.3, "0, 0", "proved, x as any value", "110 + 48", 1.1
+   ``pnr-mem_port``, c6d59d1, "82,766", "24,555.0", 49, "+177.0, 0.0", +31.1, "+513.8, 0.0", +12.1, "0, 0", "proved", "188 + 24", 1.7
+   ``pnr-splat_fetch``, c6d59d1, "137,487", "58,687.8", 268, "+252.3, 0.0", +26.2, "+855.6, 0.0", +8.9, "0, 0", "proved, x as any value", "474 + 61", 3.4
+   ``pnr-sh``, c6d59d1, "229,528", "35,327.8", 36, "+200.8, 0.0", +9.8, "+1,054.6, 0.0", +2.3, "0, 0", "proved, x as any value", "389 + 98", 3.2
+   ``pnr-project``, c6d59d1, "343,405", "46,797.4", 4, "+149.1, 0.0", +16.5, "+722.6, 0.0", +7.5, "0, 0", "proved", "322 + 138", 4.4
+   ``pnr-sorter1024``, c6d59d1, "264,604", "56,132.5", 66, "+258.6, 0.0", +30.2, "+618.2, 0.0", +12.2, "0, 0", "proved, x as any value", "311 + 72", 4.2
+   ``pnr-tile_writer``, c6d59d1, "445,658", "62,375.3", 13, "+146.6, 0.0", +19.1, "+703.9, 0.0", +3.5, "0, 0", "proved, x as any value", "554 + 180", 5.5
+   ``pnr-binner_cover``, c6d59d1, "244,191", "39,157.0", 20, "+167.7, 0.0", +12.3, "+621.6, 0.0", +5.4, "0, 0", "proved", "375 + 117", 3.4
+   ``pnr-sorter``, c6d59d1, "264,121", "73,004.6", 72, "+225.1, 0.0", +22.9, "+623.9, 0.0", +8.1, "0, 0", "proved, x as any value", "460 + 107", 3.6
+   ``pnr-binner``, c6d59d1, "843,131", "210,988.6", 341, "+161.1, 0.0", +19.2, "+587.7, 0.0", +7.4, "0, 0", "proved, x as any value", "1,672 + 436", 11.4
+   ``pnr-raster_row``, c6d59d1, "412,769", "55,893.3", 0, "+52.3, 0.0", +6.6, "+130.9, 0.0", +3.3, "0, 0", "proved", "637 + 189", 5.3
+   ``pnr-raster``, c6d59d1, "526,075", "2,008,682.2", 56, "+50.9, 0.0", +16.3, "+605.2, 0.0", +10.2, "0, 0", "proved, x as any value", "754 + 74", 8.5
 
-Every run but the two sorter runs comes from one ``make pnr`` call on commit
-5ed0d76, three runs at a time on 8 cores with 3 threads each, which took 112
-minutes beside ``make synth`` and ``make synth-top_gl`` in its first half.
-Twelve of the 13 runs passed there. The sorter rows come from ``make
-pnr-sorter`` and ``make pnr-sorter1024`` on commit a270e93 (runs of 256
-keys), run side by side with 2 threads each, and both pass. Their hold
-buffers were 4,065 after the clock tree, 1,690 after global routing and
-6,267 in all at 4,096 entries, and 4,306, 1,076 and 5,405 at 1,024. The
-array row comes from ``make pnr-raster`` alone on commit b04f580, around the
-row layout of the call, and passes. In the call the array missed WC setup by
-670.0 ps (see
-"Lane row and array of rows"). The
-64-lane array (``pnr-raster64``) and the lanes alone (``pnr-raster_lane``,
+Every row comes from one ``make pnr`` call on commit c6d59d1, three runs at
+a time on 8 cores with 3 threads each, which took 59 minutes, beside ``make
+synth-top_gl`` and the gate-level runs in its first part and beside single
+top-level tests at a lower priority. All 13 runs pass. The 64-lane array
+(``pnr-raster64``) and the lanes alone (``pnr-raster_lane``,
 ``pnr-raster_lane64``) were not laid out.
 
-- Every run routes every net with no DRC violation and is proved equal to
-  its RTL. All but the array meet setup and hold at both corners.
+- Every run routes every net with no DRC violation, meets setup and hold at
+  both corners and is proved equal to its RTL. The array meets WC setup by
+  50.9 ps and the lane row by 52.3 ps.
 - The binner's 341 macros leave 234,976 of 2,587,136 bits unused.
 
-Every run now counts its port delays from its own clock tree. The table
-gives the hold buffers that the hold repairs inserted, after the clock tree,
-after global routing and in all (the repair after detailed routing
-included). The count before is that of the ``make pnr`` call on commit
-bef9bf9, where the port delays of the runs marked "ideal edge" counted from
-the ideal clock edge. That call printed no counts, and those given were read
-from its logs. Buffers that a later repair removed are not subtracted.
+Every run counts its port delays from its own clock tree. The table gives
+the hold buffers that the hold repairs inserted, after the clock tree, after
+global routing and in all (the repair after detailed routing included).
+Buffers that a later repair removed are not subtracted.
 
-.. csv-table:: Hold buffers of ``make pnr`` on commit 5ed0d76
-   :header: "Make target", "Port delays before", "Before, in all", "After the clock tree", "After global routing", "In all"
-   :widths: 20, 16, 16, 16, 16, 16
+.. csv-table:: Hold buffers of ``make pnr`` on commit c6d59d1
+   :header: "Make target", "After the clock tree", "After global routing", "In all"
+   :widths: 25, 25, 25, 25
 
-   ``pnr-fetch``, ideal edge, "not counted", "0", "71", "71"
-   ``pnr-ctrl``, ideal edge, "not counted", "35", "612", "647"
-   ``pnr-mem_port``, ideal edge, "30,451", "2,071", "216", "2,655"
-   ``pnr-splat_fetch``, ideal edge, "43,081", "854", "660", "1,514"
-   ``pnr-sh``, ideal edge, "not counted", "189", "2,383", "2,574"
-   ``pnr-project``, ideal edge, "not counted", "14,672", "3,080", "17,752"
-   ``pnr-sorter1024``, own tree, "2,734", "2,868", "671", "3,603"
-   ``pnr-tile_writer``, ideal edge, "not counted", "37,850", "5,236", "43,086"
-   ``pnr-binner_cover``, ideal edge, "not counted", "428", "2,941", "3,369"
-   ``pnr-sorter``, ideal edge, "not counted", "3,072", "360", "3,943"
-   ``pnr-binner``, own tree, "13,811", "989", "8,265", "10,071"
-   ``pnr-raster_row``, own tree, "not counted", "346", "2,956", "3,302"
-   ``pnr-raster``, own tree, "about 73,000", "59,693", "55,876", "118,372"
+   ``pnr-fetch``, "0", "78", "78"
+   ``pnr-ctrl``, "0", "509", "509"
+   ``pnr-mem_port``, "2,202", "615", "3,067"
+   ``pnr-splat_fetch``, "381", "289", "670"
+   ``pnr-sh``, "867", "3,219", "4,088"
+   ``pnr-project``, "16,742", "3,316", "20,058"
+   ``pnr-sorter1024``, "4,761", "1,227", "6,324"
+   ``pnr-tile_writer``, "36,130", "5,120", "41,250"
+   ``pnr-binner_cover``, "1,080", "2,524", "3,604"
+   ``pnr-sorter``, "3,990", "1,169", "5,179"
+   ``pnr-binner``, "4,254", "8,297", "14,603"
+   ``pnr-raster_row``, "383", "4,425", "4,808"
+   ``pnr-raster``, "65,789", "38,089", "104,436"
 
-The memory port and splat fetch fell from 30,451 and 43,081 to 2,655 and
-1,514. The tile writer and the projection still take 43,086 and 17,752,
-most of them after the clock tree, where they repair hold to a margin of 15
-and 10 ps (``PNR_HOLD_MARGIN_<run>``). Their counts before were not taken,
-and where these buffers sit was not traced.
+The tile writer and the projection take 41,250 and 20,058, most of them
+after the clock tree, where they repair hold to a margin of 15 and 10 ps
+(``PNR_HOLD_MARGIN_<run>``). Where these buffers sit was not traced.
 
 Lane row and array of rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,10 +647,12 @@ copies, and ``make pnr-raster`` alone on that commit meets both corners:
 516,055 cells, 2,010,484.1 um2, WC +43.3 / +32.7 ps, BC +539.4 / +5.0 ps, no
 unrouted net or DRC violation, proved with x as any value, 109,724 hold
 buffers, 1,974 s of layout and 164 s of equivalence, 8.2 GB. Both runs took
-the row layout of commit 5ed0d76, whose RTL is unchanged. ``make synth``
-has not been run on this RTL. ``make synth-raster_shell`` was run alone on
-commit 89f8c82, with the row model of ``synth-raster_row`` on the same
-commit:
+the row layout of commit 5ed0d76. On commit c6d59d1, with the setup's split
+multipliers and the row synthesized at an aim of 99%, the array and its row
+meet both corners in the one ``make pnr`` call (WC +50.9 / +16.3 ps and
++52.3 / +6.6 ps, see "Layout results"). ``make synth-raster_shell`` was run
+alone on commit 89f8c82, with the row model of ``synth-raster_row`` on the
+same commit:
 
 .. list-table::
    :header-rows: 1
