@@ -22,24 +22,6 @@ Missed targets
   spatially coherent storage order, because meeting random order needs about
   8 MB of combining buffer (``make perf-binner-full-sets``) against 128 KB.
   The job estimates rest on the back-end rate of the measured scene.
-- Layout of the blend array in one ``make pnr`` call: the call on commit
-  5ed0d76 missed WC setup in ``pnr-raster`` by 670.0 ps (TNS -63,114.7 ps),
-  from the unregistered token port into the setup's pivot registers and
-  inside a feed's rebase product. With the token ports registered and a
-  register between each feed's products and their sum, ``make pnr-raster``
-  alone on commit 89f8c82 missed by 287.8 ps, now from the job field
-  ``k_sigma_q`` into the setup's square and from the ``job_i`` port into
-  ``k_sigma_q``. With a port register for the array's job fields, ``make
-  pnr-raster`` alone on commit b04f580 meets both corners (WC +43.3 / +32.7
-  ps, BC +539.4 / +5.0 ps, proved), around the row layout of commit 5ed0d76,
-  whose RTL is unchanged. No single ``make pnr`` call has run on one commit
-  since 5ed0d76. The control unit's RTL has changed since its layout (the
-  flush register), and only the sorter and the array were laid out again,
-  so release 1.0 still waits for one whole call.
-- The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
-  the macro's own supply straps. Without the macro snap and V4 blockage of
-  ``syn/macro_snap.tcl`` the router left violations at these pins in every
-  run.
 
 Not built or not run
 --------------------
@@ -123,6 +105,10 @@ Not built or not run
 Weaknesses
 ----------
 
+- The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
+  the macro's own supply straps. Without the macro snap and V4 blockage of
+  ``syn/macro_snap.tcl`` the router left violations at these pins in every
+  run.
 - A terminated tile still evaluates up to 1 + floor(46 x Lanes/256) splats
   after the one that terminated its last pixel (47 at 256 lanes), as the
   interface note states. The window is the 45-clock path from the
@@ -160,18 +146,16 @@ Weaknesses
   write data pins only with a margin or a repair after routing in the
   memory port, splat fetch, the sorter, the tile writer and the binner,
   where the router took back up to 17 ps.
-- The lane row meets setup at WC with 38.8 ps to spare (``make
-  pnr-raster_row`` inside ``make pnr``, commit 5ed0d76), against 5.2 ps on
-  commit 92f845b and 44.7 ps on commit bef9bf9.
+- The lane row meets setup at WC with 52.3 ps to spare and the array with
+  50.9 ps (``make pnr``, commit c6d59d1), the least of the 13 runs. The row
+  gave 38.8 ps on commit 5ed0d76 and 5.2 ps on commit 92f845b.
 - Every layout run counts its port delays from its own clock tree
   (``PNR_IO_TREE``), which assumes that the far register's clock arrives with
   the same latency as the reference pin, within the 50 ps of setup and 20 ps
   of hold uncertainty. No layout of the whole block has checked that. In the
-  one call of ``make pnr`` on commit 5ed0d76 the memory port took 2,655 hold
-  buffers and splat fetch 1,514, against 30,451 and 43,081 on commit bef9bf9,
-  where they counted from the ideal edge. The tile writer still takes 43,086
-  and the projection 17,752, most of them after the clock tree, where they
-  sit was not traced, and their counts before were not taken.
+  call of ``make pnr`` on commit c6d59d1 the tile writer took 41,250 hold
+  buffers and the projection 20,058, most of them after the clock tree.
+  Where they sit was not traced.
 - The SDC marks as registered only the unit ports listed in
   ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
   Ports that we did not trace to a register keep the pessimistic budget.
