@@ -155,7 +155,11 @@ marks the tile's last group (``in_last_i`` of the first stage), and the last
 stage's ``out_last_o`` must fall on the tile's last word. The tile records the
 words of its last run, and the merger stops that run's leaf there, as it does
 for memory jobs. The stages for runs of 64 and 128 keys keep their run buffers
-behind ``dgs_ram_1r1w``.
+behind ``dgs_ram_1r1w``. These buffers register a group before its write and
+count it among the groups taken from then on, because the previous stage's
+output network into the wrapper's write register came within 12 ps of the
+clock in the block's synthesis. The register adds a clock to those two
+stages.
 
 A stage gives its first group of a pair only once the whole first run and the
 head of the second are in, so it adds about Groups clocks of latency to a tile

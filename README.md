@@ -42,18 +42,16 @@ target in ASAP7.
 
 ## Status
 
-This is not a release. Every feature is built and runs at the top level in
-`make test`, and `.ci/run` passes on a clean clone. On commit 5ed0d76 the
-gate-level runs pass and the fan-out check of `make synth` passes under the
-limits of `doc/timing.rst`, but two sign-off figures are missed after two
-attempts each. `make synth` of the full-size design misses the clock by 41
-ps by its estimate, in the first stage of binary32 multipliers, and in the
-one `make pnr` call on that commit the blend array missed WC setup by 670.0
-ps. With registered token ports and job fields the array's layout alone now
-passes (commit b04f580), and so do the sorter's (commit a270e93), but no
-whole `make pnr` call has run since. The tile writer synthesized alone also
-misses its estimate, by 103 ps. The known issues list these with the other
-missed targets and the next steps.
+Commit c6d59d1 is the candidate for release 1.0, and every feature is built
+and runs at the top level in `make test`. On that commit `make synth` meets
+the 2,080 ps clock by its estimate (+39 ps) with its fan-out check passing,
+`make pnr` passes as one call (all 13 runs routed with no DRC violation,
+setup and hold met at both corners, each proved equal to its RTL), and the
+gate-level runs pass on a netlist of its RTL. `.ci/run` passes on a clean
+clone on 8 cores (see Running). The run on 2 cores (`taskset -c 0,1`), which
+the release also asks for, has not been made on this RTL, so the release is
+not stated yet. The known issues list the missed targets, the mutant that
+awaits a proof and the weaknesses.
 
 ## Features
 
@@ -131,31 +129,28 @@ the rest.
 `make pnr` lays the block out unit by unit, because it is far past the size
 of one layout run, and the blend array as 16 hardened lane rows around its
 shell. Slacks are in picoseconds at the slow (WC) and fast (BC) corners.
-`make pnr` ran as one call on commit 5ed0d76, three runs at a time on 8
-cores, and took 112 minutes. Every run routes every net with no DRC
-violation and is proved equal to its RTL, and twelve of the 13 meet setup
-and hold at both corners. The array missed WC setup by 670.0 ps there.
-The sorter and array rows below come from their runs alone on later commits,
-and the other rows from that call.
-`doc/timing.rst` gives the areas, times, hold buffers and settings. The
+`make pnr` ran as one call on commit c6d59d1, three runs at a time on 8
+cores, and took 59 minutes. Every run routes every net with no DRC
+violation, meets setup and hold at both corners and is proved equal to its
+RTL. `doc/timing.rst` gives the areas, times, hold buffers and settings. The
 gate-level runs (`make test-gl-smoke`, `make test-gl-reset-x`) pass on a
 netlist of the 64-lane, 1,024-entry build of the same commit.
 
 | Run | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|
-| `pnr-fetch` | +201.6 / +24.2 | +717.1 / +14.7 | met |
-| `pnr-ctrl` | +639.3 / +19.5 | +1,038.3 / +11.7 | met |
-| `pnr-mem_port` | +153.5 / +25.6 | +499.1 / +12.6 | met |
-| `pnr-splat_fetch` | +209.9 / +23.4 | +617.5 / +8.8 | met |
-| `pnr-sh` | +167.7 / +10.4 | +697.1 / +5.6 | met |
-| `pnr-project` | +139.3 / +14.7 | +667.5 / +7.3 | met |
-| `pnr-tile_writer` | +129.0 / +18.8 | +656.6 / +8.0 | met |
-| `pnr-binner_cover` | +150.6 / +18.7 | +615.8 / +7.3 | met |
-| `pnr-binner` | +33.0 / +30.3 | +476.7 / +7.3 | met |
-| `pnr-sorter` (commit a270e93) | +207.4 / +19.6 | +594.0 / +6.1 | met |
-| `pnr-sorter1024` (commit a270e93) | +214.8 / +15.4 | +552.1 / +5.3 | met |
-| `pnr-raster_row`, lane row | +38.8 / +16.7 | +128.1 / +6.8 | met |
-| `pnr-raster`, array of 16 rows (commit b04f580) | +43.3 / +32.7 | +539.4 / +5.0 | met |
+| `pnr-fetch` | +207.6 / +21.0 | +838.7 / +15.4 | met |
+| `pnr-ctrl` | +591.8 / +19.1 | +1,028.3 / +13.3 | met |
+| `pnr-mem_port` | +177.0 / +31.1 | +513.8 / +12.1 | met |
+| `pnr-splat_fetch` | +252.3 / +26.2 | +855.6 / +8.9 | met |
+| `pnr-sh` | +200.8 / +9.8 | +1,054.6 / +2.3 | met |
+| `pnr-project` | +149.1 / +16.5 | +722.6 / +7.5 | met |
+| `pnr-tile_writer` | +146.6 / +19.1 | +703.9 / +3.5 | met |
+| `pnr-binner_cover` | +167.7 / +12.3 | +621.6 / +5.4 | met |
+| `pnr-binner` | +161.1 / +19.2 | +587.7 / +7.4 | met |
+| `pnr-sorter` | +225.1 / +22.9 | +623.9 / +8.1 | met |
+| `pnr-sorter1024` | +258.6 / +30.2 | +618.2 / +12.2 | met |
+| `pnr-raster_row`, lane row | +52.3 / +6.6 | +130.9 / +3.3 | met |
+| `pnr-raster`, array of 16 rows | +50.9 / +16.3 | +605.2 / +10.2 | met |
 
 ## Known issues
 
