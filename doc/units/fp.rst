@@ -133,7 +133,10 @@ exponent sum. The second stage adds the two halves (a 36-bit add, since the low
 
 With ``SplitStage`` set, the first stage forms three 24 x 8 products on b
 instead, the second adds them into the 48-bit product, and both results are
-registered. The third stage normalizes and rounds. The split form is meant
+registered. The product's top bit, which selects the normalize shift, is
+registered in three copies, one for each half of the significand and one for
+the guard, sticky and exponent, so that no register drives the whole
+significand. The third stage normalizes and rounds. The split form is meant
 for a multiplier whose operands arrive late, from a copy tree or a long wire.
 An elaboration check stops a build whose pipeline depth differs from the
 package latency of its form.

@@ -97,7 +97,9 @@ Bursts and addresses
      - binary32 at ``4c``
 
 A row's address in a plane is ``base + y*stride + 16*tx*bytes``, with the base
-and stride of the tile's view and ``y = 16*ty + row``. With bases and strides
+and stride of the tile's view and ``y = 16*ty + row``. The stride product and
+the column offset take one clock, and the base is added in the next two, the
+low 20 bits with their carry first. With bases and strides
 that are multiples of the burst size (checked by the control unit), every
 burst is aligned to its own size and none crosses 4 KB. The bursts of a row go
 out in the order colour, depth, transmittance. Pixels with ``x`` at or beyond
