@@ -52,7 +52,7 @@ Not built or not run
   the depths that fit the CI time (20 with stalls, 31 at full rate), so its
   end is reached only by cover runs, and the end checks are proved for
   tiles of up to five keys. At the shipped run length of 256 keys
-  (``sorter_path_runs256``, depth 34) the proof reaches the first stream
+  (``sorter_path_runs256``, depth 36) the proof reaches the first stream
   reads but no item. The loader and the merger are also proved in two parts
   at 512 sort entries (``sorter_load``, ``sorter_scratch_merge``), which
   meet at the hand-off for tiles of one to four keys. In

@@ -417,13 +417,13 @@ instead. Reset is asserted in the first clock of every trace.
    ``sorter_merge4_empty_g8``, "as ``sorter_merge4_empty_g1``, 8 groups per run, in ``make formal-long`` only", as ``sorter_merge4_empty_g1``, "prove, k-induction depth 1"
    ``sorter_merger``, "``dgs_sorter_merger``, 64 sort entries, memory jobs of one or two runs of one word (up to 8 keys), key values 0 to 7", "TokStart, exactly the job's count of items and TokEnd, items strictly increasing, no pad key among them, and a watched key of the job delivered exactly once, also after a flush", bmc depth 19
    ``sorter_run_writer``, "``dgs_sorter_run_writer``, runs of 1 to 9 keys", "bursts are aligned to their size, cover the beats of each run in order at the run's addresses, and the W beats carry every key of the run once in merge order, then pad keys", bmc depth 14
-   ``sorter_load``, "``dgs_sorter_load``, 512 sort entries with runs of 64 groups (256 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region and inside the tile's groups, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once every word is written. At the hand-off every word written and the descriptor's count, groups, runs, last-run length and regions", bmc depth 32
+   ``sorter_load``, "``dgs_sorter_load``, 512 sort entries with runs of 64 groups (256 keys), one tile of one beat with 1 to 4 keys, key values 0 to 7, free regions chosen by the solver", "one free region taken, every word written at the bank and address of its place in the tile's region and inside the tile's groups, each group sorted, two neighbouring words of a run (chosen by the solver) in order, never more keys than the count or more copies of a watched value than came in, and exactly the count of keys and the watched value's copies once every word is written. At the hand-off every word written and the descriptor's count, groups, runs, last-run length and regions", bmc depth 34
    ``sorter_scratch_merge``, "``dgs_sorter_merger``, 512 sort entries with runs of 64 groups (256 keys), a scratch tile of one run of 1 to 4 keys in any region, key values 0 to 7", "TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, reads only of the tile's words at their bank and address, and the tile's regions freed once at its end", bmc depth 17
    ``sorter_scratch_merge_two_regions``, "as ``sorter_scratch_merge``, at 16 sort entries with runs of 2 groups (8 keys) and 1 to 9 keys with values 0 to 15, so that a tile of 9 keys takes two runs in two regions", as ``sorter_scratch_merge``, bmc depth 16
    ``sorter_path``, "``dgs_sorter_load``, the sorted-tile queue and ``dgs_sorter_merger`` on one scratch of 32 sort entries with runs of 2 groups (``RunGroups``), one tile of 1 to 9 keys in one or two beats, so up to two runs and three groups, key values 0 to 15", "free regions taken, every write inside the tile's words, only key or pad values written, the descriptor's count, groups, runs, last-run length and regions, stream reads only of the tile's words and only after the loader wrote them, then TokStart, exactly the tile's count of items and TokEnd, items strictly increasing, no pad key among them, a watched key delivered exactly once, and the tile's regions freed once at its end", bmc depth 20
    ``sorter_path_two_regions``, "as ``sorter_path``, at 16 sort entries, where a tile of 9 keys takes two regions", as ``sorter_path``, bmc depth 20
    ``sorter_path_full_rate``, "as ``sorter_path``, with every offer, grant and ready given at once", as ``sorter_path``, bmc depth 31
-   ``sorter_path_runs256``, "as ``sorter_path_full_rate``, at 512 sort entries with runs of 64 groups (256 keys), so one run per tile", as ``sorter_path``, bmc depth 34
+   ``sorter_path_runs256``, "as ``sorter_path_full_rate``, at 512 sort entries with runs of 64 groups (256 keys), so one run per tile", as ``sorter_path``, bmc depth 36
 
 The scratch harnesses place a tile by the interlaced rule of the sorter.
 Word w of a region lies in bank w[0] at bank address {region, w >> 1}, a
@@ -575,11 +575,12 @@ its case, and the depths are short of the largest cases:
   step 8 too. A burst of 8 or 16 beats is not sent whole within depth 9, so
   the response checks apply to bursts of up to four beats, while the AW and
   W checks apply to every beat sent.
-- ``sorter_load``: the loader writes the group of a tile of up to four keys
-  at step 30 and hands the tile over at step 31, so depth 32 takes every
-  check of a tile of one word. A tile of eight keys fills a word in each
-  bank and is handed over at step 33. With up to eight keys a run at 512
-  sort entries had passed step 31 after 253 s, and a run at 128 sort
+- ``sorter_load``: the run buffers of the two stages in RAM register a
+  group before its write, so a tile of up to four keys is handed over at
+  step 33 (``sorter_load_reach``, at 31 before that register), and depth 34
+  takes every check of a tile of one word. A tile of eight keys fills a word
+  in each bank and was handed over at step 33 before the register. With up
+  to eight keys a run at 512 sort entries had passed step 31 after 253 s, and a run at 128 sort
   entries (runs of 16 groups, hand-off at step 23) step 22 after 433 s.
   Both were stopped, so tiles of two words are checked at the loader only
   in ``sorter_path``.
@@ -634,11 +635,15 @@ proof starts from, except that the merger proof takes distinct keys only
 and a scratch that answers every read one clock after its grant.
 
 ``sorter_path_runs256`` runs the joined path at the shipped run length, at
-full rate. A cover run of this harness outside ``make formal`` found the
-hand-off at step 31, the first stream read at step 33 and the first item at
-step 41, and tiles of one and two keys end at steps 42 and 43. That run took
-15 minutes to reach step 43 and was stopped there. The proof to depth 34
-passed in 248 s (``make formal`` with this proof alone), so the write,
+full rate. A cover run of this harness outside ``make formal``, before the
+run buffers' input register, found the hand-off at step 31, the first
+stream read at step 33 and the first item at step 41, and tiles of one and
+two keys end at steps 42 and 43. That run took 15 minutes to reach step 43
+and was stopped there. The register moves the hand-off to step 33
+(``sorter_load_reach``). The later steps were not found again, and we take
+them as two later as well, so the proof runs to depth 36 in place of 34
+(84 s beside two other proofs),
+so the write,
 descriptor and read checks apply to tiles of 1 to 9 keys up to their first
 stream reads, but no item and no stream end falls within it. This cover run
 is the only reach check of the proof, and it is not part of ``make

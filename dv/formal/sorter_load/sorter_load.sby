@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 32
+depth 34
 
 [engines]
 abc bmc3

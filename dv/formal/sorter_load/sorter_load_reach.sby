@@ -1,7 +1,7 @@
 [options]
 mode cover
 vcd off
-depth 32
+depth 34
 
 [engines]
 smtbmc bitwuzla

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 34
+depth 36
 
 [engines]
 abc bmc3
