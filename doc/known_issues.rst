@@ -64,14 +64,15 @@ Not built or not run
   combining buffer's band end (``binner_wcb_band_end``) is proved for a band
   of one tile only, and a band of two tiles reaches no band end within a
   cover run of depth 24.
-- ``.ci/run`` took 2,461 s on 8 cores on a clean clone of commit 6612da7
-  with an empty HOME, alone on the machine, past the half hour aimed at,
-  with 4,909 s of test processor time against 2,747 s on commit bef9bf9 for
-  nearly the same suite, for a reason not traced. On 2 cores (``taskset -c
-  0,1``) it took 4,499 s on commit bef9bf9, within the 120-minute limit, and
-  was not run on today's RTL. On 2 cores ``make coverage`` is the last
-  target to end, and each top-level test added to the suite or to coverage
-  lengthens that run.
+- ``.ci/run`` took 1,462 s on 8 cores with no other job, on a clean clone
+  of commit 6c92df2 with an empty HOME (1,555 s on commit 6880396), with
+  2,349 s of test processor time. Its formal step failed on a cover depth
+  that commit e9e352e raised, and the whole run was not repeated after that.
+  On 2 cores (``taskset -c 0,1``) it took 4,499 s on commit bef9bf9, within
+  the 120-minute limit, and was not run on today's RTL, so release 1.0 is
+  not stated yet. On 2 cores ``make coverage`` is the last target to end,
+  and each top-level test added to the suite or to coverage lengthens that
+  run.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the

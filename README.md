@@ -47,10 +47,10 @@ and runs at the top level in `make test`. On that commit `make synth` meets
 the 2,080 ps clock by its estimate (+39 ps) with its fan-out check passing,
 `make pnr` passes as one call (all 13 runs routed with no DRC violation,
 setup and hold met at both corners, each proved equal to its RTL), and the
-gate-level runs pass on a netlist of its RTL. `.ci/run` passes on a clean
-clone on 8 cores (see Running). The run on 2 cores (`taskset -c 0,1`), which
-the release also asks for, has not been made on this RTL, so the release is
-not stated yet. The known issues list the missed targets, the mutant that
+gate-level runs pass on a netlist of its RTL. `.ci/run` on a clean clone on
+8 cores passed but for one formal cover depth, since raised (see Running).
+The run on 2 cores (`taskset -c 0,1`), which the release also asks for, has
+not been made on this RTL, so the release is not stated yet. The known issues list the missed targets, the mutant that
 awaits a proof and the weaknesses.
 
 ## Features
@@ -90,15 +90,19 @@ The test command is `make test`. `.ci/run` installs its packages and the
 Python environment (`make venv`), runs `make lint`, `make test` and `make
 elab`, then `make formal` beside `make mutants`, with `make coverage` in the
 background at a lower priority. Every job count follows `nproc` and the
-memory. On a clean clone of commit bce79d5 with an empty HOME, on 8 cores
-shared with other jobs, every step passed in 2,893 s except the coverage
-report, which stopped on an exclusion whose line had moved in the sorter
-change. With that line corrected (commit f52696d) the report passes on the same
-run's data. The run gave 93 tests, 39 proofs, 49 of 67 mutant rows killed
-and the rest line-gone, not building, proved equivalent, waived or awaiting
-a test as the known issues list, and 99.8% of lines and 99.3% of branches
-covered. Commit bef9bf9 passed in 4,499 s on 2 cores (`taskset -c 0,1`,
-limit 120 minutes), and no such run was made on today's RTL.
+memory. On a clean clone of commit 6c92df2 (the RTL of commit c6d59d1) with
+an empty HOME, on 8 cores with no other job, lint, 94 tests, elab, the
+mutant rows and the coverage report passed in 1,462 s in all, and `make
+formal` failed on one cover run: the run buffers' input register had moved
+the loader's hand-off from step 31 to step 33, past the depth of 32. Commit
+e9e352e runs the loader proofs to depth 34 and the joined path at runs of
+256 keys to depth 36, and those three pass. The whole run was not repeated
+after that change. The run gave 45 of 67 mutant rows killed (M25 killed by
+hand after its moved line was followed) and the rest line-gone, not
+building, proved equivalent, waived or awaiting a proof as the known issues
+list, and 99.6% of lines, 99.2% of branches and 73 of 74 cover points. No
+run on 2 cores (`taskset -c 0,1`) was made on this RTL. Commit bef9bf9
+passed in 4,499 s there, within the 120-minute limit.
 
 `make synth` and `make pnr` run outside CI. The tool commands and versions
 are in `tools/`, and `tools/README.rst` says which tool runs each step.
@@ -119,7 +123,7 @@ the rest.
 | Record-gather bytes, measured scene | 1,914,208 against 3,610,992 (commit c6d59d1) | `test-top-throughput` | at most keys x 32 / 2 |
 | Blend array wait clocks at tile changes, measured scene | 774 over 511 changes (commit c6d59d1) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
-| Line and branch coverage, cover points | 99.8%, 99.3%, 72 of 73 points (commit bce79d5, report of commit f52696d) | `coverage` | 90% each, and the plan's cover points |
+| Line and branch coverage, cover points | 99.6%, 99.2%, 73 of 74 points (commit 6c92df2) | `coverage` | 90% each, and the plan's cover points |
 | Setup slack, default build, synthesis estimate at 2,080 ps | +39 ps (block with row models +39 ps, row +44 ps, commit c6d59d1) | `synth` | 480 MHz (2,080 ps) |
 | Register nets of the blend array's shell over their limit | none; 114 multiplier operand nets of 17 to 24 loads against 32, no other register net over 16 (commit c6d59d1) | `synth` | none, by the limits of `doc/timing.rst` |
 | Setup slack of every unit synthesized alone, estimate at 2,080 ps | all met, least +44 ps (the lane row), tile writer +63 ps (commit c6d59d1) | `synth-<run>` in `pnr` | 480 MHz (2,080 ps) |
