@@ -64,15 +64,13 @@ Not built or not run
   combining buffer's band end (``binner_wcb_band_end``) is proved for a band
   of one tile only, and a band of two tiles reaches no band end within a
   cover run of depth 24.
-- ``.ci/run`` took 1,462 s on 8 cores with no other job, on a clean clone
-  of commit 6c92df2 with an empty HOME (1,555 s on commit 6880396), with
-  2,349 s of test processor time. Its formal step failed on a cover depth
-  that commit e9e352e raised, and the whole run was not repeated after that.
-  On 2 cores (``taskset -c 0,1``) it took 4,499 s on commit bef9bf9, within
-  the 120-minute limit, and was not run on today's RTL, so release 1.0 is
-  not stated yet. On 2 cores ``make coverage`` is the last target to end,
-  and each top-level test added to the suite or to coverage lengthens that
-  run.
+- ``.ci/run`` took 4,208 s on 2 cores (``taskset -c 0,1``) with no other job,
+  on a clean clone of commit da7b416 with an empty HOME, within the
+  120-minute limit. On 8 cores a clean clone of commit 6c92df2 (the same RTL)
+  took 1,462 s, with a formal cover depth that commit e9e352e raised, and the
+  CI run of commit da7b416 took 1,420 s. On 2 cores ``make coverage`` is the
+  last target to end, and each top-level test added to the suite or to
+  coverage lengthens that run.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the

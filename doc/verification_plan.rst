@@ -1035,7 +1035,7 @@ Run times
 
 ``.ci/run`` must end within 120 minutes on a two-core machine, and the aim on
 eight cores is 30 minutes. Each run below is of a clean clone with an empty
-HOME, alone on the machine, and passed.
+HOME, alone on the machine, and passed unless its row says otherwise.
 
 .. csv-table::
    :header: "Cores", "Commit", "Wall time", "Limit or aim"
@@ -1043,6 +1043,8 @@ HOME, alone on the machine, and passed.
    8, 6612da7, "2,461 s (41 minutes)", aim 30 minutes
    8, bef9bf9, "1,445 s (24 minutes)", aim 30 minutes
    "2 (``taskset -c 0,1``, so that ``nproc`` gives 2)", bef9bf9, "4,499 s (75 minutes)", limit 120 minutes
+   8, 6c92df2, "1,462 s (24 minutes), formal failed on a cover depth raised in e9e352e", aim 30 minutes
+   "2 (``taskset -c 0,1``)", da7b416, "4,208 s (70 minutes)", limit 120 minutes
 
 On commit 6612da7 ``make test`` ran its 92 tests in 4,909 s of processor
 time, against 2,747 s for 91 tests on commit bef9bf9, and the top-level

@@ -42,16 +42,17 @@ target in ASAP7.
 
 ## Status
 
-Commit c6d59d1 is the candidate for release 1.0, and every feature is built
-and runs at the top level in `make test`. On that commit `make synth` meets
-the 2,080 ps clock by its estimate (+39 ps) with its fan-out check passing,
-`make pnr` passes as one call (all 13 runs routed with no DRC violation,
-setup and hold met at both corners, each proved equal to its RTL), and the
-gate-level runs pass on a netlist of its RTL. `.ci/run` on a clean clone on
-8 cores passed but for one formal cover depth, since raised (see Running).
-The run on 2 cores (`taskset -c 0,1`), which the release also asks for, has
-not been made on this RTL, so the release is not stated yet. The known issues list the missed targets, the mutant that
-awaits a proof and the weaknesses.
+Release 1.0 is the RTL of commit c6d59d1 with the proof depths, mutant table
+and documents of commit da7b416, and every feature is built and runs at the
+top level in `make test`. On that RTL `make synth` meets the 2,080 ps clock by
+its estimate (+39 ps) with its fan-out check passing, `make pnr` passes as
+one call (all 13 runs routed with no DRC violation, setup and hold met at
+both corners, each proved equal to its RTL), the gate-level runs pass, and
+`.ci/run` passes on a clean clone with an empty HOME on 8 and on 2 cores
+(see Running). The commits from c6d59d1 to da7b416 change only documents,
+mutant-table line numbers and formal proof depths. Mutant M61
+survives, awaiting a proof at 16 and 32 groups. The known issues list the
+missed targets, that mutant and the weaknesses.
 
 ## Features
 
@@ -90,19 +91,16 @@ The test command is `make test`. `.ci/run` installs its packages and the
 Python environment (`make venv`), runs `make lint`, `make test` and `make
 elab`, then `make formal` beside `make mutants`, with `make coverage` in the
 background at a lower priority. Every job count follows `nproc` and the
-memory. On a clean clone of commit 6c92df2 (the RTL of commit c6d59d1) with
-an empty HOME, on 8 cores with no other job, lint, 94 tests, elab, the
-mutant rows and the coverage report passed in 1,462 s in all, and `make
-formal` failed on one cover run: the run buffers' input register had moved
-the loader's hand-off from step 31 to step 33, past the depth of 32. Commit
-e9e352e runs the loader proofs to depth 34 and the joined path at runs of
-256 keys to depth 36, and those three pass. The whole run was not repeated
-after that change. The run gave 45 of 67 mutant rows killed (M25 killed by
-hand after its moved line was followed) and the rest line-gone, not
-building, proved equivalent, waived or awaiting a proof as the known issues
-list, and 99.6% of lines, 99.2% of branches and 73 of 74 cover points. No
-run on 2 cores (`taskset -c 0,1`) was made on this RTL. Commit bef9bf9
-passed in 4,499 s there, within the 120-minute limit.
+memory. On a clean clone of commit da7b416 (the RTL of commit c6d59d1) with
+an empty HOME, on 2 cores (`taskset -c 0,1`) with no other job, it passed in
+4,208 s against the 120-minute limit: lint, 94 tests (2,004 s of processor
+time), elab, 42 of 42 proofs, 45 of 67 mutant rows killed and the rest
+line-gone, not building, proved equivalent, waived or awaiting a proof as
+the known issues list, and 99.6% of lines, 99.2% of branches and 73 of 74
+cover points. On 8 cores with no other job, a clean clone of commit 6c92df2
+(the same RTL) passed every step in 1,462 s but one formal cover run, whose
+depth commit e9e352e raised and which then passed, and the CI run of commit
+da7b416 passed in 1,420 s.
 
 `make synth` and `make pnr` run outside CI. The tool commands and versions
 are in `tools/`, and `tools/README.rst` says which tool runs each step.
