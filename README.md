@@ -48,11 +48,12 @@ top level in `make test`. On that RTL `make synth` meets the 2,080 ps clock by
 its estimate (+39 ps) with its fan-out check passing, `make pnr` passes as
 one call (all 13 runs routed with no DRC violation, setup and hold met at
 both corners, each proved equal to its RTL), the gate-level runs pass, and
-`.ci/run` passes on a clean clone with an empty HOME on 8 and on 2 cores
-(see Running). The commits from c6d59d1 to da7b416 change only documents,
-mutant-table line numbers and formal proof depths. Mutant M61
-survives, awaiting a proof at 16 and 32 groups. The known issues list the
-missed targets, that mutant and the weaknesses.
+`.ci/run` passes on a clean clone with an empty HOME on 2 cores. On 8 cores
+it passed every step but one formal cover depth, which was raised afterwards
+and passed when rerun (see Running). The commits from c6d59d1 to da7b416
+change only documents, mutant-table line numbers and formal proof depths.
+Mutant M61 survives, awaiting a proof at 16 and 32 groups. The known issues
+list the missed targets, that mutant and the weaknesses.
 
 ## Features
 
