@@ -775,6 +775,7 @@ module tb_top;
   `include "tb_top_checks.svh"
   `include "tb_top_phases.svh"
   `include "tb_top_array.svh"
+  `include "tb_top_stop_mem.svh"
 
   // MAIN
   initial begin : main
@@ -822,6 +823,7 @@ module tb_top;
       "abort_drain": test_drain_stop(scene_seed, 1'b0);
       "error_drain": test_drain_stop(scene_seed, 1'b1);
       "term_next": test_term_next(scene_seed);
+      "stop_outbuf": test_stop_outbuf(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

@@ -1,0 +1,206 @@
+// STREAMS AND REQUESTS THAT WAIT AT A STOP
+// Watched on the front end's output buffers and on the memory port's client request lines.
+// An output waits when its valid is high and its ready low. A client withdraws a request when
+// its valid falls after a clock in which it was offered and not granted.
+logic [1:0] outbuf_wait;  // projection, SH
+logic [1:0] outbuf_flush;
+logic splat_request_wait;
+logic splat_request_valid;
+logic binner_request_wait;
+logic binner_request_valid;
+
+`ifdef DGS_GATE_LEVEL
+// The flat netlist keeps neither the units nor their request lines
+assign outbuf_wait = '0;
+assign outbuf_flush = '0;
+assign splat_request_wait = 1'b0;
+assign splat_request_valid = 1'b0;
+assign binner_request_wait = 1'b0;
+assign binner_request_valid = 1'b0;
+`else
+assign outbuf_wait[0] = u_dut.u_project.u_outbuf.out_valid_o &&
+    !u_dut.u_project.u_outbuf.out_ready_i;
+assign outbuf_wait[1] = u_dut.u_sh.u_outbuf.out_valid_o && !u_dut.u_sh.u_outbuf.out_ready_i;
+assign outbuf_flush[0] = u_dut.u_project.u_outbuf.flush_i;
+assign outbuf_flush[1] = u_dut.u_sh.u_outbuf.flush_i;
+assign splat_request_valid = u_dut.rd_req_valid[ClientSplat];
+assign splat_request_wait = u_dut.rd_req_valid[ClientSplat] && !u_dut.rd_req_ready[ClientSplat];
+assign binner_request_valid = u_dut.wr_req_valid[ClientBinner];
+assign binner_request_wait = u_dut.wr_req_valid[ClientBinner] &&
+    !u_dut.wr_req_ready[ClientBinner];
+`endif
+
+longint flush_met_wait[2] = '{0, 0};  // flush clocks after a clock with the output waiting
+longint splat_withdrawn = 0;
+longint binner_withdrawn = 0;
+longint narrow_reads = 0;
+logic [1:0] outbuf_wait_q = '0;
+logic splat_wait_q = 1'b0;
+logic binner_wait_q = 1'b0;
+
+always @(posedge clk) begin : stop_waits
+  if (!rst_n) begin
+    outbuf_wait_q <= '0;
+    splat_wait_q  <= 1'b0;
+    binner_wait_q <= 1'b0;
+  end else begin
+    for (int s = 0; s < 2; s++) if (outbuf_flush[s] && outbuf_wait_q[s]) flush_met_wait[s] += 1;
+    if (splat_wait_q && !splat_request_valid) splat_withdrawn += 1;
+    if (binner_wait_q && !binner_request_valid) binner_withdrawn += 1;
+    if (axi_arvalid && axi_arready && axi_arsize == 3'd5) narrow_reads += 1;
+    outbuf_wait_q <= outbuf_wait;
+    splat_wait_q  <= splat_request_wait;
+    binner_wait_q <= binner_request_wait;
+  end
+end
+
+// MEMORY TIMING
+// A fixed latency on both sides, with AWREADY and WREADY or ARREADY held low when asked
+task automatic memory_held(input int latency, input bit hold_writes, input bit hold_reads);
+  int write_stall = hold_writes ? 100 : 0;
+  tb_mem_config(mem_seed, latency, latency, latency, latency, write_stall, write_stall,
+                hold_reads ? 100 : 0, 0, 0, 0, 0);
+endtask
+
+// END OF A STOPPED JOB
+// The job posts its code within the stop limits, leaves nothing in flight, issues nothing
+// after the post and writes nothing outside its objects. A MEM job captures its client.
+task automatic close_stopped(input int id, input int code, input int client,
+                             input longint stop_edge, input string what);
+  longint reads_at_post;
+  longint writes_at_post;
+  longint reads_later;
+  longint writes_later;
+  logic [31:0] info;
+  status_t word;
+  collect_status(1, tb_job_cycle_bound(id, 8));
+  tb_mem_counts(reads_at_post, writes_at_post);
+  if (code == StatusMemCode) begin
+    reg_read(RegMemErrInfo, info);
+    if (!info[31] || int'(info[2:0]) != client)
+      fail($sformatf("%s: MEMERR_INFO 0x%08h, expected client %0d", what, info, client));
+  end
+  tb_mem_inject(0, 0, 0, 0, 0, 0, 0, 0, 0);
+  if (tb_mem_idle() == 0) fail($sformatf("%s: memory transfers outstanding after the post", what));
+  check_stop(what, stop_edge);
+  word = statuses.pop_front();
+  check_job(id, word, code, 1'b0);
+  check_stopped_keys(id, word, 1'b1);
+  repeat (100) @(negedge clk);
+  tb_mem_counts(reads_later, writes_later);
+  if (reads_later != reads_at_post || writes_later != writes_at_post)
+    fail($sformatf(
+         "%s: %0d reads and %0d writes issued after the status word",
+         what,
+         reads_later - reads_at_post,
+         writes_later - writes_at_post
+         ));
+  if (tb_job_check_writes(id, 0) != 0) fail($sformatf("%s: bytes around the planes changed", what));
+  finish_batch(0);
+  reg_write(RegMemErrInfo, 32'h8000_0000);
+endtask
+
+// The job after a stopped one, at the default memory timing
+task automatic clean_job(input int tag);
+  int id;
+  memory_random(1'b0);
+  reg_write(RegJobTag, tag);
+  run_one(-1, 1, id);
+endtask
+
+// FLUSH OF A WAITING FRONT-END OUTPUT
+// Case a is a one-view job at a fixed latency of 60 clocks whose scene fetch takes DECERR on
+// the last beat of one 16-beat burst. The burst sweeps the scene, so that the flush four
+// clocks after the beat meets the front end while the binner holds it back for its record
+// writes on some runs. Case b holds AWREADY and WREADY low from the job's first record write
+// and writes ABORT a swept number of clocks later. Each stopped job is followed by a clean one.
+localparam int OutbufLatency = 60;
+localparam int OutbufBurstFirst = 4;
+localparam int OutbufBurstLast = 11;
+localparam int OutbufHoldDelays[4] = '{96, 160, 224, 288};
+
+task automatic test_stop_outbuf(input int seed);
+  longint hits_before;
+  int error_hits = 0;
+  int abort_hits = 0;
+  int runs = 0;
+  reg_write(RegIrqEnable, IrqJobDone);
+  load_scene("abort_phases", seed, 0);
+
+  // a: DECERR on the last beat of fetch burst k of a one-view job
+  reg_write(RegJobCfg, (tb_reg_shadow(RegJobCfg) & ~32'h3) | 32'h1);
+  for (int k = OutbufBurstFirst; k <= OutbufBurstLast; k++) begin
+    int id;
+    longint lo;
+    longint hi;
+    longint first_burst;
+    longint beat;
+    longint failed_addr;
+    int failed_write;
+    int taken;
+    bit seen;
+    string what = $sformatf("DECERR on the last beat of fetch burst %0d", k);
+    tb_mem_config(mem_seed + k, OutbufLatency, OutbufLatency, OutbufLatency, OutbufLatency, 0, 0,
+                  0, 0, 0, 0, 0);
+    reg_write(RegJobTag, 'hA00 + k);
+    tb_batch_begin();
+    tb_mem_error_log_clear();
+    hits_before = flush_met_wait[1];
+    stop_watch_start();
+    submit(id);
+    tb_job_region(id, 0, lo, hi);
+    first_burst = (lo + 1023) / 1024 * 1024;
+    beat = first_burst + 1024 * k + 960;
+    if (beat + 64 > hi) $fatal(1, "fetch burst %0d lies past the scene", k);
+    tb_mem_inject(1, beat, beat + 64, 1, 0, 3, 0, 0, 0);
+    error_log_wait(1, tb_job_cycle_bound(id, 2), seen);
+    if (!seen) fail($sformatf("%s: no error response was taken", what));
+    tb_mem_injection_result(failed_addr, failed_write, taken);
+    if (seen && failed_addr != beat - 960)
+      fail($sformatf("%s: the failed burst is at 0x%0h, not 0x%0h", what, failed_addr, beat - 960));
+    close_stopped(id, StatusMemCode, ClientFetch, error_edge + MemStopClocks, what);
+    runs++;
+    if (flush_met_wait[1] != hits_before) error_hits++;
+    $display("OUTBUF %s: SH output waiting at the flush %0d times", what,
+             flush_met_wait[1] - hits_before);
+    clean_job('hA40 + k);
+  end
+
+  // b: ABORT while the binner's record writes are held
+  load_scene("abort_phases", seed, 0);
+  foreach (OutbufHoldDelays[k]) begin
+    int id;
+    longint stop_edge;
+    longint bound;
+    longint waited = 0;
+    string what = $sformatf("ABORT %0d clocks into a write hold", OutbufHoldDelays[k]);
+    memory_held(OutbufLatency, 1'b1, 1'b0);
+    reg_write(RegJobTag, 'hA80 + k);
+    tb_batch_begin();
+    hits_before = flush_met_wait[1];
+    submit(id);
+    bound = tb_job_cycle_bound(id, 2);
+    while (!axi_awvalid) begin
+      @(negedge clk);
+      if (++waited > bound) $fatal(1, "no record write within %0d cycles", bound);
+    end
+    repeat (OutbufHoldDelays[k]) @(negedge clk);
+    stop_watch_start();
+    reg_write(RegCmd, CmdAbort);
+    stop_edge = axil_bvalid_edge;
+    memory_held(OutbufLatency, 1'b0, 1'b0);
+    close_stopped(id, StatusAbortedCode, -1, stop_edge, what);
+    if (flush_met_wait[1] != hits_before) abort_hits++;
+    $display("OUTBUF %s: SH output waiting at the flush %0d times", what,
+             flush_met_wait[1] - hits_before);
+    clean_job('hAC0 + k);
+  end
+
+  $display("OUTBUF projection output waiting at a flush %0d times in the test", flush_met_wait[0]);
+  $display("COVER SH output waiting at a MEM flush: %s (%0d of %0d)",
+           error_hits > 0 ? "hit" : "not hit", error_hits, runs);
+  $display("COVER SH output waiting at an ABORT flush: %s (%0d of %0d)",
+           abort_hits > 0 ? "hit" : "not hit", abort_hits, $size(OutbufHoldDelays));
+  if (error_hits == 0) fail("no MEM flush met the SH output waiting");
+  if (abort_hits == 0) fail("no ABORT flush met the SH output waiting");
+endtask
