@@ -824,6 +824,7 @@ module tb_top;
       "error_drain": test_drain_stop(scene_seed, 1'b1);
       "term_next": test_term_next(scene_seed);
       "stop_outbuf": test_stop_outbuf(scene_seed);
+      "stop_withdraw": test_stop_withdraw(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

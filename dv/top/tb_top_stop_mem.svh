@@ -204,3 +204,140 @@ task automatic test_stop_outbuf(input int seed);
   if (error_hits == 0) fail("no MEM flush met the SH output waiting");
   if (abort_hits == 0) fail("no ABORT flush met the SH output waiting");
 endtask
+
+// REQUESTS WITHDRAWN AT A STOP
+// Splat fetch and the binner's writes take back a request that the memory port has not
+// granted when their job stops. Case a holds ARREADY low in the back end, once splat fetch
+// has made WithdrawGathers record reads, and writes ABORT while it is low, so that the
+// port's read side fills and splat fetch's next request waits. ARREADY is held for 20 to 60
+// clocks in all. Case b answers a splat-fetch read with SLVERR or DECERR while ARREADY is high
+// on 30% of clocks. Case c keeps every ready high and writes ABORT while the binner writes the
+// keys of the second band beside the plane writes of the first, swept by the plane bursts
+// written. Each stopped job is followed by a clean one.
+//
+// At a write latency of 30 the binner's write request of this job waited in one clock only, so
+// case c takes 200 clocks. The port's 32 writes in flight then fill, and the binner's key
+// writes wait for slots over a few hundred clocks.
+localparam int WithdrawLatency = 30;
+localparam int WithdrawGathers = 16;
+localparam int WithdrawHolds[5] = '{20, 30, 40, 50, 60};
+localparam int WithdrawErrorRuns = 4;
+localparam int WithdrawWriteLatency = 200;
+localparam int WithdrawPlaneBursts[8] = '{32, 36, 40, 44, 48, 52, 56, 60};
+
+task automatic test_stop_withdraw(input int seed);
+  longint withdrawn_before;
+  int hold_hits = 0;
+  int error_hits = 0;
+  int write_hits = 0;
+  reg_write(RegIrqEnable, IrqJobDone);
+  load_scene("abort_phases", seed, 0);
+
+  // a: ABORT while ARREADY is held low in the back end
+  foreach (WithdrawHolds[k]) begin
+    int id;
+    longint stop_edge;
+    longint bound;
+    longint waited = 0;
+    longint gathers;
+    longint hold_start;
+    string what = $sformatf("ABORT in a %0d-clock ARREADY hold", WithdrawHolds[k]);
+    memory_held(WithdrawLatency, 1'b0, 1'b0);
+    reg_write(RegJobTag, 'hB00 + k);
+    tb_batch_begin();
+    gathers = narrow_reads;
+    submit(id);
+    bound = tb_job_cycle_bound(id, 2);
+    while (narrow_reads - gathers < WithdrawGathers) begin
+      @(negedge clk);
+      if (++waited > bound) $fatal(1, "splat fetch made no %0d reads", WithdrawGathers);
+    end
+    memory_held(WithdrawLatency, 1'b0, 1'b1);
+    hold_start = longint'(cycle);
+    repeat (WithdrawHolds[k] / 2) @(negedge clk);
+    withdrawn_before = splat_withdrawn;
+    stop_watch_start();
+    reg_write(RegCmd, CmdAbort);
+    stop_edge = axil_bvalid_edge;
+    while (longint'(cycle) < hold_start + WithdrawHolds[k]) @(negedge clk);
+    memory_held(WithdrawLatency, 1'b0, 1'b0);
+    $display("WITHDRAW %s: stop point %0d clocks into the hold, ARREADY released after %0d",
+             what, stop_edge - hold_start, longint'(cycle) - hold_start);
+    close_stopped(id, StatusAbortedCode, -1, stop_edge, what);
+    if (splat_withdrawn != withdrawn_before) hold_hits++;
+    $display("WITHDRAW %s: %0d splat-fetch requests withdrawn", what,
+             splat_withdrawn - withdrawn_before);
+    clean_job('hB40 + k);
+  end
+
+  // b: error response on a splat-fetch read, ARREADY high on 30% of clocks
+  for (int run = 0; run < WithdrawErrorRuns; run++) begin
+    int id;
+    longint lo;
+    longint hi;
+    longint trigger_lo;
+    longint trigger_hi;
+    bit seen;
+    string what = $sformatf("%s on a splat-fetch read, run %0d", run % 2 == 0 ? "SLVERR" : "DECERR",
+                            run);
+    tb_mem_config(mem_seed + run, WithdrawLatency, WithdrawLatency, WithdrawLatency,
+                  WithdrawLatency, 0, 0, 70, 0, 0, 0, 0);
+    reg_write(RegJobTag, 'hB80 + run);
+    tb_batch_begin();
+    tb_mem_error_log_clear();
+    withdrawn_before = splat_withdrawn;
+    stop_watch_start();
+    submit(id);
+    tb_job_region(id, 1, lo, hi);
+    tb_job_region(id, 3, trigger_lo, trigger_hi);
+    tb_mem_inject(1, lo, hi, 1, 0, 2 + run % 2, 1, trigger_lo, trigger_hi);
+    error_log_wait(1, tb_job_cycle_bound(id, 4), seen);
+    if (!seen) fail($sformatf("%s: no error response was taken", what));
+    close_stopped(id, StatusMemCode, ClientSplat, error_edge + MemStopClocks, what);
+    if (splat_withdrawn != withdrawn_before) error_hits++;
+    $display("WITHDRAW %s: %0d splat-fetch requests withdrawn", what,
+             splat_withdrawn - withdrawn_before);
+    clean_job('hBC0 + run);
+  end
+
+  // c: ABORT while the binner's key writes wait for write slots
+  foreach (WithdrawPlaneBursts[k]) begin
+    int id;
+    longint stop_edge;
+    longint bound;
+    longint waited = 0;
+    string what = $sformatf("ABORT after %0d plane write bursts", WithdrawPlaneBursts[k]);
+    tb_mem_config(mem_seed + k, WithdrawLatency, WithdrawLatency, WithdrawWriteLatency,
+                  WithdrawWriteLatency, 0, 0, 0, 0, 0, 0, 0);
+    reg_write(RegJobTag, 'hC00 + k);
+    tb_batch_begin();
+    submit(id);
+    traffic_watch(id);
+    bound = tb_job_cycle_bound(id, 4);
+    while (write_bursts[TrafficPlanes] < WithdrawPlaneBursts[k]) begin
+      @(negedge clk);
+      if (++waited > bound) $fatal(1, "%0d plane write bursts never seen", WithdrawPlaneBursts[k]);
+    end
+    withdrawn_before = binner_withdrawn;
+    stop_watch_start();
+    reg_write(RegCmd, CmdAbort);
+    stop_edge = axil_bvalid_edge;
+    $display("WITHDRAW %s: %s", what, traffic_text());
+    close_stopped(id, StatusAbortedCode, -1, stop_edge, what);
+    traffic_slots = 0;
+    if (binner_withdrawn != withdrawn_before) write_hits++;
+    $display("WITHDRAW %s: %0d binner write requests withdrawn", what,
+             binner_withdrawn - withdrawn_before);
+    clean_job('hC40 + k);
+  end
+
+  $display("COVER splat-fetch request withdrawn at an ABORT in an ARREADY hold: %s (%0d of %0d)",
+           hold_hits > 0 ? "hit" : "not hit", hold_hits, $size(WithdrawHolds));
+  $display("COVER splat-fetch request withdrawn at a splat-fetch read error: %s (%0d of %0d)",
+           error_hits > 0 ? "hit" : "not hit", error_hits, WithdrawErrorRuns);
+  $display("COVER binner write request withdrawn at an ABORT: %s (%0d of %0d)",
+           write_hits > 0 ? "hit" : "not hit", write_hits, $size(WithdrawPlaneBursts));
+  if (hold_hits == 0) fail("no ABORT in an ARREADY hold met a waiting splat-fetch request");
+  if (error_hits == 0) fail("no splat-fetch read error met a waiting splat-fetch request");
+  if (write_hits == 0) fail("no ABORT met a waiting binner write request");
+endtask

@@ -448,8 +448,11 @@ test-gl-reset-x: gl-netlist-check
 	$(call sim_run,dv/top/tb_gl_reset.f,tb_gl_reset,1,$(GL_SIM))
 
 # STOPS THAT MEET A WAITING FRONT-END OUTPUT OR A WAITING MEMORY REQUEST
-TOP_TESTS += test-top-stop-outbuf
-.PHONY: test-top-stop-outbuf
+TOP_TESTS += test-top-stop-outbuf test-top-stop-withdraw
+.PHONY: test-top-stop-outbuf test-top-stop-withdraw
 
 test-top-stop-outbuf: $(TOP_SO)
 	$(call top_sim,94,+TEST=stop_outbuf)
+
+test-top-stop-withdraw: $(TOP_SO)
+	$(call top_sim,95,+TEST=stop_withdraw)
