@@ -283,7 +283,46 @@ The log reports these as ``COVER`` lines:
 - 128 reads and 32 writes in flight (``test-top-axi-backpressure``);
 - register traffic in both directions under host stalls while a job runs,
   and a read or write accepted while a response of the other direction waits
-  on the host (``test-top-axil-backpressure``).
+  on the host (``test-top-axil-backpressure``);
+- a MEM flush and an ABORT flush that meet the SH unit's output waiting
+  (``test-top-stop-outbuf``);
+- a splat-fetch read request withdrawn at an ABORT and at a splat-fetch read
+  error, and a binner write request withdrawn at an ABORT
+  (``test-top-stop-withdraw``).
+
+Stops against waiting streams and requests
+------------------------------------------
+
+A stop can meet a unit whose output waits for its consumer, or a client whose
+request waits for the memory port. The stop limits of the interface count a
+held request only for fetch, the binner's read-back and the sorter on reads
+and for the sorter and the tile writer on writes, so splat fetch and the
+binner's writes may withdraw an offered request at a stop. These tests drive a stop
+into both states and watch them through testbench monitors: the handshake of
+the projection's and the SH unit's output buffers (``u_project.u_outbuf``,
+``u_sh.u_outbuf``) against their flush, and the client request lines of the
+memory port, where a request that falls without a grant is counted as
+withdrawn. Each test fails if its COVER line is never hit.
+
+Every stopped job must post MEM or ABORTED with its tag, keep its handshakes
+from the stop point within the stop limits, leave nothing in flight at the
+post, issue nothing after it and change no byte around its planes. A MEM job
+must capture the failing client in MEMERR_INFO. Each stopped job is followed
+by a clean job that must render the model's image. Both tests run on the
+default build.
+
+.. csv-table::
+   :header: "Target", "Content"
+
+   ``test-top-stop-outbuf``, "a one-view job of 160 Gaussians at a fixed latency of 60 clocks, whose fetch takes DECERR on the last beat of one 16-beat scene burst, swept over bursts 4 to 11, and a stereo job whose AWREADY and WREADY are held low from its first record write, aborted 96 to 288 clocks later; fails unless a MEM flush and an ABORT flush each met the SH unit's output waiting at least once"
+   ``test-top-stop-withdraw``, "ABORT while ARREADY is held low for 20 to 60 clocks in the back end; SLVERR or DECERR on a splat-fetch read with ARREADY high on 30% of clocks; ABORT with every ready high and a write latency of 200 clocks while the binner writes the keys of the second band, swept over 32 to 60 plane write bursts; fails unless each of the three cases withdrew a request at least once"
+
+At a write latency of 30 clocks the binner's write request of this job
+waited for the port in a single clock, so the third case of
+``test-top-stop-withdraw`` uses 200 clocks. The port's 32 writes in flight
+then fill with plane writes of the first band, and the binner's key writes
+wait for a slot over a few hundred clocks. The monitors read internal names,
+so neither test runs on the gate-level netlist.
 
 Measurements
 ------------
