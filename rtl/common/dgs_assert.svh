@@ -19,6 +19,12 @@
     ((valid) && !(ready)) |=> ((valid) && $stable(payload))) \
     else $error("%m: %s", `"name`");
 
+// The same, where a stop or a job start may end the stream or change its payload
+`define DGS_ASSERT_HANDSHAKE_STOP(name, valid, ready, payload, stop, clk, rst_n) \
+  name``_hold: assert property (@(posedge clk) disable iff (!(rst_n)) \
+    ((valid) && !(ready) && !(stop)) |=> (((valid) && $stable(payload)) || (stop))) \
+    else $error("%m: %s", `"name`");
+
 `define DGS_COVER(name, prop, clk, rst_n) \
   name: cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
 `else
@@ -26,6 +32,7 @@
 `define DGS_ASSERT_NEVER(name, cond, clk, rst_n)
 `define DGS_ASSERT_KNOWN(name, sig, clk, rst_n)
 `define DGS_ASSERT_HANDSHAKE(name, valid, ready, payload, clk, rst_n)
+`define DGS_ASSERT_HANDSHAKE_STOP(name, valid, ready, payload, stop, clk, rst_n)
 `define DGS_COVER(name, prop, clk, rst_n)
 `endif
 

@@ -135,6 +135,6 @@ module dgs_front_outbuf #(
   `DGS_ASSERT_NEVER(Overflow, push_i && !flush_i && (ram_count_q == CountW'(Depth)), clk_i, rst_ni)
   `DGS_ASSERT_NEVER(HeadOverflow, read_pending_q && !head_ready && !flush_i, clk_i, rst_ni)
   `DGS_ASSERT(CountInRange, count_q <= CountW'(Depth + HeadDepth), clk_i, rst_ni)
-  `DGS_ASSERT_HANDSHAKE(OutStream, out_valid_o && !flush_i, out_ready_i, out_data_o, clk_i, rst_ni)
+  `DGS_ASSERT_HANDSHAKE_STOP(OutStream, out_valid_o, out_ready_i, out_data_o, flush_i, clk_i, rst_ni)
 
 endmodule
