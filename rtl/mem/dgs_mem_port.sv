@@ -58,6 +58,7 @@ module dgs_mem_port (
     input logic [dgs_pkg::NumClients-1:0][dgs_pkg::WeightW-1:0] rd_weight_i,
     input logic [dgs_pkg::NumClients-1:0][dgs_pkg::WeightW-1:0] wr_weight_i,
     input logic job_start_i,
+    input logic job_flush_i,
     output logic mem_err_o,
     output dgs_pkg::client_e mem_err_client_o,
     output logic mem_err_write_o,
@@ -98,6 +99,7 @@ module dgs_mem_port (
       .err_valid_o    (rd_err_valid),
       .err_client_o   (rd_err_client),
       .err_addr_o     (rd_err_addr),
+      .stop_i         (job_flush_i),
       .idle_o         (rd_idle)
   );
 
@@ -136,6 +138,7 @@ module dgs_mem_port (
       .err_valid_o     (wr_err_valid),
       .err_client_o    (wr_err_client),
       .err_addr_o      (wr_err_addr),
+      .stop_i          (job_flush_i),
       .idle_o          (wr_idle)
   );
 

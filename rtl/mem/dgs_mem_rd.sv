@@ -31,6 +31,8 @@ module dgs_mem_rd
     output logic                                   err_valid_o,
     output client_e                                err_client_o,
     output addr_t                                  err_addr_o,
+    // job stop, for the request checks
+    input  logic                                   stop_i,
     output logic                                   idle_o
 );
 
@@ -375,9 +377,12 @@ module dgs_mem_rd
   assign unused_inputs = ^{m_axi_rresp_i[0], rd_ready_i[ClientWriter]};
 
   // CHECKS
+  // Splat fetch withdraws an offered read at a stop, every other client holds it
+  localparam logic [NumClients-1:0] StopWithdraw = NumClients'(1) << ClientSplat;
+
   for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
-    `DGS_ASSERT_HANDSHAKE(client_req, rd_req_valid_i[c], rd_req_ready_o[c], rd_req_i[c], clk_i,
-                          rst_ni)
+    `DGS_ASSERT_HANDSHAKE_STOP(client_req, rd_req_valid_i[c], rd_req_ready_o[c], rd_req_i[c],
+                               stop_i && StopWithdraw[c], clk_i, rst_ni)
     `DGS_ASSERT(req_len_legal,
                 rd_req_valid_i[c] |-> (rd_req_i[c].len inside {8'd0, 8'd1, 8'd3, 8'd7, 8'd15}),
                 clk_i, rst_ni)

@@ -36,6 +36,8 @@ module dgs_mem_wr
     output logic                                          err_valid_o,
     output client_e                                       err_client_o,
     output addr_t                                         err_addr_o,
+    // job stop, for the request checks
+    input  logic                                          stop_i,
     output logic                                          idle_o
 );
 
@@ -449,9 +451,12 @@ module dgs_mem_wr
       clk_i, rst_ni)
 `endif
 
+  // The binner withdraws an offered write at a stop, every other client holds it
+  localparam logic [NumClients-1:0] StopWithdraw = NumClients'(1) << ClientBinner;
+
   for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
-    `DGS_ASSERT_HANDSHAKE(client_req, wr_req_valid_i[c], wr_req_ready_o[c], wr_req_i[c], clk_i,
-                          rst_ni)
+    `DGS_ASSERT_HANDSHAKE_STOP(client_req, wr_req_valid_i[c], wr_req_ready_o[c], wr_req_i[c],
+                               stop_i && StopWithdraw[c], clk_i, rst_ni)
     `DGS_ASSERT_HANDSHAKE(client_beat, wr_valid_i[c], wr_ready_o[c], wr_beat_i[c], clk_i, rst_ni)
     `DGS_ASSERT(req_len_legal,
                 wr_req_valid_i[c] |-> (wr_req_i[c].len inside {8'd0, 8'd1, 8'd3, 8'd7, 8'd15}),

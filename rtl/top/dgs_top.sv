@@ -262,6 +262,7 @@ module dgs_top
       .rd_weight_i     (rd_weight),
       .wr_weight_i     (wr_weight),
       .job_start_i     (job_start),
+      .job_flush_i     (job_flush),
       .mem_err_o       (mem_err),
       .mem_err_client_o(mem_err_client),
       .mem_err_write_o (mem_err_write),

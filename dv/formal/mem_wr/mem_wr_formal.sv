@@ -144,6 +144,7 @@ module mem_wr_formal
       .err_valid_o     (err_valid),
       .err_client_o    (err_client),
       .err_addr_o      (err_addr),
+      .stop_i          (1'b0),
       .idle_o          (idle)
   );
 

@@ -113,6 +113,7 @@ module tb_mem;
       .rd_weight_i     (rd_weight),
       .wr_weight_i     (wr_weight),
       .job_start_i     (job_start),
+      .job_flush_i     (1'b0),
       .mem_err_o       (mem_err),
       .mem_err_client_o(mem_err_client),
       .mem_err_write_o (mem_err_write),
