@@ -249,7 +249,7 @@ module dgs_binner #(
   logic sweep_done, upd_busy;
   logic scan_valid, scan_convert, scan_first, scan_view;
   tile_coord_t scan_ty, scan_tx;
-  logic scan_out_valid;
+  logic scan_out_valid, scan_out_convert;
   logic [CountW-1:0] scan_count;
   logic plan_scan_valid, plan_scan_first, plan_scan_view;
   tile_coord_t plan_scan_ty, plan_scan_tx;
@@ -274,6 +274,8 @@ module dgs_binner #(
     end
   end
 
+  // Planner reads convert and table reads do not, so the flag that each answer
+  // carries sends it back to the reader that asked
   dgs_binner_count #(
       .RowLanes(RowLanes),
       .CountW  (CountW)
@@ -298,6 +300,7 @@ module dgs_binner #(
       .scan_ty_i       (scan_ty),
       .scan_tx_i       (scan_tx),
       .scan_valid_o    (scan_out_valid),
+      .scan_convert_o  (scan_out_convert),
       .scan_count_o    (scan_count)
   );
 
@@ -341,7 +344,7 @@ module dgs_binner #(
       .scan_view_o (plan_scan_view),
       .scan_ty_o   (plan_scan_ty),
       .scan_tx_o   (plan_scan_tx),
-      .scan_valid_i(scan_out_valid),
+      .scan_valid_i(scan_out_valid && scan_out_convert),
       .scan_count_i(scan_count),
       .done_o      (plan_done),
       .err_keybuf_o(plan_keybuf),
@@ -390,7 +393,7 @@ module dgs_binner #(
       .scan_view_o (table_scan_view),
       .scan_ty_o   (table_scan_ty),
       .scan_tx_o   (table_scan_tx),
-      .scan_valid_i(scan_out_valid && (state_q != StPlan)),
+      .scan_valid_i(scan_out_valid && !scan_out_convert),
       .scan_count_i(scan_count),
       .init_valid_o(init_valid),
       .init_ty_o   (init_ty),

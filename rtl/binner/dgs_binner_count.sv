@@ -29,6 +29,7 @@ module dgs_binner_count
     input  tile_coord_t                scan_ty_i,
     input  tile_coord_t                scan_tx_i,
     output logic                       scan_valid_o,
+    output logic                       scan_convert_o,
     output logic        [  CountW-1:0] scan_count_o
 );
 
@@ -344,6 +345,7 @@ module dgs_binner_count
   end
 
   assign scan_valid_o = scan2_valid_q;
+  assign scan_convert_o = scan2_write_q;
   assign scan_count_o = scan2_count_q;
   assign upd_busy_o   = upd_valid_i || (bank_busy != '0);
 
