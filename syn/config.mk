@@ -108,6 +108,15 @@ endif
 PNR_IO_TREE ?= 1
 export IO_TREE_REFERENCE = $(or $(PNR_IO_TREE_$(PNR_RUN)),$(PNR_IO_TREE))
 
+# Every layout run times its reset input as the synchronizer's output, with
+# recovery and removal at each asynchronously reset register (syn/dgs_top.sdc).
+# The net has no buffer tree until the repair after global placement, so the
+# floorplan's repair sees its recovery paths far late (by 9,581 ps in the
+# control unit) and cannot mend them. With the timer's switch for these checks
+# turned off in that step, its repair still reported them and the control
+# unit's layout came out the same, so every step keeps them on.
+export UNIT_RESET_TIMED = 1
+
 # LANE OF THE 64-LANE BUILD
 # It routes up to M6, as it did when the 64-lane array placed lanes as its
 # macros.

@@ -122,10 +122,30 @@ if {[info exists ::env(ROW_PORTS_NEAR)] && $::env(ROW_PORTS_NEAR) == 1} {
   set_output_delay -clock clk -max $near_max {*}$port_reference $near_outputs
 }
 
-# The reset input goes straight to the synchronizer's asynchronous pins
-set_input_delay -clock clk -max $io_max [get_ports rst_ni]
-set_input_delay -clock clk -min $io_min [get_ports rst_ni]
-set_false_path -from [get_ports rst_ni]
+# RESET
+# In the block rst_ni reaches only the asynchronous pins of the reset
+# synchronizer, so it is cut from timing there. In a unit run rst_ni stands
+# for the synchronizer's output register, which drives the asynchronous reset
+# pin of every control register. Layout runs (UNIT_RESET_TIMED, set in
+# syn/config.mk) time it as a registered input, so that recovery and removal
+# are checked at each of those pins at both corners. Synthesis and netlist
+# timing keep it cut, because its net gets its buffer tree only in layout.
+set reset_port [get_ports rst_ni]
+if {[info exists ::env(UNIT_RESET_TIMED)] && $::env(UNIT_RESET_TIMED) == 1} {
+  set reset_max $reg_max
+  # A row shares the clock with the array's reset tree that feeds it, so the
+  # row run leaves the array half the period to reach its pin
+  if {[info exists ::env(ROW_PORTS_NEAR)] && $::env(ROW_PORTS_NEAR) == 1} {
+    set reset_max [expr {$clock_period / 2}]
+  }
+  set_input_delay -clock clk -max $reset_max {*}$port_reference $reset_port
+  set_input_delay -clock clk -min $io_min {*}$port_reference $reset_port
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
+} else {
+  set_input_delay -clock clk -max $io_max $reset_port
+  set_input_delay -clock clk -min $io_min $reset_port
+  set_false_path -from $reset_port
+}
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -9,6 +9,7 @@ CORNERS = ("WC", "BC")
 
 SIGNOFF_LINES = [
     (re.compile(r"corner (\w+) (setup|hold) worst (\S+) tns (\S+)$"), "slack"),
+    (re.compile(r"corner (\w+) (recovery|removal) worst (\S+)$"), "reset"),
     (re.compile(r"cells (\d+)$"), "cells"),
     (re.compile(r"area (\S+)$"), "area"),
     (re.compile(r"macros (\d+)$"), "macros"),
@@ -39,6 +40,9 @@ def read_signoff(path):
             if kind == "slack":
                 corner, check, worst, total = match.groups()
                 figures[(corner, check)] = (float(worst), float(total))
+            elif kind == "reset":
+                corner, check, worst = match.groups()
+                figures[(corner, check)] = float(worst)
             elif kind == "area":
                 figures["area"] = float(match.group(1))
             else:
@@ -47,7 +51,7 @@ def read_signoff(path):
         else:
             raise ReportError(f"{path.name}: cannot parse '{line}'")
     for key in ["cells", "area", "macros", "unrouted"] + [
-        (corner, check) for corner in CORNERS for check in ("setup", "hold")
+        (corner, check) for corner in CORNERS for check in ("setup", "hold", "recovery", "removal")
     ]:
         if key not in figures:
             raise ReportError(f"{path.name}: no line for {key}")
@@ -163,7 +167,9 @@ def report_run(folder, run, hold_patterns):
         setup, setup_total = figures[(corner, "setup")]
         hold, _ = figures[(corner, "hold")]
         print(f"  {corner}: WNS {min(setup, 0.0):.1f} ps, TNS {setup_total:.1f} ps, "
-              f"worst setup {setup:.1f} ps, worst hold {hold:.1f} ps")
+              f"worst setup {setup:.1f} ps, worst hold {hold:.1f} ps, "
+              f"recovery {figures[(corner, 'recovery')]:.1f} ps, "
+              f"removal {figures[(corner, 'removal')]:.1f} ps")
     print(f"  unrouted nets {figures['unrouted']}, DRC {drc}, equivalence {equivalence}{rule}")
     steps = [f"{hold_buffers[step]} {label}" for step, label in HOLD_STEPS]
     print(f"  hold buffers: {', '.join(steps)}, {sum(hold_buffers.values())} in all")
@@ -175,6 +181,9 @@ def report_run(folder, run, hold_patterns):
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if figures[(corner, check)][0] < 0.0:
+                misses.append(f"{check} at {corner}")
+        for check in ("recovery", "removal"):
+            if figures[(corner, check)] < 0.0:
                 misses.append(f"{check} at {corner}")
     if figures["unrouted"]:
         misses.append("unrouted nets")

@@ -1,6 +1,3 @@
-# The reset tree is built in layout, so recovery and removal wait for it
-set sta_recovery_removal_checks_enabled 0
-
 # $corners: names of the corners; each gets its worst and total slack of both
 # kinds, and its worst paths, in OUTDIR.
 proc write_corner_reports {corners outdir} {
@@ -12,6 +9,28 @@ proc write_corner_reports {corners outdir} {
       set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $min_max]]
       puts $channel [format "corner %s %s worst %.2f tns %.2f" $corner $check $worst $total]
     }
+
+    # Recovery and removal at the asynchronous reset pins; a corner with none fails the report
+    set async_pins [all_registers -async_pins]
+    foreach {check min_max} {recovery max removal min} {
+      set worst ""
+      foreach path_end [find_timing_paths -corner $corner -path_delay $min_max -to $async_pins \
+          -group_path_count 1 -endpoint_path_count 1] {
+        if {[$path_end check_role] eq $check} {
+          set slack [sta::time_sta_ui [$path_end slack]]
+          if {$worst eq "" || $slack < $worst} {
+            set worst $slack
+          }
+        }
+      }
+      if {$worst ne ""} {
+        puts $channel [format "corner %s %s worst %.2f" $corner $check $worst]
+      }
+    }
+    report_checks -corner $corner -path_delay max -to $async_pins -group_path_count 3 \
+      > $outdir/paths_recovery_$corner.txt
+    report_checks -corner $corner -path_delay min -to $async_pins -group_path_count 3 \
+      > $outdir/paths_removal_$corner.txt
     report_checks -corner $corner -path_delay max -group_path_count 5 \
       > $outdir/paths_setup_$corner.txt
     report_checks -corner $corner -path_delay min -group_path_count 5 \
@@ -74,6 +93,10 @@ if {![info exists ::env(STA_NETLIST)]} {
 }
 
 # NETLIST
+# The reset net has no buffer tree before layout, so recovery and removal are
+# left to the layout runs.
+set sta_recovery_removal_checks_enabled 0
+
 # LEF views are read only where the router needs them (remove_buffers, the
 # row's abstract), since a timing run links from Liberty alone. A block named
 # by STA_BLOCK (the row) comes in as its abstract and timing models.
