@@ -21,6 +21,15 @@ VENV ?= $(abspath $(BUILD_DIR))/venv
 PYTHON = $(VENV)/bin/python3
 PYTHON_READY = $(VENV)/requirements.txt
 
+# KNOWN ISSUES
+# $(call known_issues,SECTION,PATTERN): the names that begin the bullets of one
+# section of doc/known_issues.rst, in double back quotes, where they match PATTERN
+known_issues = $(strip $(shell awk -v want='$(1)' -v pattern='^$(2)$$' \
+  '/^-+$$/ && previous != "" { section = previous } \
+   section == want && match($$0, /^- ``[^`]+``/) { name = substr($$0, 5, RLENGTH - 6); \
+     if (name ~ pattern) print name } \
+   { previous = $$0 }' doc/known_issues.rst))
+
 include tools/tools.mk
 include syn/syn.mk
 
@@ -73,7 +82,7 @@ elab:
 # TESTS
 # Tests named in KNOWN_FAIL are listed known issues: they run and are reported,
 # and their failure does not fail the target.
-KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``\(test-[a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
+KNOWN_FAIL ?= $(call known_issues,Failing tests,test-[a-z0-9_-]*)
 
 TEST_JOBS ?= $(HEAVY_JOBS)
 
@@ -98,7 +107,8 @@ test-top: $(TOP_TESTS)
 # same tree content (MUTANT_TEST_LOGS). A mutated run ends at its first error.
 # A survivor passes if its own proof script dv/mutants/equiv_M<nn>.sh passes.
 # Otherwise it fails the target unless doc/known_issues.rst lists it as
-# ``M<nn>``, as waived or as awaiting a test.
+# ``M<nn>`` under "Mutants waived as equivalent", which may hold two rows at
+# most, or under "Mutants awaiting a test or proof".
 MUTANT_UNITS ?= ctrl mem fp front binner sorter splat raster writer
 MUTANT_JOBS ?= $(HEAVY_JOBS)
 MUTANT_TEST_LOGS ?= $(abspath $(LOG_DIR))
@@ -108,11 +118,16 @@ MUTANT_IDS = $(shell awk -F'\t' 'BEGIN { split("$(MUTANT_UNITS)", u, " "); for (
   split("$(MUTANT_FIRST)", f, " "); for (i in f) first[f[i]] = 1 } \
   !/^\#/ && ($$2 in keep) { print (($$7 in first) ? 0 : 1), $$1 }' dv/mutants/table.tsv | \
   sort -s -k1,1n | cut -d' ' -f2)
-MUTANT_WAIVED = $(shell sed -n 's/^- ``\(M[0-9]*\)``.*/\1/p' doc/known_issues.rst)
+MUTANT_WAIVED = $(call known_issues,Mutants waived as equivalent,M[0-9]*)
+MUTANT_AWAITING = $(call known_issues,Mutants awaiting a test or proof,M[0-9]*)
+MUTANT_WAIVED_MAX := 2
 
 # The rows run from a snapshot of the tree, so that edits during the run reach
 # neither the copies nor the baselines.
 mutants: $(PYTHON_READY)
+	@if [ $(words $(MUTANT_WAIVED)) -gt $(MUTANT_WAIVED_MAX) ]; then \
+	  echo "mutants: $(words $(MUTANT_WAIVED)) rows waived as equivalent ($(MUTANT_WAIVED)), at most $(MUTANT_WAIVED_MAX)"; \
+	  exit 1; fi
 	@rm -rf $(BUILD_DIR)/mutants
 	@mkdir -p $(BUILD_DIR)/mutants/source
 	@cp -r Makefile rtl dv include tools doc syn $(BUILD_DIR)/mutants/source/
@@ -122,7 +137,7 @@ mutants: $(PYTHON_READY)
 	  $(BUILD_DIR)/mutants/source/dv/mutants/run.sh | sort > $(BUILD_DIR)/mutants/results.txt
 	@cat $(BUILD_DIR)/mutants/results.txt
 	@bad=$$(grep -v -E ' (killed|equivalent|line-gone|no-build)' $(BUILD_DIR)/mutants/results.txt | \
-	  awk '{print $$1}' | grep -v -x -F -e x $(addprefix -e ,$(MUTANT_WAIVED)) || true); \
+	  awk '{print $$1}' | grep -v -x -F -e x $(addprefix -e ,$(MUTANT_WAIVED) $(MUTANT_AWAITING)) || true); \
 	killed=$$(grep -c ' killed' $(BUILD_DIR)/mutants/results.txt || true); \
 	echo "mutants: $$killed killed of $$(wc -l < $(BUILD_DIR)/mutants/results.txt) run"; \
 	if [ -n "$$bad" ]; then echo "mutants not killed and not listed: $$bad"; exit 1; fi

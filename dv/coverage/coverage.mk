@@ -183,7 +183,7 @@ $(eval $(call cov_test,splat,splat,1,))
 $(eval $(call cov_test,writer,writer,1,))
 
 # Coverage runs listed as failing in doc/known_issues.rst are reported and do not fail the target
-COV_KNOWN_FAIL = $(strip $(shell sed -n 's/^- ``cov-run-\([a-z0-9_-]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
+COV_KNOWN_FAIL = $(patsubst cov-run-%,%,$(call known_issues,Failing tests,cov-run-[a-z0-9_-]*))
 
 # TARGETS
 # The top-level part and the unit part run as two makes with their own job slots, because in

@@ -16,7 +16,7 @@ FORMAL_PROOFS = $(filter-out $(FORMAL_LONG_PROOFS),$(FORMAL_ALL))
 FORMAL_FIRST ?= splat_queue sorter_path_runs256 sorter_load sorter_path_full_rate sorter_scratch_merge_two_regions sorter_merger sorter_scratch_merge_reach sorter_run_writer sorter_scratch_merge
 FORMAL_ORDER = $(foreach proof,$(FORMAL_FIRST),$(filter %/$(proof).sby,$(FORMAL_PROOFS))) \
   $(filter-out $(foreach proof,$(FORMAL_FIRST),%/$(proof).sby),$(FORMAL_PROOFS))
-FORMAL_KNOWN_FAIL ?= $(strip $(shell sed -n 's/^- ``formal-\([a-z0-9_]*\)``.*/\1/p' doc/known_issues.rst 2>/dev/null))
+FORMAL_KNOWN_FAIL ?= $(patsubst formal-%,%,$(call known_issues,Failing tests,formal-[a-z0-9_]*))
 
 .PHONY: formal formal-long
 
