@@ -424,12 +424,14 @@ Stopping a job
 ~~~~~~~~~~~~~~
 
 An error or an ABORT stops the running job at a stop point. From the stop
-point on, no unit makes a new memory request. Requests that were already
-queued in the memory port or offered to it still go out, so that in and after
-the clock of the stop point at most 7 AR handshakes and 6 AW handshakes of the
-job take place. The job then waits for every beat and response of the
-transfers in flight and posts its status word. Nothing is issued for the job
-after the post. The stop point is:
+point on, no unit makes a new memory request. Requests already queued in the
+memory port still go out, and so do those that fetch, the binner's record
+read-back and the sorter (reads), and the sorter and the tile writer (writes),
+have offered to it. Splat fetch and the binner's writes withdraw theirs. In
+and after the clock of the stop point at most 7 AR handshakes and 6 AW
+handshakes of the job therefore take place. The job then waits for every beat
+and response of the transfers in flight and posts its status word. Nothing is
+issued for the job after the post. The stop point is:
 
 - for ABORT, the first clock in which BVALID is high for the CMD write;
 - for MEM, the fourth clock after the handshake of the failing R beat or B
@@ -459,8 +461,9 @@ cancelled. An ABORT with nothing running or queued has no effect.
 Interrupt
 ~~~~~~~~~
 
-``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE, bit by bit. It is a level
-and falls when software clears the status bits or the enables.
+``irq_o`` is high while an IRQ_STATUS bit and its IRQ_ENABLE bit are both
+set. It is a level and falls when software clears the status bits or the
+enables.
 
 Memory error capture
 ~~~~~~~~~~~~~~~~~~~~
@@ -471,9 +474,11 @@ or write, and the request address of the burst. Capture sets bit 31, and the
 three registers then hold until software clears bit 31 by writing 1 to it.
 The clear takes effect at once, also in the middle of a job, so the next
 failed transfer of the same job, or of any later job, is captured. A failed
-transfer in the clock of the clear is captured. When a read and a write fail
-in the same clock, the read is captured. The status word of a job is not
-changed by the capture registers.
+transfer whose R or B handshake comes in or after the clock of the clearing
+write's last AW or W handshake is captured, and one up to two clocks earlier
+may be. When a read beat and a write response fail in the same clock, the
+write is captured. The status word of a job is not changed by the capture
+registers.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~

@@ -166,7 +166,8 @@ pointer values past it read entry 8, so the read mux is no larger than for 9
 entries and its output is never x.
 STAT_HEAD and STAT_KEYS read 0 when the FIFO is empty. STAT_KEYS of a started
 job is the KEYS count up to the post, and 0 for a PARAM or cancelled job.
-``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bits 1:0, taken from flops.
+``irq_o`` is high while an IRQ_STATUS bit and its IRQ_ENABLE bit are both
+set, and is taken from flops.
 
 Memory error capture
 --------------------
@@ -174,9 +175,12 @@ Memory error capture
 The unit expects ``mem_err_i`` high for one clock for every failed transfer,
 that is every read beat and every write response with SLVERR or DECERR, with
 ``mem_err_client_i``, ``mem_err_write_i`` and ``mem_err_addr_i`` describing
-that transfer in the same clock. When a read and a write fail in the same
-clock the memory port presents the read. The sequencer takes the same input
-as the MEM error of the running job.
+that transfer in the same clock. The memory port presents a failed read beat
+one clock later than a failed write response of the same clock at the ports,
+so of those two the write comes first. A read and a write that reach the
+port's report in the same clock, which means that the read beat was
+handshaken one clock earlier, give one pulse for the read. The sequencer takes
+the same input as the MEM error of the running job.
 
 MEMERR_INFO bit 31 and the three capture registers follow these rules:
 
@@ -341,11 +345,6 @@ Known weaknesses
 
 - The unit test drives the units with simple models, so the protocol with
   the real units is covered only at the top level.
-- The capture rule needs one ``mem_err_i`` pulse per failed transfer. The
-  memory port still holds its first error of a job until the next start, so
-  at the top level a clear in the middle of a job captures that first error
-  again instead of the next failure. Capture between jobs and the first
-  capture of a job are not affected.
 - Failures presented outside Run and Flush are not captured. The unit test
   does not drive such failures.
 - Netlist timing of ``synth-ctrl`` misses hold by 7.2 ps (641 ps in total)

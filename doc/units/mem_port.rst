@@ -160,10 +160,13 @@ A beat with RRESP SLVERR or DECERR is stored with ``err`` set and reaches its
 client in order like any other beat. A write response with BRESP SLVERR or
 DECERR pulses ``wr_resp_err_o`` with the response. Every failed beat or
 response also pulses ``mem_err_o`` one clock later, with the client, the
-write flag and the request address of the failing burst. A read error and a
-write error in the same clock report the read. The control unit decides which
-of the pulses it captures. The port keeps serving every request, so a flushed
-job drains normally.
+write flag and the request address of the failing burst. That is the third
+clock after the R handshake and the second after the B handshake, so of a
+read beat and a write response that fail at one edge the write is reported
+first. A read error and a write error that reach the report in the same clock
+give one pulse, for the read. The control unit decides which of the pulses it
+captures. The port keeps serving every request, so a flushed job drains
+normally.
 
 RREADY, BREADY and the client request readies are low in reset and in the
 first clock after it, so nothing is accepted while the port is in reset.
@@ -188,8 +191,9 @@ The RTL checks, on every clock with reset released:
 - BID names a client with a write outstanding, and never more than 32 writes
   are outstanding;
 - a reservation fits its share and no slot is filled twice;
-- ``mem_err_o`` follows every failed transfer by one clock, the read first,
-  and no job starts while the port is busy.
+- ``mem_err_o`` follows every failed transfer by one clock, for the read
+  when a read and a write reach it together, and no job starts while the port
+  is busy.
 
 Testbench
 ---------

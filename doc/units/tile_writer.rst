@@ -160,9 +160,9 @@ accepted requests without a response is zero. ``job_start_i`` clears it.
 Under ``job_flush_i`` the writer takes and drops every row, raises no new
 request, sends the beats of requests that the port has already accepted, and
 then clears its buffers and the request FIFO. A request that the port saw
-before the flush and has not taken stays valid until it is taken, because
-the memory port's client requests may not be withdrawn, and its beats go out
-like those of the others. It forgets that the final tile
+before the flush and has not taken stays valid until it is taken, as the
+stop rule of the interface note expects of the tile writer, and its beats go
+out like those of the others. It forgets that the final tile
 was seen, so ``job_done_o`` stays low for the flushed job. It keeps counting
 responses, and ``idle_o`` rises once nothing is buffered, in flight or
 outstanding.
