@@ -69,6 +69,8 @@ Memory port
   outstanding transfers have completed. The data of such a beat is never used.
 - A later job starts only after every write of the previous job has its
   response, so it sees all of that job's memory writes.
+- Reads stay inside the job's objects, except that a read may cover the rest
+  of the 64-byte line that holds an object's last byte.
 
 Reset
 -----
@@ -258,7 +260,8 @@ word and a high word whose bits 7:0 are used.
    * - 0x13C
      - NEAR
      - 0.2
-     - near plane, view-space z
+     - near plane, view-space z, above zero; other values give undefined
+       output
    * - 0x140
      - GUARD
      - 256.0
@@ -333,8 +336,9 @@ Access rules
   response waits. ARREADY is low only while a read waits for its R handshake.
   A waiting B response never holds ARREADY low, and a waiting R response never
   holds AWREADY or WREADY low.
-- When a read and a write of the same register are accepted in the same cycle,
-  the read returns the value from before the write.
+- At any offset, a read whose AR handshake comes in or before the clock of a
+  write's last AW or W handshake returns the values from before that write,
+  and a later read the values after it.
 - When an event sets an IRQ_STATUS or ERR_STICKY bit in the same cycle as a
   write clears it, the bit stays set.
 - Read-write registers hold all 32 bits and read back what was written. Bits
@@ -534,7 +538,7 @@ values of the last job that ran.
      - 32-byte record reads by splat fetch
    * - 0x070
      - TILES
-     - tiles written
+     - tiles finished by the tile writer, also when no plane is enabled
 
 Only PROJECTED, CULLED, NONFINITE and TILES have values that a model of the
 specification predicts exactly, and only for a job that ends with OK. KEYS is
@@ -625,6 +629,7 @@ Where requests meet
 - Two views, or two planes, that overlap in memory give undefined output.
 - A plane that overlaps the scene records, a record array, the key buffer or
   the spill area gives undefined output.
-- A register read and write in the same cycle, an event and a clear of the
-  same status bit, and SUBMIT together with ABORT are covered under
-  `Access rules`_ and `Abort`_.
+- A register read against a write, an event against a clear of the same
+  status bit, SUBMIT together with ABORT, and a failed transfer against a
+  clear of MEMERR_INFO are covered under `Access rules`_, `Abort`_ and
+  `Memory error capture`_.
