@@ -131,7 +131,8 @@ order splats. All other model values are float64. x and y are computed with the
 same sequence on rows 0 and 1.
 
 The remaining steps are specified as real arithmetic. The RTL computes them in
-binary32 in any order, and the model in float64.
+binary32 in any order, and the model in float64. A Gaussian for which one of
+these steps overflows binary32 has an undefined cull and splat.
 
 1. Cull planes. For each enabled plane p with coefficients (nx, ny, nz, d),
    the Gaussian is culled with reason PLANE when nx*px + ny*py + nz*pz + d < 0.
@@ -435,9 +436,10 @@ The tile writer composites over the background color (R, G, B, A):
 - expected depth = Dsum / (1 - T) when T < 1, and 0 when T = 1
 - transmittance = T
 
-In RGBA8 each channel v becomes floor(min(max(v, 0), 1) * 255 + 0.5). In FP16
-each channel is converted to binary16 by the binary32 rule above, without a
-clamp. The depth and transmittance planes hold binary32 values.
+In RGBA8 each channel v becomes floor(min(max(v, 0), 1) * 255 + 0.5), and a
+NaN channel becomes 0. In FP16 each channel is converted to binary16 by the
+binary32 rule above, without a clamp. The depth and transmittance planes hold
+binary32 values.
 
 Accuracy targets
 ----------------
@@ -445,7 +447,9 @@ Accuracy targets
 The model is float64 except for the depth key. Against it:
 
 - RGBA8: at least 99.9% of channels within 1 LSB and none beyond 4 LSB.
-- FP16: at least 99.9% of channels within 2 ulps.
+- FP16: at least 99.9% of channels within 2 ulps. Where a background
+  component is negative, a channel is measured in ulps of the larger of its
+  two terms.
 - Expected depth and transmittance: at least 99.9% of pixels within the
   tolerances below, and no transmittance further than 1/32 from the model.
 
@@ -525,7 +529,10 @@ lies beyond 2^9 pixels. Such pixels fall to the 0.1% allowance of the target.
 They include the pixels of small and thin splats in a job with DILATION below
 0.3, whose delta reaches 1.1e-2 at the bound, and the pixels along needles.
 The same pixels fall to the allowance of the FP16 target, since 1.1e-2 is 11
-to 22 binary16 ulps.
+to 22 binary16 ulps. The depth and transmittance tolerances also do not hold
+at a pixel where the model blends an alpha below 1/255, which only an
+ALPHA_MIN below its reset value allows. There only the 1/32 limit of
+transmittance applies.
 
 Measured scene
 --------------
