@@ -26,7 +26,7 @@ known-issues list (``doc/known_issues.rst``).
    R10, A 256-byte combining slot at list offset 0xF40 and a 128-byte FP16 row at 0xFC0 crossed a 4 KB boundary., medium, "Every burst is aligned to its own size, slots cover 256-byte blocks, and FP16 color planes need 128-byte bases and strides.", "The memory model of every top-level test refuses a burst that crosses 4 KB or is not aligned to its size, and some scene buffers start near page ends. ``test-mem``, ``test-binner`` and ``test-writer`` check bursts at the port."
    R11, "Lists of 414 keys needed a merge pass with runs of 16, about 358 cycles per tile against 177 cycles of blending.", high, "Runs of 64 at load, so lists up to 1,024 keys need no pass, and list reads one tile ahead.", ``test-sorter`` measures cycles per list length (414 keys stream 191 clocks after the band) and runs tiles of 414 keys that terminate after 177.
    R12, "The next tile's keys were looked up only after the current tile ended, so each terminated tile waited a full memory latency.", high, "Two tiles in flight with two merger streams, two lookup ports and a run-ahead cap of 320, with a tag store copy per stream, the current tile's stream leading and eight ways per set.", "``test-top-throughput`` gives an accept rate of 0.937 against at least 0.90 and 192,104 job cycles against 200,035 (commit be5865e). ``make perf-splat-idle`` counts no lookup clock of the current stream lost to the next one, and the same-sets phase of ``test-splat`` fails if one is."
-   R13, "A cache model gave 0.82 misses per evaluated pair against 0.5, and the back end needed 1.38 read beats per clock.", "high, partly open", "Run-ahead cap, strip height from the reuse analysis, and the gather target read against the keys with the ratio to evaluated pairs also reported.", "``test-top-throughput``: gather bytes 1,911,296 against 3,610,992 for the keys and 2,027,136 for 16 bytes per evaluated pair (commit be5865e)."
+   R13, "A cache model gave 0.82 misses per evaluated pair against 0.5, and the back end needed 1.38 read beats per clock.", "high, partly open", "Run-ahead cap, strip height from the reuse analysis, and the gather target read against evaluated pairs, as the requirements give it, with the ratio to the keys also reported.", "``test-top-throughput``: gather bytes 1,911,296 against 3,610,992 for the keys and 2,027,136 for 16 bytes per evaluated pair (commit be5865e)."
    R14, "At 1440 x 1440 and 512K Gaussians every band re-reads its records and the combining buffer makes short bursts, about 30 Hz per eye.", "high, partly open", "Bands are only a fallback, and the specification asks for a spatially coherent storage order.", "``make perf-binner-full`` (outside CI): at 1440 x 1440 with 524,288 Gaussians the scatter runs at 5.73 keys per clock in Morton order and 0.22 in random order, for an estimated stereo job of 5.5 and 33 million cycles against 6.67 million. The specification asks for a spatially coherent storage order, and the random-order miss is listed."
    R15, "A 16-way tournament replays four levels of 64-bit compares per key, about 4.8 ns against 2.08 ns.", high, A tree of 15 two-input merge nodes with small FIFOs., "``test-sorter`` checks one key per clock per stream, and ``make synth-sorter_merger`` meets 2,080 ps. ``make formal`` proves by induction that a merge node keeps its output sorted and passes every key it takes exactly once (``sorter_merge_node``), and checks the whole merger on memory jobs of up to two runs to depth 19 (``sorter_merger``) and on a scratch tile of one run of up to 4 keys to depth 17 (``sorter_scratch_merge``). ``sorter_path`` joins the loader and the merger at runs of 2 groups, proved to depths 20 and 26 (tiles of one run with fewer than four keys reach their end), and its cover run reaches the end of a two-run tile at step 36."
    R16, "On a scene where every tile terminates, each clock between the terminating splat and the next tile is a lost issue slot, and the tree adds about four such clocks per tile.", medium, "The row flags go straight into the controller's termination register, and the lane's polynomial takes two stages instead of three. The tree of four registers, the lane's input register and the setup's split rebase lengthen the window by four clocks, because the row rebase, every lane input and the setup's constant term needed a register of their own to close in layout. The feeds' product register and the setup's split multiplier stage add one each (1 + floor(46 x Lanes/256) splats, 47 at 256 lanes).", "``test-top-term-points`` and ``test-top-term-points-lanes64`` check the window (47, 24 and 12 splats). ``test-top-throughput`` gives an accept rate of 0.9401 against 0.90 and 192,966 job cycles against 201,396 (commit 41f5c50)."

@@ -544,10 +544,11 @@ here before any figure was taken:
   SH degree 3, RGBA8 output, default job parameters.
 - The two views are a stereo pair 0.064 units apart, looking down +z, with
   fx = fy = 256 and the principal point at the viewport center.
-- Gaussian centers are uniform over the frustum between depths 2 and 10, so
-  that projected means are uniform over the viewport.
-- Scales are isotropic times a random aspect of 1 to 3, sized for projected
-  radii of 3 to 30 pixels at k = 3. Rotations are uniform.
+- Projected means are uniform over the viewport and z^3 is uniform between
+  8 and 1,000.
+- The largest scale is r/3 x z/f for r uniform in [3, 30] pixels, and the
+  other two are that scale divided by one aspect uniform in [1, 3]. Rotations
+  are uniform.
 - Opacity is uniform in [0.3, 1.0]. SH coefficients are uniform in [-0.3, 0.3]
   for the DC term and [-0.1, 0.1] for the rest.
 - Memory latency is 150 cycles with no backpressure.

@@ -300,7 +300,7 @@ test, whose result is about correctness only.
    ``rgba8_max_lsb``, largest difference, 4
    ``accept_rate``, PERF_ACCEPT_CYCLES / PERF_WORK_CYCLES, 0.90
    ``job_cycles``, PERF_CYCLES, 1.2 x (PERF_PAIRS + PERF_PROJECTED)
-   ``gather_bytes_keys``, 32 x PERF_GATHER_READS, 32 x PERF_KEYS / 2
+   ``gather_bytes_keys``, 32 x PERF_GATHER_READS, "32 x PERF_KEYS / 2, not a requirement"
    ``gather_bytes_pairs``, 32 x PERF_GATHER_READS, 32 x PERF_PAIRS / 2
    ``pass1_cycles``, PERF_PASS1_CYCLES, PERF_PROJECTED
 
@@ -357,7 +357,7 @@ also in the known issues.
    "Output of a long-list scene across 1,024, 2,048 and 4,096 sort entries", bit-identical, ``test-top-long-identical``, bit-identical
    "Blend accept rate while a tile has work, measured scene", "0.9401 (127,390 of 135,502 cycles, commit b04f580); 0.9419 on commit a270e93 (runs of 256 keys, before the array's port registers); 0.933 and 0.934 on scene seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", at least 0.90
    "Job cycles, measured scene", "192,495 against 200,868 (commit b04f580); 191,632 against 200,176 on commit a270e93; 190,717 against 197,762 and 190,945 against 198,224 on seeds 2 and 3, on RTL without the memory port's issue stages and the array tree", "``test-top-throughput``, ``test-top-throughput-seed2``, ``-seed3``", 1.2 x (pairs + projections)
-   "Record-gather bytes, measured scene", "1,910,400 bytes against 3,610,992 (keys) and 2,038,240 (evaluated pairs), commit b04f580; 1,910,688 on commit a270e93", ``test-top-throughput``, at most keys x 32 / 2
+   "Record-gather bytes, measured scene", "1,910,400 bytes against 2,038,240 (evaluated pairs) and 3,610,992 (keys), commit b04f580; 1,910,688 on commit a270e93", ``test-top-throughput``, at most pairs x 32 / 2
    "Pass one, measured scene", "40,336 cycles", ``test-top-throughput``, "(plan: G = 40,000)"
    "Blend array wait at tile changes, measured scene", "714 clocks over 511 tile changes (mean 1.40, largest 95), commit b04f580; 737 (mean 1.44, largest 125) on commit a270e93 (runs of 256 keys); 781 (mean 1.53, largest 127) on commit 0db29c8 (runs of 64 keys)", ``test-top-throughput``, "none, a measurement"
    "Binner pass two, measured scene", "7.58 keys per clock, view 0 scattered in 15,405 cycles", ``perf-binner``, (plan: two records per clock)

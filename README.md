@@ -119,7 +119,7 @@ the rest.
 | Output across lane counts, band splits and sort entries, and under random memory timing | bit-identical | `test-top-lanes-identical`, `-bands-identical`, `-long-identical`, `-random-mem` | bit-identical |
 | Blend accept rate while a tile has work, measured scene | 0.9405 (commit c6d59d1) | `test-top-throughput` | at least 0.90 |
 | Job cycles, measured scene | 192,929 against 201,409 (commit c6d59d1) | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,914,208 against 3,610,992 (commit c6d59d1) | `test-top-throughput` | at most keys x 32 / 2 |
+| Record-gather bytes, measured scene | 1,914,208 (commit c6d59d1), the pairs bound of that run not recorded | `test-top-throughput`, line `gather_bytes_pairs` | at most pairs x 32 / 2 |
 | Blend array wait clocks at tile changes, measured scene | 774 over 511 changes (commit c6d59d1) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Line and branch coverage, cover points | 99.6%, 99.2%, 73 of 74 points (commit 6c92df2) | `coverage` | 90% each, and the plan's cover points |
