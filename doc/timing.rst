@@ -68,10 +68,26 @@ Constraints
 ``syn/dgs_top.sdc`` holds one clock (``clk`` on ``clk_i``) of 2,080 ps with
 50 ps of uncertainty for setup and 20 ps for hold. Every data port has a
 maximum delay of 600 ps and a minimum delay of 50 ps. Inputs are driven by
-``BUFx2`` and outputs carry 2 fF. The reset input goes to the asynchronous
-pins of the reset synchronizer and is cut from timing. Hold uncertainty is
-20 ps, not 50 ps, because with 50 ps every register that keeps its value
-through an enable failed hold at the fast corner by about 20 ps.
+``BUFx2`` and outputs carry 2 fF. Hold uncertainty is 20 ps, not 50 ps,
+because with 50 ps every register that keeps its value through an enable
+failed hold at the fast corner by about 20 ps.
+
+In the block the reset input goes only to the asynchronous pins of the reset
+synchronizer, so it is cut from timing. In a unit run ``rst_ni`` stands for
+the synchronizer's output register, which drives the asynchronous reset pin
+of every control register of the unit. Layout runs (``UNIT_RESET_TIMED`` in
+``syn/config.mk``) therefore time it as a registered input, with a maximum
+delay of 250 ps, a minimum delay of 50 ps and a ``BUFx2`` driver, and check
+recovery and removal at every asynchronously reset register at both corners.
+The lane row takes 1,040 ps in place of 250 ps, so that the array's reset
+tree keeps half the period to reach the row's pin. The row's timing model
+carries the row's recovery and removal as setup and hold at that pin, so the
+array run times the whole path to the registers inside the rows. Synthesis
+and netlist timing keep the reset cut, because its net gets a buffer tree
+only in layout. Before that tree exists, the floorplan's repair sees the
+recovery paths far late (by 9,581 ps in the control unit) and cannot mend
+them. In the control unit's run, turning the timer's recovery and removal
+checks off for that step changed neither the repair's report nor the layout.
 
 Unit runs use the same file. A unit port that the block connects straight
 to a register of the neighbouring unit (a load enable still counts as
@@ -106,7 +122,8 @@ Setup slack in synthesis is the estimate of the layout, with wires, clock
 tree and port buffers, and most runs land within a few tens of picoseconds of
 zero because synthesis trades spare time for area. Netlist setup is not used,
 because wide nets are not buffered until layout. Hold is timed on the netlist
-with ideal clocks and no wires, and recovery and removal are left to layout.
+with ideal clocks and no wires. Recovery and removal are timed in layout only
+(see above).
 
 Synthesis results
 -----------------

@@ -181,7 +181,9 @@ Assertions
 The RTL checks, on every clock with reset released:
 
 - every client request, client W beat and client read beat holds its payload
-  until ready;
+  until ready, except that splat fetch's read request and the binner's write
+  request may be withdrawn in a clock of the job flush (``job_flush_i``, taken
+  for these checks only);
 - AR, AW and W hold valid and payload until ready;
 - no AR or AW burst crosses 4 KB, and every address is aligned to its burst's
   size;
