@@ -775,7 +775,6 @@ module tb_top;
   `include "tb_top_checks.svh"
   `include "tb_top_phases.svh"
   `include "tb_top_array.svh"
-  `include "tb_top_stop_mem.svh"
 
   // MAIN
   initial begin : main
@@ -836,8 +835,9 @@ module tb_top;
     $finish;
   end
 
-  // The probe's process is declared after MAIN, so that MAIN and the processes ahead of it keep
-  // the random seeds, and so the memory timing, that they had without it.
+  // The probes' processes are declared after MAIN, so that MAIN and the processes ahead of it
+  // keep the random seeds, and so the memory timing, that they had without them.
   `include "tb_top_wait.svh"
+  `include "tb_top_stop_mem.svh"
 
 endmodule
