@@ -315,14 +315,17 @@ default build.
    :header: "Target", "Content"
 
    ``test-top-stop-outbuf``, "a one-view job of 160 Gaussians at a fixed latency of 60 clocks, whose fetch takes DECERR on the last beat of one 16-beat scene burst, swept over bursts 4 to 11, and a stereo job whose AWREADY and WREADY are held low from its first record write, aborted 96 to 288 clocks later; fails unless a MEM flush and an ABORT flush each met the SH unit's output waiting at least once"
-   ``test-top-stop-withdraw``, "ABORT while ARREADY is held low for 20 to 60 clocks in the back end; SLVERR or DECERR on a splat-fetch read with ARREADY high on 30% of clocks; ABORT with every ready high and a write latency of 200 clocks while the binner writes the keys of the second band, swept over 32 to 60 plane write bursts; fails unless each of the three cases withdrew a request at least once"
+   ``test-top-stop-withdraw``, "ABORT while ARREADY is held low for 20 to 60 clocks in the back end; SLVERR or DECERR on a splat-fetch read with ARREADY high on 30% of clocks; ABORT with every ready high and a write latency of 200 clocks, 16 to 80 clocks after the back end has filled the port's 32 writes in flight while the binner writes the keys of the second band; fails unless each of the three cases withdrew a request at least once"
 
 At a write latency of 30 clocks the binner's write request of this job
 waited for the port in a single clock, so the third case of
 ``test-top-stop-withdraw`` uses 200 clocks. The port's 32 writes in flight
 then fill with plane writes of the first band, and the binner's key writes
-wait for a slot over a few hundred clocks. The monitors read internal names,
-so neither test runs on the gate-level netlist.
+wait for a slot for over 100 clocks. The testbench counts the writes in
+flight from the AW and B handshakes. A sweep of 0 to 140 clocks in steps of
+5 on seed 95 met a waiting binner request at every delay from 10 clocks on in
+the default build and at every delay up to 120 clocks in the 64-lane build. The monitors read internal names, so neither test runs
+on the gate-level netlist.
 
 Measurements
 ------------

@@ -34,6 +34,7 @@ longint flush_met_wait[2] = '{0, 0};  // flush clocks after a clock with the out
 longint splat_withdrawn = 0;
 longint binner_withdrawn = 0;
 longint narrow_reads = 0;
+int writes_open = 0;  // AW handshakes without their B handshake
 logic [1:0] outbuf_wait_q = '0;
 logic splat_wait_q = 1'b0;
 logic binner_wait_q = 1'b0;
@@ -43,11 +44,13 @@ always @(posedge clk) begin : stop_waits
     outbuf_wait_q <= '0;
     splat_wait_q  <= 1'b0;
     binner_wait_q <= 1'b0;
+    writes_open = 0;
   end else begin
     for (int s = 0; s < 2; s++) if (outbuf_flush[s] && outbuf_wait_q[s]) flush_met_wait[s] += 1;
     if (splat_wait_q && !splat_request_valid) splat_withdrawn += 1;
     if (binner_wait_q && !binner_request_valid) binner_withdrawn += 1;
     if (axi_arvalid && axi_arready && axi_arsize == 3'd5) narrow_reads += 1;
+    writes_open += int'(axi_awvalid && axi_awready) - int'(axi_bvalid && axi_bready);
     outbuf_wait_q <= outbuf_wait;
     splat_wait_q  <= splat_request_wait;
     binner_wait_q <= binner_request_wait;
@@ -211,19 +214,20 @@ endtask
 // has made WithdrawGathers record reads, and writes ABORT while it is low, so that the
 // port's read side fills and splat fetch's next request waits. ARREADY is held for 20 to 60
 // clocks in all. Case b answers a splat-fetch read with SLVERR or DECERR while ARREADY is high
-// on 30% of clocks. Case c keeps every ready high and writes ABORT while the binner writes the
-// keys of the second band beside the plane writes of the first, swept by the plane bursts
-// written. Each stopped job is followed by a clean one.
+// on 30% of clocks. Case c keeps every ready high at a write latency of 200 clocks and writes
+// ABORT a swept number of clocks after the back end has filled the port's 32 writes in flight,
+// while the binner writes the keys of the second band. Each stopped job is followed by a clean
+// one.
 //
 // At a write latency of 30 the binner's write request of this job waited in one clock only, so
-// case c takes 200 clocks. The port's 32 writes in flight then fill, and the binner's key
-// writes wait for slots over a few hundred clocks.
+// case c takes 200 clocks, at which its key writes wait for a write slot for over 100 clocks.
 localparam int WithdrawLatency = 30;
 localparam int WithdrawGathers = 16;
 localparam int WithdrawHolds[5] = '{20, 30, 40, 50, 60};
 localparam int WithdrawErrorRuns = 4;
 localparam int WithdrawWriteLatency = 200;
-localparam int WithdrawPlaneBursts[8] = '{32, 36, 40, 44, 48, 52, 56, 60};
+localparam int WritesInFlight = 32;
+localparam int WithdrawSlotDelays[5] = '{16, 32, 48, 64, 80};
 
 task automatic test_stop_withdraw(input int seed);
   longint withdrawn_before;
@@ -300,13 +304,13 @@ task automatic test_stop_withdraw(input int seed);
     clean_job('hBC0 + run);
   end
 
-  // c: ABORT while the binner's key writes wait for write slots
-  foreach (WithdrawPlaneBursts[k]) begin
+  // c: ABORT while the binner's key writes wait for a write slot
+  foreach (WithdrawSlotDelays[k]) begin
     int id;
     longint stop_edge;
     longint bound;
     longint waited = 0;
-    string what = $sformatf("ABORT after %0d plane write bursts", WithdrawPlaneBursts[k]);
+    string what = $sformatf("ABORT %0d clocks after the write slots filled", WithdrawSlotDelays[k]);
     tb_mem_config(mem_seed + k, WithdrawLatency, WithdrawLatency, WithdrawWriteLatency,
                   WithdrawWriteLatency, 0, 0, 0, 0, 0, 0, 0);
     reg_write(RegJobTag, 'hC00 + k);
@@ -314,10 +318,11 @@ task automatic test_stop_withdraw(input int seed);
     submit(id);
     traffic_watch(id);
     bound = tb_job_cycle_bound(id, 4);
-    while (write_bursts[TrafficPlanes] < WithdrawPlaneBursts[k]) begin
+    while (!(write_bursts[TrafficPlanes] > 0 && writes_open == WritesInFlight)) begin
       @(negedge clk);
-      if (++waited > bound) $fatal(1, "%0d plane write bursts never seen", WithdrawPlaneBursts[k]);
+      if (++waited > bound) $fatal(1, "the back end never filled the write slots");
     end
+    repeat (WithdrawSlotDelays[k]) @(negedge clk);
     withdrawn_before = binner_withdrawn;
     stop_watch_start();
     reg_write(RegCmd, CmdAbort);
@@ -336,7 +341,7 @@ task automatic test_stop_withdraw(input int seed);
   $display("COVER splat-fetch request withdrawn at a splat-fetch read error: %s (%0d of %0d)",
            error_hits > 0 ? "hit" : "not hit", error_hits, WithdrawErrorRuns);
   $display("COVER binner write request withdrawn at an ABORT: %s (%0d of %0d)",
-           write_hits > 0 ? "hit" : "not hit", write_hits, $size(WithdrawPlaneBursts));
+           write_hits > 0 ? "hit" : "not hit", write_hits, $size(WithdrawSlotDelays));
   if (hold_hits == 0) fail("no ABORT in an ARREADY hold met a waiting splat-fetch request");
   if (error_hits == 0) fail("no splat-fetch read error met a waiting splat-fetch request");
   if (write_hits == 0) fail("no ABORT met a waiting binner write request");
