@@ -176,9 +176,10 @@ module dgs_binner_readback
 
   `DGS_ASSERT(req_hold, (rd_req_valid_o && !rd_req_ready_i) |=> ((rd_req_valid_o && $stable
                         (rd_req_o))), clk_i, rst_ni)
-  // A job start changes the held pair's tail flag in its own clock
-  `DGS_ASSERT_HANDSHAKE_STOP(out, out_valid_o, out_ready_i, {out_rec_o, out_idx_o}, clear_i, clk_i,
-                             rst_ni)
+  // The held pair's tail flag follows the Gaussian count, which changes at a job start and
+  // also when the sequencer loads a cancelled job that never starts
+  `DGS_ASSERT_HANDSHAKE_STOP(out, out_valid_o, out_ready_i, {out_rec_o, out_idx_o},
+                             clear_i || (gauss_count_i != $past(gauss_count_i)), clk_i, rst_ni)
   `DGS_ASSERT(pair_even, out_valid_o |-> !out_idx_o[0], clk_i, rst_ni)
   `DGS_ASSERT(
       pair_tail,
