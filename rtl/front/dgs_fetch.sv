@@ -323,10 +323,8 @@ module dgs_fetch
   assign unused_job = ^job_q ^ (^raw_q[2*AxiDataW-1:16*NumFields16]) ^ mem_rd_beat_i.last;
 
   // ASSERTIONS
-  `DGS_ASSERT(
-      ReqHold,
-      (mem_rd_req_valid_o && !mem_rd_req_ready_i && !job_flush_i) |=> (job_flush_i || (mem_rd_req_valid_o && $stable
-      (mem_rd_req_o))), clk_i, rst_ni)
+  // An offered read is held through a flush as well
+  `DGS_ASSERT_HANDSHAKE(Req, mem_rd_req_valid_o, mem_rd_req_ready_i, mem_rd_req_o, clk_i, rst_ni)
   `DGS_ASSERT(
       ReqAligned,
       mem_rd_req_valid_o |-> ((mem_rd_req_o.addr[BeatShift+:4] & 4'(mem_rd_req_o.len)) == '0),
