@@ -822,6 +822,7 @@ module tb_top;
       "abort_drain": test_drain_stop(scene_seed, 1'b0);
       "error_drain": test_drain_stop(scene_seed, 1'b1);
       "term_next": test_term_next(scene_seed);
+      "stop_readback": test_stop_readback(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);
@@ -833,8 +834,9 @@ module tb_top;
     $finish;
   end
 
-  // The probe's process is declared after MAIN, so that MAIN and the processes ahead of it keep
-  // the random seeds, and so the memory timing, that they had without it.
+  // The probes' processes are declared after MAIN, so that MAIN and the processes ahead of it
+  // keep the random seeds, and so the memory timing, that they had without them.
   `include "tb_top_wait.svh"
+  `include "tb_top_stop_binner.svh"
 
 endmodule

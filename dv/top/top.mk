@@ -427,6 +427,14 @@ TOP_TESTS += test-top-term-port-end
 test-top-term-port-end: $(TOP_SO)
 	$(call top_sim,93,+TEST=axi_backpressure +SCENE=termination_points +VARIANT=0)
 
+# STOPS IN THE BINNER
+# A read-back error or ABORT with the next job of fewer Gaussians
+TOP_TESTS += test-top-stop-readback
+.PHONY: test-top-stop-readback
+
+test-top-stop-readback: $(TOP_SO)
+	$(call top_sim,94,+TEST=stop_readback)
+
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
 # cell models and the macro models, outside the test run. Both start the block from unknown
