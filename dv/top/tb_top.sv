@@ -823,6 +823,7 @@ module tb_top;
       "error_drain": test_drain_stop(scene_seed, 1'b1);
       "term_next": test_term_next(scene_seed);
       "stop_readback": test_stop_readback(scene_seed);
+      "stop_plan": test_stop_plan(scene_seed);
       default: $fatal(1, "unknown test %s", test);
     endcase
     repeat (20) @(negedge clk);

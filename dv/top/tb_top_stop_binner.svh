@@ -174,3 +174,149 @@ task automatic test_stop_readback(input int seed);
   if (error_hits == 0) fail("no read-back error met a good beat just before its stop point");
   if (abort_hits == 0) fail("no read-back ABORT met a good beat just before its stop point");
 endtask
+
+// END OF PASS ONE AND THE FIRST KEY-BUFFER WRITE
+// Write bursts are matched to their responses by ID in AW order. Pass one is over once the
+// records of both views have reached memory and no record burst awaits its response. The
+// first key-buffer write request of the job is also logged.
+bit write_to_records[1 << AxiIdW][$];
+int record_bursts_open = 0;
+longint record_response_edge = NoEdge;
+longint key_request_edge = NoEdge;
+
+always @(posedge clk) begin : record_responses
+  int slot;
+  if (!rst_n) begin
+    foreach (write_to_records[i]) write_to_records[i].delete();
+    record_bursts_open = 0;
+  end else begin
+    if (axi_bvalid && axi_bready && write_to_records[axi_bid].size() > 0) begin
+      if (write_to_records[axi_bid].pop_front()) begin
+        record_bursts_open -= 1;
+        record_response_edge = longint'(cycle);
+      end
+    end
+    if (axi_awvalid && axi_awready) begin
+      slot = traffic_slot(longint'(axi_awaddr));
+      write_to_records[axi_awid].push_back(slot >= 0 && traffic_kind[slot] == TrafficRecords);
+      if (slot >= 0 && traffic_kind[slot] == TrafficRecords) record_bursts_open += 1;
+    end
+    if (axi_awvalid && !aw_waiting && key_request_edge == NoEdge) begin
+      slot = traffic_slot(longint'(axi_awaddr));
+      if (slot >= 0 && traffic_kind[slot] == TrafficKeys) key_request_edge = longint'(cycle);
+    end
+  end
+end
+
+// Waits until every record of both views is written and answered
+task automatic wait_pass_one(input int records, input longint bound, output bit seen);
+  longint waited = 0;
+  seen = 1'b1;
+  while (!(longint'(record_written.num()) >= records && record_bursts_open == 0)) begin
+    @(negedge clk);
+    if (++waited > bound) begin
+      seen = 1'b0;
+      return;
+    end
+  end
+endtask
+
+// ABORT IN BAND PLANNING
+// At full memory rate, the ABORT is written with AW and W together a delay after the last
+// record response of pass one, and the delay sweeps the clocks in which the binner plans its
+// bands. A clean job first gives the length of pass one. A stopped job whose PASS1_CYCLES
+// reaches that length, and whose stop point comes ahead of its first key-buffer write request,
+// was stopped between its passes. On seed 1 the binner's own end of pass one comes about 43
+// clocks after the last record response, and planning walks the 18 tiles at one per clock.
+// Each job must post ABORTED within the stop limits and be followed by a job that renders
+// the model's image.
+localparam int PlanFirstDelay = 34;
+localparam int PlanDelayStep = 3;
+localparam int PlanDelays = 13;
+
+task automatic test_stop_plan(input int seed);
+  int hits = 0;
+  int reference_id;
+  longint pass_one_cycles;
+  reg_write(RegIrqEnable, IrqJobDone);
+  memory_plain(20);
+  load_scene("abort_phases", seed, 0);
+  reg_write(RegJobTag, 'hC7F);
+  run_one(-1, 1, reference_id);
+  pass_one_cycles = perf[PerfPass1];
+  for (int k = 0; k < PlanDelays; k++) begin
+    int id;
+    int clean_id;
+    int delay = PlanFirstDelay + PlanDelayStep * k;
+    int records;
+    longint lo;
+    longint hi;
+    longint bound;
+    longint pass_one_edge;
+    longint stop_edge;
+    longint reads_at_post;
+    longint writes_at_post;
+    longint reads_later;
+    longint writes_later;
+    bit seen;
+    bit between;
+    logic [1:0] resp;
+    status_t word;
+
+    // abort a delay after pass one
+    tb_batch_begin();
+    reg_write(RegJobTag, 'hC00 + k);
+    submit(id);
+    traffic_watch(id);
+    record_written.delete();
+    key_request_edge = NoEdge;
+    tb_job_region(id, 1, lo, hi);
+    records = int'((hi - lo) / 32);
+    tb_job_region(id, 4, lo, hi);
+    records += int'((hi - lo) / 32);
+    bound = tb_job_cycle_bound(id, 4);
+    wait_pass_one(records, bound, seen);
+    if (!seen) $fatal(1, "delay %0d: pass one never ended", delay);
+    pass_one_edge = record_response_edge;
+    repeat (delay) @(negedge clk);
+    stop_watch_start();
+    axil_write_raw(AxilAddrW'(RegCmd), CmdAbort, 4'hF, 0, resp);
+    stop_edge = axil_bvalid_edge;
+    if (resp != RespOkay) fail($sformatf("ABORT: response %0d", resp));
+
+    // ABORTED, nothing outstanding or issued after the post
+    collect_status(1, bound);
+    tb_mem_counts(reads_at_post, writes_at_post);
+    if (tb_mem_idle() == 0) fail("memory transfers outstanding after the ABORTED status word");
+    check_stop($sformatf("abort at delay %0d", delay), stop_edge);
+    word = statuses.pop_front();
+    check_job(id, word, StatusAbortedCode, 1'b0);
+    check_stopped_keys(id, word, 1'b1);
+    read_perf();
+    between = perf[PerfPass1] >= pass_one_cycles &&
+        (key_request_edge == NoEdge || stop_edge < key_request_edge);
+    if (between) hits++;
+    $display("PLAN delay %0d: stop point %0d clocks after the last record response, first key-buffer request %s, PASS1_CYCLES %0d of %0d (pass one of the clean job %0d); %s",
+             delay, stop_edge - pass_one_edge, key_request_edge == NoEdge ? "none" :
+             $sformatf("%0d clocks after it", key_request_edge - pass_one_edge), perf[PerfPass1],
+             perf[PerfCycles], pass_one_cycles, between ? "between the passes" : "outside");
+    repeat (100) @(negedge clk);
+    tb_mem_counts(reads_later, writes_later);
+    if (reads_later != reads_at_post || writes_later != writes_at_post)
+      fail($sformatf(
+           "%0d reads and %0d writes issued after the status word",
+           reads_later - reads_at_post,
+           writes_later - writes_at_post
+           ));
+    expect_reg(RegState, 32'hFFF, 0, "STATE after the aborted job");
+    if (tb_job_check_writes(id, 0) != 0) fail("the aborted job changed bytes around its planes");
+    finish_batch(0);
+
+    // the next job renders the model's image
+    reg_write(RegJobTag, 'hC80 + k);
+    run_one(-1, 1, clean_id);
+  end
+  $display("COVER abort after pass one and ahead of the first key-buffer request: %s (%0d of %0d)",
+           hits > 0 ? "hit" : "not hit", hits, PlanDelays);
+  if (hits == 0) fail("no abort met the binner between pass one and the first key-buffer request");
+endtask

@@ -428,12 +428,16 @@ test-top-term-port-end: $(TOP_SO)
 	$(call top_sim,93,+TEST=axi_backpressure +SCENE=termination_points +VARIANT=0)
 
 # STOPS IN THE BINNER
-# A read-back error or ABORT with the next job of fewer Gaussians
-TOP_TESTS += test-top-stop-readback
-.PHONY: test-top-stop-readback
+# A read-back error or ABORT with the next job of fewer Gaussians, and ABORT swept over band
+# planning
+TOP_TESTS += test-top-stop-readback test-top-stop-plan
+.PHONY: test-top-stop-readback test-top-stop-plan
 
 test-top-stop-readback: $(TOP_SO)
 	$(call top_sim,94,+TEST=stop_readback)
+
+test-top-stop-plan: $(TOP_SO)
+	$(call top_sim,95,+TEST=stop_plan)
 
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
