@@ -177,6 +177,22 @@ SUBMIT to an idle block, so that some aborts meet the job while it loads.
 The ports cannot show which of them did, so the test reports the aborts
 accepted before the job's first memory access.
 
+Two tests stop the binner between or inside its passes and then start a
+job of another shape. The ports show neither the read-back's buffer nor band
+planning, so both place the stop from the traffic and sweep it:
+
+- ``test-top-stop-readback`` marks the read bursts into each view's record
+  array by ID and logs the edges of their good beats. A stop with a good
+  beat of its view in the 8 clocks up to the stop point counts as a hit,
+  because the read-back is then likely to hold records that the coverage
+  block has not taken.
+- ``test-top-stop-plan`` matches write responses to their bursts by ID and
+  takes the end of pass one from the last record response. A stop counts as
+  a hit when the stopped job's PASS1_CYCLES is as long as that of a clean job
+  of the same scene and timing, so pass one was over, and no key-buffer write
+  request has been made. Its log gives each stop point in clocks after the
+  last record response, with PASS1_CYCLES and CYCLES of the stopped job.
+
 Pass-two count
 ~~~~~~~~~~~~~~
 
@@ -247,6 +263,8 @@ the target (``KNOWN_FAIL``).
    ``test-top-abort-error``, "ABORT while a job drains after a fetch read error and after a tile writer write error, with a second job queued; MEM for the running job, ABORTED for the queued one, MEMERR registers, nothing outstanding or issued after the posts, then a clean job",
    ``test-top-abort-start``, "eight jobs, each aborted 0 to 7 clocks after its SUBMIT to an idle block; each posts ABORTED and leaves nothing in flight, then a clean job",
    ``test-top-abort-load``, "thirteen jobs, each aborted 0 to 12 clocks after the write response of its SUBMIT to an idle block, so that ABORT meets the popped job while it loads", R8
+   ``test-top-stop-readback``, "sixteen stereo jobs of 40 Gaussians at 48 x 32 pixels under random latency and backpressure, each stopped in pass two by SLVERR or DECERR on beat 0, 1, 15, 16, 17 or 19 of either view's record read-back, or by ABORT once 4 or 17 good beats of the view have been read, and each followed by a job of 6 Gaussians over the same records; MEM with the binner's capture or ABORTED, the stop limits, STAT_KEYS and every next job against the model, on the default build", R9
+   ``test-top-stop-plan``, "thirteen stereo jobs at full memory rate, each aborted 34 to 70 clocks after the last record write response of pass one in steps of 3, so that ABORT meets band planning, each followed by a clean job; ABORTED, the stop limits, STAT_KEYS, nothing issued after the post and every clean job against the model, on the default build",
    ``test-top-axil-directions``, "a register read and a register write, each accepted while a response of the other direction waits on the host",
    "``test-top-internal``, ``-internal-more``", "records of view 1 made invalid, or all made into one wide splat, between pass one and pass two; status INTERNAL, the counters of pass one, nothing outstanding or issued after the post, the interrupt, then the same with a queued job behind it that renders the model's image",
    ``test-top-sh-degrees``, "one scene with strong higher coefficients at SH degrees 0, 1, 2 and 3, four jobs on the default build",
@@ -279,6 +297,10 @@ The log reports these as ``COVER`` lines:
 - records rewritten between pass one and pass two, and status INTERNAL
   (``test-top-internal``, ``-internal-more``);
 - an abort before a job's first memory access (``test-top-abort-start``);
+- a read-back stop by error and by ABORT with a good record beat of its view
+  in the 8 clocks up to the stop point (``test-top-stop-readback``);
+- an ABORT after pass one and ahead of the first key-buffer write request
+  (``test-top-stop-plan``);
 - a job at each SH degree (``test-top-sh-degrees``);
 - 128 reads and 32 writes in flight (``test-top-axi-backpressure``);
 - register traffic in both directions under host stalls while a job runs,

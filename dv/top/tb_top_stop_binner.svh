@@ -226,8 +226,8 @@ endtask
 // record response of pass one, and the delay sweeps the clocks in which the binner plans its
 // bands. A clean job first gives the length of pass one. A stopped job whose PASS1_CYCLES
 // reaches that length, and whose stop point comes ahead of its first key-buffer write request,
-// was stopped between its passes. On seed 1 the binner's own end of pass one comes about 43
-// clocks after the last record response, and planning walks the 18 tiles at one per clock.
+// was stopped between its passes. The sweep starts ahead of the binner's own end of pass one,
+// which trails the last record response by some clocks, and ends past band planning.
 // Each job must post ABORTED within the stop limits and be followed by a job that renders
 // the model's image.
 localparam int PlanFirstDelay = 34;
