@@ -155,6 +155,23 @@ Weaknesses
   call of ``make pnr`` on commit c6d59d1 the tile writer took 41,250 hold
   buffers and the projection 20,058, most of them after the clock tree.
   Where they sit was not traced.
+- Each layout run times its reset input as the reset synchronizer's output
+  arriving 250 ps after the clock (1,040 ps at the lane row), for that
+  register and the buffer tree across the block, and checks recovery and
+  removal from there. No layout of the whole block checks that the
+  synchronizer's tree reaches every unit within that budget, as for the
+  other registered unit ports.
+- The record read-back's output check excuses a change of the Gaussian
+  count without a job start, which the sequencer makes when it loads a
+  queued job that an ABORT then cancels, while the read-back still holds a
+  pair of the stopped job. No test drives an ABORT in pass two with such a
+  job queued, so the case is known from reading the RTL only.
+- The sorter's run writer clears on the spill kill, a one-clock pulse. A
+  reading of the RTL found that bursts queued behind a request shown to the
+  memory port in that clock are not dropped and are still requested. Whether
+  that can reach a wrong write or only a late one was not settled, and no
+  test shows it. Under a job flush the clear is a level, and the case does not
+  arise.
 - The SDC marks as registered only the unit ports listed in
   ``doc/timing.rst`` ("Constraints"), which give 250 ps in place of 600 ps.
   Ports that we did not trace to a register keep the pessimistic budget.
