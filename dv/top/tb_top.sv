@@ -822,6 +822,8 @@ module tb_top;
       "abort_drain": test_drain_stop(scene_seed, 1'b0);
       "error_drain": test_drain_stop(scene_seed, 1'b1);
       "term_next": test_term_next(scene_seed);
+      "stop_readback": test_stop_readback(scene_seed);
+      "stop_plan": test_stop_plan(scene_seed);
       "stop_outbuf": test_stop_outbuf(scene_seed);
       "stop_withdraw": test_stop_withdraw(scene_seed);
       default: $fatal(1, "unknown test %s", test);
@@ -838,6 +840,7 @@ module tb_top;
   // The probes' processes are declared after MAIN, so that MAIN and the processes ahead of it
   // keep the random seeds, and so the memory timing, that they had without them.
   `include "tb_top_wait.svh"
+  `include "tb_top_stop_binner.svh"
   `include "tb_top_stop_mem.svh"
 
 endmodule
