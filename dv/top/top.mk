@@ -439,6 +439,16 @@ test-top-stop-readback: $(TOP_SO)
 test-top-stop-plan: $(TOP_SO)
 	$(call top_sim,95,+TEST=stop_plan)
 
+# STOPS THAT MEET A WAITING FRONT-END OUTPUT OR A WAITING MEMORY REQUEST
+TOP_TESTS += test-top-stop-outbuf test-top-stop-withdraw
+.PHONY: test-top-stop-outbuf test-top-stop-withdraw
+
+test-top-stop-outbuf: $(TOP_SO)
+	$(call top_sim,96,+TEST=stop_outbuf)
+
+test-top-stop-withdraw: $(TOP_SO)
+	$(call top_sim,97,+TEST=stop_withdraw)
+
 # GATE LEVEL
 # The netlist of synth-top_gl (64 lanes, 1,024 sort entries, SH degree 3) over the platform's
 # cell models and the macro models, outside the test run. Both start the block from unknown
@@ -458,13 +468,3 @@ test-gl-smoke: $(TOP_SO) gl-netlist-check
 
 test-gl-reset-x: gl-netlist-check
 	$(call sim_run,dv/top/tb_gl_reset.f,tb_gl_reset,1,$(GL_SIM))
-
-# STOPS THAT MEET A WAITING FRONT-END OUTPUT OR A WAITING MEMORY REQUEST
-TOP_TESTS += test-top-stop-outbuf test-top-stop-withdraw
-.PHONY: test-top-stop-outbuf test-top-stop-withdraw
-
-test-top-stop-outbuf: $(TOP_SO)
-	$(call top_sim,94,+TEST=stop_outbuf)
-
-test-top-stop-withdraw: $(TOP_SO)
-	$(call top_sim,95,+TEST=stop_withdraw)
