@@ -193,6 +193,34 @@ planning, so both place the stop from the traffic and sweep it:
   request has been made. Its log gives each stop point in clocks after the
   last record response, with PASS1_CYCLES and CYCLES of the stopped job.
 
+Waiting streams and requests at a stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stop can meet a unit whose output waits for its consumer, or a client whose
+request waits for the memory port. The stop limits of the interface count a
+held request only for fetch, the binner's read-back and the sorter on reads
+and for the sorter and the tile writer on writes, so splat fetch and the
+binner's writes may withdraw an offered request at a stop.
+``test-top-stop-outbuf`` and ``test-top-stop-withdraw`` drive stops into
+these states and watch them with testbench monitors on internal names:
+
+- the handshake of the projection's and the SH unit's output buffers
+  (``u_project.u_outbuf``, ``u_sh.u_outbuf``), where a flush clock after a
+  clock with valid high and ready low counts as a hit;
+- the memory port's client request lines, where a request of splat fetch or
+  of the binner's writes that falls without a grant counts as withdrawn.
+
+Neither test therefore runs on the gate-level netlist. At a write latency of
+30 clocks the binner's write request of the job waited for the port in a
+single clock, so the binner case uses 200 clocks. The port's 32 writes in
+flight then fill with plane writes of the first band while the binner writes
+the keys of the second, and its key writes wait for a slot for over 100
+clocks. The testbench counts the writes in flight from the AW and B
+handshakes and sweeps the ABORT from the clock in which they reach 32. A
+sweep of 0 to 140 clocks in steps of 5 on simulator seed 95 met a waiting
+binner request at every delay from 10 clocks on in the default build and at
+every delay up to 120 clocks in the 64-lane build.
+
 Pass-two count
 ~~~~~~~~~~~~~~
 
@@ -265,6 +293,8 @@ the target (``KNOWN_FAIL``).
    ``test-top-abort-load``, "thirteen jobs, each aborted 0 to 12 clocks after the write response of its SUBMIT to an idle block, so that ABORT meets the popped job while it loads", R8
    ``test-top-stop-readback``, "sixteen stereo jobs of 40 Gaussians at 48 x 32 pixels under random latency and backpressure, each stopped in pass two by SLVERR or DECERR on beat 0, 1, 15, 16, 17 or 19 of either view's record read-back, or by ABORT once 4 or 17 good beats of the view have been read, and each followed by a job of 6 Gaussians over the same records; MEM with the binner's capture or ABORTED, the stop limits, STAT_KEYS and every next job against the model, on the default build", R9
    ``test-top-stop-plan``, "thirteen stereo jobs at full memory rate, each aborted 34 to 70 clocks after the last record write response of pass one in steps of 3, so that ABORT meets band planning, each followed by a clean job; ABORTED, the stop limits, STAT_KEYS, nothing issued after the post and every clean job against the model, on the default build",
+   ``test-top-stop-outbuf``, "a one-view job of 160 Gaussians at a fixed latency of 60 clocks, whose fetch takes DECERR on the last beat of one 16-beat scene burst, swept over bursts 4 to 11, and a stereo job whose AWREADY and WREADY are held low from its first record write, aborted 96 to 288 clocks later; MEM or ABORTED within the stop limits, the fetch client in MEMERR_INFO, nothing issued after the post, and each stopped job followed by a clean job against the model, on the default build; fails unless a MEM flush and an ABORT flush each met the SH unit's output waiting", "R8, R9"
+   ``test-top-stop-withdraw``, "ABORT while ARREADY is held low for 20 to 60 clocks in the back end, SLVERR or DECERR on a splat-fetch read in six jobs with ARREADY high on 30% of clocks, and ABORT with every ready high and a write latency of 200 clocks, 16 to 80 clocks after the back end has filled the port's 32 writes in flight; MEM or ABORTED within the stop limits, splat fetch in MEMERR_INFO, nothing issued after the post, and each stopped job followed by a clean job against the model, on the default build; fails unless each of the three cases withdrew a request at least once", "R8, R9"
    ``test-top-axil-directions``, "a register read and a register write, each accepted while a response of the other direction waits on the host",
    "``test-top-internal``, ``-internal-more``", "records of view 1 made invalid, or all made into one wide splat, between pass one and pass two; status INTERNAL, the counters of pass one, nothing outstanding or issued after the post, the interrupt, then the same with a queued job behind it that renders the model's image",
    ``test-top-sh-degrees``, "one scene with strong higher coefficients at SH degrees 0, 1, 2 and 3, four jobs on the default build",
@@ -311,43 +341,6 @@ The log reports these as ``COVER`` lines:
 - a splat-fetch read request withdrawn at an ABORT and at a splat-fetch read
   error, and a binner write request withdrawn at an ABORT
   (``test-top-stop-withdraw``).
-
-Stops against waiting streams and requests
-------------------------------------------
-
-A stop can meet a unit whose output waits for its consumer, or a client whose
-request waits for the memory port. The stop limits of the interface count a
-held request only for fetch, the binner's read-back and the sorter on reads
-and for the sorter and the tile writer on writes, so splat fetch and the
-binner's writes may withdraw an offered request at a stop. These tests drive a stop
-into both states and watch them through testbench monitors: the handshake of
-the projection's and the SH unit's output buffers (``u_project.u_outbuf``,
-``u_sh.u_outbuf``) against their flush, and the client request lines of the
-memory port, where a request that falls without a grant is counted as
-withdrawn. Each test fails if its COVER line is never hit.
-
-Every stopped job must post MEM or ABORTED with its tag, keep its handshakes
-from the stop point within the stop limits, leave nothing in flight at the
-post, issue nothing after it and change no byte around its planes. A MEM job
-must capture the failing client in MEMERR_INFO. Each stopped job is followed
-by a clean job that must render the model's image. Both tests run on the
-default build.
-
-.. csv-table::
-   :header: "Target", "Content"
-
-   ``test-top-stop-outbuf``, "a one-view job of 160 Gaussians at a fixed latency of 60 clocks, whose fetch takes DECERR on the last beat of one 16-beat scene burst, swept over bursts 4 to 11, and a stereo job whose AWREADY and WREADY are held low from its first record write, aborted 96 to 288 clocks later; fails unless a MEM flush and an ABORT flush each met the SH unit's output waiting at least once"
-   ``test-top-stop-withdraw``, "ABORT while ARREADY is held low for 20 to 60 clocks in the back end; SLVERR or DECERR on a splat-fetch read with ARREADY high on 30% of clocks; ABORT with every ready high and a write latency of 200 clocks, 16 to 80 clocks after the back end has filled the port's 32 writes in flight while the binner writes the keys of the second band; fails unless each of the three cases withdrew a request at least once"
-
-At a write latency of 30 clocks the binner's write request of this job
-waited for the port in a single clock, so the third case of
-``test-top-stop-withdraw`` uses 200 clocks. The port's 32 writes in flight
-then fill with plane writes of the first band, and the binner's key writes
-wait for a slot for over 100 clocks. The testbench counts the writes in
-flight from the AW and B handshakes. A sweep of 0 to 140 clocks in steps of
-5 on seed 95 met a waiting binner request at every delay from 10 clocks on in
-the default build and at every delay up to 120 clocks in the 64-lane build. The monitors read internal names, so neither test runs
-on the gate-level netlist.
 
 Measurements
 ------------

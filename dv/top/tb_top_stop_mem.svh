@@ -224,7 +224,7 @@ endtask
 localparam int WithdrawLatency = 30;
 localparam int WithdrawGathers = 16;
 localparam int WithdrawHolds[5] = '{20, 30, 40, 50, 60};
-localparam int WithdrawErrorRuns = 4;
+localparam int WithdrawErrorRuns = 6;
 localparam int WithdrawWriteLatency = 200;
 localparam int WritesInFlight = 32;
 localparam int WithdrawSlotDelays[5] = '{16, 32, 48, 64, 80};
