@@ -163,7 +163,6 @@ export PNR_ARRAY_MARGIN = 2
 export PRE_FLOORPLAN_TCL = $(SYN_HOME)/array_die.tcl
 export MACRO_PLACEMENT_TCL = $(SYN_HOME)/array_stack.tcl
 export PDN_TCL = $(SYN_HOME)/../tools/pdn_array.tcl
-export IO_CONSTRAINTS = $(SYN_HOME)/array_pins.tcl
 # Timing-driven global placement of the array around 64 lanes did not
 # settle: from its first timing round on, each round sent the overflow back
 # up from about 0.16 to 0.26, and after 800 iterations it had not reached

@@ -393,18 +393,6 @@ the rows run ``TreeLat`` clocks behind the setup output, an event that must
 reach the rows at stage ``s`` is raised from the slot ``s`` clocks after the
 setup output, and then travels the tree like the slot.
 
-Reset
-~~~~~
-
-The array is about 1.6 mm on a side, more than a reset net crosses in one
-clock from its port, so ``rst_ni`` drives only release registers
-(``dgs_rst_stage``): one for the shell, one for each row with its feed, and
-one for the output buffer. Placement puts each among its loads. Each asserts
-its reset with the port and releases it one clock after the port, so every
-register of the array leaves reset on the same edge, which the assertion
-``ResetTogether`` checks. No splat can reach the array that early, because a
-job needs its register writes and its submit first.
-
 Flush
 ~~~~~
 

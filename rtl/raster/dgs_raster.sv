@@ -31,35 +31,6 @@ module dgs_raster
   localparam int unsigned Rows = Lanes / RowLanes;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
 
-  // RESET TREE
-  // The array is wider than a reset net crosses in one clock from its port, so
-  // the reset is released through one register per group of loads, which
-  // placement puts among its loads: the shell, each row with its feed, and the
-  // output buffer. Every register of the array leaves reset on the same edge,
-  // one clock after the port.
-  logic rst_shell_n, rst_out_n;
-  logic [Rows-1:0] rst_row_n;
-
-  dgs_rst_stage u_rst_shell (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_shell_n)
-  );
-
-  dgs_rst_stage u_rst_out (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_out_n)
-  );
-
-  for (genvar r = 0; r < Rows; r++) begin : g_rst_row
-    dgs_rst_stage u_rst (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .rst_no(rst_row_n[r])
-    );
-  end
-
   // JOB FIELDS
   // The control unit holds the job from a clock before the start pulse, so
   // the port register has the new job in the pulse's clock and the copies a
@@ -88,8 +59,8 @@ module dgs_raster
   logic flush, flush_tree_q, flush_setup_q, flush_out_q;
   assign flush = job_flush_i || job_start_i;
 
-  always_ff @(posedge clk_i or negedge rst_shell_n) begin
-    if (!rst_shell_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       flush_tree_q  <= 1'b0;
       flush_setup_q <= 1'b0;
       flush_out_q   <= 1'b0;
@@ -110,7 +81,7 @@ module dgs_raster
   for (genvar h = 0; h < 2; h++) begin : g_port
     dgs_raster_port u_port (
         .clk_i  (clk_i),
-        .rst_ni (rst_shell_n),
+        .rst_ni (rst_ni),
         .flush_i(flush),
         .allow_i(port_allow[h]),
         .valid_i(splat_valid_i[h]),
@@ -158,8 +129,8 @@ module dgs_raster
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_shell_n) begin
-    if (!rst_shell_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       port_seq_q   <= '0;
       next_taken_q <= '0;
     end else begin
@@ -185,7 +156,7 @@ module dgs_raster
       .Lanes(Lanes)
   ) u_ctrl (
       .clk_i         (clk_i),
-      .rst_ni        (rst_shell_n),
+      .rst_ni        (rst_ni),
       .job_start_i   (job_start_i),
       .job_flush_i   (job_flush_i),
       .idle_o        (idle_o),
@@ -216,7 +187,7 @@ module dgs_raster
 
   dgs_raster_setup u_setup (
       .clk_i     (clk_i),
-      .rst_ni    (rst_shell_n),
+      .rst_ni    (rst_ni),
       .flush_i   (flush_setup_q),
       .k_sigma_i (k_sigma_q),
       .rec_i     (slot_rec),
@@ -312,16 +283,16 @@ module dgs_raster
   logic [ClearCopies-1:0] central_clear_q;
   ctl_t ctl_q[StAcc];
 
-  always_ff @(posedge clk_i or negedge rst_shell_n) begin
-    if (!rst_shell_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       central_clear_q <= '0;
     end else begin
       central_clear_q <= {ClearCopies{flush_setup_q}};
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_shell_n) begin
-    if (!rst_shell_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int unsigned s = 0; s < StAcc; s++) begin
         ctl_q[s] <= '0;
       end
@@ -365,7 +336,7 @@ module dgs_raster
         .Row(r)
     ) u_feed (
         .clk_i        (clk_i),
-        .rst_ni       (rst_row_n[r]),
+        .rst_ni       (rst_ni),
         .flush_i      (flush_tree_q),
         .coef_i       (slot_coef),
         .k2_i         (k2_q),
@@ -398,7 +369,7 @@ module dgs_raster
         .Lanes(Lanes)
     ) u_row (
         .clk_i        (clk_i),
-        .rst_ni       (rst_row_n[r]),
+        .rst_ni       (rst_ni),
         .flush_i      (feed_flush[r]),
         .coef_i       (row_coef),
         .k2_i         (row_k2),
@@ -426,7 +397,7 @@ module dgs_raster
       .Lanes(Lanes)
   ) u_out (
       .clk_i         (clk_i),
-      .rst_ni        (rst_out_n),
+      .rst_ni        (rst_ni),
       .flush_i       (flush_out_q),
       .capture_i     (capture),
       .capture_tile_i(capture_tile),
@@ -448,12 +419,12 @@ module dgs_raster
 
   // ASSERTIONS
   `DGS_ASSERT(LanesDivide, (TilePixels % Lanes == 0) && (Lanes >= TileDim) && (Groups <= 4), clk_i,
-              rst_shell_n)
+              rst_ni)
   `DGS_ASSERT(KSigmaCopiesEqual, $isunknown(k_sigma_q) || (k_sigma_q == {6{k_sigma_q[0]}}), clk_i,
-              rst_shell_n)
-  `DGS_ASSERT(TermPulse, term_valid_o |=> !term_valid_o, clk_i, rst_shell_n)
-  `DGS_ASSERT_KNOWN(PixValidKnown, pix_valid_o, clk_i, rst_shell_n)
-  `DGS_ASSERT_KNOWN(TermKnown, term_valid_o, clk_i, rst_shell_n)
+              rst_ni)
+  `DGS_ASSERT(TermPulse, term_valid_o |=> !term_valid_o, clk_i, rst_ni)
+  `DGS_ASSERT_KNOWN(PixValidKnown, pix_valid_o, clk_i, rst_ni)
+  `DGS_ASSERT_KNOWN(TermKnown, term_valid_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Recent flushes, terminations and drain shifts, for the checks below. The
@@ -464,8 +435,8 @@ module dgs_raster
   logic [FeedLat-1:0] shift_trans_past_q, shift_sum_past_q;
   logic [1:0] term_stream_q;
 
-  always_ff @(posedge clk_i or negedge rst_shell_n) begin
-    if (!rst_shell_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       flush_past_q       <= '0;
       shift_trans_past_q <= '0;
       shift_sum_past_q   <= '0;
@@ -487,7 +458,7 @@ module dgs_raster
                 (job_flush_i || job_start_i || term_stream_q[h] || (splat_valid_i[h] && $stable(
                     splat_tok_i[h]
                 ))),
-                clk_i, rst_shell_n)
+                clk_i, rst_ni)
   end
 
   // No TokEnd is taken at the port for a tile after the one that splat fetch holds as
@@ -498,19 +469,19 @@ module dgs_raster
     `DGS_ASSERT(PortEndInOrder,
                 (splat_valid_i[h] && splat_ready_o[h] && (splat_tok_i[h].kind == TokEnd) &&
                  !flush) |-> !end_later,
-                clk_i, rst_shell_n)
+                clk_i, rst_ni)
   end
 
   // Every row takes the slot of the central copy and the same drain shifts.
   for (genvar r = 0; r < Rows; r++) begin : g_row_checks
     `DGS_ASSERT(RowCtlCentral, (flush_past_q == '0) |-> (feed_ctl[r] == ctl_q[FeedLat-1]), clk_i,
-                rst_shell_n)
+                rst_ni)
     `DGS_ASSERT(RowShiftCentral,
                 (flush_past_q == '0) |->
                 ((feed_shift_trans[r] == shift_trans_past_q[FeedLat-1]) &&
                  (feed_shift_sum[r] == shift_sum_past_q[FeedLat-1])),
-                clk_i, rst_shell_n)
-    `DGS_ASSERT(RowFlushTogether, feed_flush[r] == feed_flush[0], clk_i, rst_shell_n)
+                clk_i, rst_ni)
+    `DGS_ASSERT(RowFlushTogether, feed_flush[r] == feed_flush[0], clk_i, rst_ni)
   end
 
   // Flush registers at the port, and the central slot control empty FlushLat + 1
@@ -525,13 +496,11 @@ module dgs_raster
   end
 
   `DGS_ASSERT(FlushRegistered, flush |=> (flush_tree_q && flush_setup_q && flush_out_q), clk_i,
-              rst_shell_n)
-  `DGS_ASSERT(CentralClearCopied, flush_setup_q |=> (central_clear_q == '1), clk_i, rst_shell_n)
-  `DGS_ASSERT(CentralFlushEmpties, flush |=> ##FlushLat !central_busy, clk_i, rst_shell_n)
-  `DGS_ASSERT(ClearCovers, ClearCopies * StagesPerClear >= StAcc, clk_i, rst_shell_n)
-  `DGS_ASSERT(IdleCentralEmpty, idle_o |-> !central_busy, clk_i, rst_shell_n)
-  `DGS_ASSERT(ResetTogether, (rst_row_n == {Rows{rst_shell_n}}) && (rst_out_n == rst_shell_n),
-              clk_i, rst_ni)
+              rst_ni)
+  `DGS_ASSERT(CentralClearCopied, flush_setup_q |=> (central_clear_q == '1), clk_i, rst_ni)
+  `DGS_ASSERT(CentralFlushEmpties, flush |=> ##FlushLat !central_busy, clk_i, rst_ni)
+  `DGS_ASSERT(ClearCovers, ClearCopies * StagesPerClear >= StAcc, clk_i, rst_ni)
+  `DGS_ASSERT(IdleCentralEmpty, idle_o |-> !central_busy, clk_i, rst_ni)
 `endif
 
 endmodule
