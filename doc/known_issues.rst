@@ -15,6 +15,29 @@ No test or proof fails at present.
 Missed targets
 --------------
 
+- The blend array's layout (``make pnr-raster`` in ``make pnr``, commit
+  9496503) misses WC setup by 468.7 ps (TNS -24,277.5 ps) and WC recovery by
+  224.3 ps, after two attempts. Setup fails from ``pix_ready_i``, which the
+  pin placement put on the left edge, to the output buffer's RAM read
+  enables about 2.1 mm away. Recovery fails from ``rst_ni`` through about 70
+  buffers to the output buffer's RAM wrappers in the far corner, since the
+  array is wider than a reset net crosses in one clock. Every other check of
+  the run is met and it is proved equal to its RTL. The second attempt
+  (commit 80fa60a, taken back) gave the array one reset release register per
+  row, one for the shell and one for the output buffer, and the pixel port
+  the top edge. It missed WC recovery by 223.7 ps, to those registers, and WC
+  setup by 194.9 ps at the token ports, and the layout's repair cloned the
+  release registers, so its equivalence check gave no answer. What is left:
+  a two-level release tree whose registers the layout may not clone, pin
+  places for the pixel and token ports, and a register on ``pix_ready_i``.
+- The binner's layout (``make pnr-binner``, commit 9496503) leaves 15 router
+  DRC violations next to RAM macros (11 cut spacing and 1 cut short on V4,
+  and 1 end-of-line spacing, 1 spacing and 1 short on M4), after two
+  attempts (4 and 3 threads, the same 15 both times), and its final report
+  stops at extraction on the short, so it has no timing or equivalence
+  figures. The layout of commit c6d59d1, whose reset input was cut from
+  timing, had none. Its first run in the ``make pnr`` call was stopped when
+  the machine ran out of memory.
 - Scatter at full size in random storage order: 0.22 keys per clock, for an
   estimated stereo job of about 33 million cycles against the 6.67 million
   of 72 Hz per eye (``make perf-binner-full``). Morton order gives 5.73 keys
@@ -30,20 +53,20 @@ Not built or not run
   not built. Of its design review only R22 is fixed (runs of 256 keys), and
   its test with the feature on is open.
 - The default build is synthesized as the block around 16 timing-model
-  cells of the lane row and the row alone (``make synth`` on commit
-  c6d59d1), not as one netlist. Netlist timing of the block fails on
+  cells of the lane row and the row alone (``make synth``), not as one
+  netlist. Netlist timing of the block fails on
   unbuffered nets, so only the estimate and the layout runs count there.
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units and the array around its
   16 hardened rows.
 - The gate-level runs pass on a netlist of the 64-lane, 1,024-entry build
-  of commit c6d59d1, joined from two synthesis runs (``make
+  of commit 9496503, joined from two synthesis runs (``make
   synth-top_gl``), not on the default build: ``make test-gl-smoke`` renders
   the smoke scene with 100% of RGBA8 channels within 1 LSB in 5,926 cycles,
   and ``make test-gl-reset-x`` leaves reset with no control output unknown.
   Both start from unknown values, because a start from random two-state
   values took over 12 GB of memory and was stopped. The joined netlist was
-  not timed (``SYN_STA=0``).
+  not timed.
 - Formal proofs of terminations and the spill unit, and of the read side's
   grant bound while eligibility changes. The scratch path has one joined
   proof (``sorter_path``) from the loader's input to the merger's output at
@@ -145,15 +168,16 @@ Weaknesses
   write data pins only with a margin or a repair after routing in the
   memory port, splat fetch, the sorter, the tile writer and the binner,
   where the router took back up to 17 ps.
-- The lane row meets setup at WC with 52.3 ps to spare and the array with
-  50.9 ps (``make pnr``, commit c6d59d1), the least of the 13 runs. The row
-  gave 38.8 ps on commit 5ed0d76 and 5.2 ps on commit 92f845b.
+- The lane row meets setup at WC with 34.1 ps to spare (``make pnr``,
+  commit 9496503), the least of the runs that pass, and recovery with
+  162.6 ps. The row gave 52.3 ps on commit c6d59d1, 38.8 ps on commit
+  5ed0d76 and 5.2 ps on commit 92f845b.
 - Every layout run counts its port delays from its own clock tree
   (``PNR_IO_TREE``), which assumes that the far register's clock arrives with
   the same latency as the reference pin, within the 50 ps of setup and 20 ps
   of hold uncertainty. No layout of the whole block has checked that. In the
-  call of ``make pnr`` on commit c6d59d1 the tile writer took 41,250 hold
-  buffers and the projection 20,058, most of them after the clock tree.
+  call of ``make pnr`` on commit 9496503 the tile writer took 40,808 hold
+  buffers and the projection 20,683, most of them after the clock tree.
   Where they sit was not traced.
 - Each layout run times its reset input as the reset synchronizer's output
   arriving 250 ps after the clock (1,040 ps at the lane row), for that

@@ -230,13 +230,13 @@ port arcs, setup and hold checks and pin loads. The block run
 the block, those across the row boundary included, is timed in one run. The
 model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
 
-.. csv-table:: Default build at 256 lanes, ``make synth`` on commit c6d59d1
+.. csv-table:: Default build at 256 lanes, ``make synth`` on commit de823fa
    :header: "Figure", "Value", "Make target"
    :widths: 30, 40, 30
 
-   "Worst setup slack, estimate of layout at 2,080 ps", "+39 ps (block with row models +39, row alone +44)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
-   Cells, "2,571,056 with 16 row cells, and 16 x 382,769 in the rows", "``synth-top_shell``, ``synth-raster_row``"
-   "Cell area, macros and rows included", "1,419,212 um2 (16 x 53,165 in the rows)", ``synth-top_shell``
+   "Worst setup slack, estimate of layout at 2,080 ps", "+44 ps (block with row models +63, row alone +44)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
+   Cells, "2,568,469 with 16 row cells, and 16 x 382,769 in the rows", "``synth-top_shell``, ``synth-raster_row``"
+   "Cell area, macros and rows included", "1,419,045 um2 (16 x 53,165 in the rows)", ``synth-top_shell``
    Registers, "1,407,091 (the block 574,211 and 16 x 52,055)", "``synth-top_shell``, ``synth-raster_row``"
    "RAM macros", 843, "``synth-top_shell`` (``make synth`` prints it)"
    "Worst hold slack on the netlist, fast corner, ideal clocks", "-22.2 ps (block), +8.2 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
@@ -256,26 +256,28 @@ the same path times.
 
 ``make synth`` fails when the block or the row misses the clock by its
 estimate, after it has printed the figures and run the fan-out check. On
-commit c6d59d1 it passes. The ten latest paths of the block's estimate are
+commit de823fa, whose synthesized RTL is that of commit 9496503, it passes in
+264 s. The ten latest paths of the block's estimate are
 listed below, at the full period. Synthesis builds modules that repeat
 (operators, FIFOs) apart from the block, and times their paths from ports
 with its own estimate of the ports' arrival. The row's latest paths, in its
-operators, are +18.1 to +38.9 ps.
+operators, are +18.1 to +40.6 ps. The block's summary gives +63 ps while
+its latest listed path, in the sorter's merger built apart, has +58.1 ps.
 
-.. csv-table:: Latest paths of ``synth-top_shell`` on commit c6d59d1
+.. csv-table:: Latest paths of ``synth-top_shell`` on commit de823fa
    :header: "Slack (ps)", "Module", "From", "To"
    :widths: 10, 20, 35, 35
 
-   +38.5, block, ``u_raster.g_row[12].u_feed.part_q``, ``u_raster.g_row[12].u_feed.coef_r_q``
-   +39.7, block, ``u_raster.g_row[3].u_feed.prod_q``, ``u_raster.g_row[3].u_feed.part_q``
-   +40.2, block, ``u_raster.g_row[5].u_feed.prod_q``, ``u_raster.g_row[5].u_feed.part_q``
-   +40.7, block, ``u_raster.g_row[15].u_feed.coef_b_q``, ``u_raster.g_row[15].u_feed.prod_q``
+   +58.1, sorter merger, ``cur_q``, ``finish_memory_o`` (port)
    +62.4, split multiplier, ``g_split.slice_q``, ``g_split.top_q``
    +62.8, adder, ``sum_q``, ``y_q``
    +62.9, reciprocal square root, ``seed_q2``, ``error_q``
    +63.1, adder, ``sum_q``, ``y_q``
    +63.1, adder, ``sum_q``, ``y_q``
+   +63.1, block, ``u_binner.u_cover.g_lane[2].u_row.c6_q``, ``u_binner.u_cover.g_lane[2].u_row.rd_r_part_q``
    +63.2, adder, ``sum_q``, ``y_q``
+   +63.2, reciprocal square root, ``seed_q1``, ``root_q``
+   +63.8, binner square root, ``en_i`` (port), ``rem_q``
 
 On the way to commit c6d59d1 the kinds of path that sat at the clock were
 taken out of the RTL, each with the run that named it:
@@ -512,65 +514,82 @@ Layout results
 
 Slacks are in picoseconds and area in square micrometres, with the macros
 included and fill, tap and end cells left out. Setup is given as worst slack
-and total negative slack, hold as worst slack. Time is the wall time of
-layout and of the equivalence check. "x as any value" means that the
-reference holds x (a read past the end of an array or a constant) and the
-proof takes it as any value of the netlist.
+and total negative slack, hold as worst slack, and recovery and removal as
+the worst slack of each at the asynchronous reset pins. Time is the wall
+time of layout and of the equivalence check. "x as any value" means that
+the reference holds x (a read past the end of an array or a constant) and
+the proof takes it as any value of the netlist.
 
 .. csv-table::
-   :header: "Make target", "Commit", "Cells", "Area", "Macros", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "Unrouted nets, DRC", "Equivalence", "Time (s)", "Peak (GB)"
-   :widths: 12, 7, 7, 8, 5, 8, 6, 8, 6, 7, 11, 8, 5
+   :header: "Make target", "Commit", "Cells", "Area", "Macros", "Setup WC", "Hold WC", "Recovery / removal WC", "Setup BC", "Hold BC", "Recovery / removal BC", "Unrouted nets, DRC", "Equivalence", "Time (s)", "Peak (GB)"
+   :widths: 10, 6, 6, 7, 4, 8, 5, 9, 7, 5, 9, 6, 9, 7, 4
 
-   ``pnr-fetch``, c6d59d1, "29,293", "3,827.0", 0, "+207.6, 0.0", +21.0, "+838.7, 0.0", +15.4, "0, 0", "proved", "76 + 8", 0.6
-   ``pnr-ctrl``, c6d59d1, "55,065", "9,681.6", 20, "+591.8, 0.0", +19.1, "+1,028.3, 0.0", +13.3, "0, 0", "proved, x as any value", "110 + 48", 1.1
-   ``pnr-mem_port``, c6d59d1, "82,766", "24,555.0", 49, "+177.0, 0.0", +31.1, "+513.8, 0.0", +12.1, "0, 0", "proved", "188 + 24", 1.7
-   ``pnr-splat_fetch``, c6d59d1, "137,487", "58,687.8", 268, "+252.3, 0.0", +26.2, "+855.6, 0.0", +8.9, "0, 0", "proved, x as any value", "474 + 61", 3.4
-   ``pnr-sh``, c6d59d1, "229,528", "35,327.8", 36, "+200.8, 0.0", +9.8, "+1,054.6, 0.0", +2.3, "0, 0", "proved, x as any value", "389 + 98", 3.2
-   ``pnr-project``, c6d59d1, "343,405", "46,797.4", 4, "+149.1, 0.0", +16.5, "+722.6, 0.0", +7.5, "0, 0", "proved", "322 + 138", 4.4
-   ``pnr-sorter1024``, c6d59d1, "264,604", "56,132.5", 66, "+258.6, 0.0", +30.2, "+618.2, 0.0", +12.2, "0, 0", "proved, x as any value", "311 + 72", 4.2
-   ``pnr-tile_writer``, c6d59d1, "445,658", "62,375.3", 13, "+146.6, 0.0", +19.1, "+703.9, 0.0", +3.5, "0, 0", "proved, x as any value", "554 + 180", 5.5
-   ``pnr-binner_cover``, c6d59d1, "244,191", "39,157.0", 20, "+167.7, 0.0", +12.3, "+621.6, 0.0", +5.4, "0, 0", "proved", "375 + 117", 3.4
-   ``pnr-sorter``, c6d59d1, "264,121", "73,004.6", 72, "+225.1, 0.0", +22.9, "+623.9, 0.0", +8.1, "0, 0", "proved, x as any value", "460 + 107", 3.6
-   ``pnr-binner``, c6d59d1, "843,131", "210,988.6", 341, "+161.1, 0.0", +19.2, "+587.7, 0.0", +7.4, "0, 0", "proved, x as any value", "1,672 + 436", 11.4
-   ``pnr-raster_row``, c6d59d1, "412,769", "55,893.3", 0, "+52.3, 0.0", +6.6, "+130.9, 0.0", +3.3, "0, 0", "proved", "637 + 189", 5.3
-   ``pnr-raster``, c6d59d1, "526,075", "2,008,682.2", 56, "+50.9, 0.0", +16.3, "+605.2, 0.0", +10.2, "0, 0", "proved, x as any value", "754 + 74", 8.5
+   ``pnr-fetch``, 9496503, "29,261", "3,824.3", 0, "+210.9, 0.0", +19.4, "+1,557.1 / +62.8", "+844.7, 0.0", +14.9, "+1,673.1 / +41.9", "0, 0", "proved", "81 + 6", 0.6
+   ``pnr-ctrl``, 9496503, "55,182", "9,688.7", 20, "+588.9, 0.0", +30.1, "+1,119.5 / +147.1", "+1,003.4, 0.0", +12.7, "+1,461.5 / +82.5", "0, 0", "proved, x as any value", "117 + 57", 1.1
+   ``pnr-mem_port``, 9496503, "82,780", "24,531.8", 49, "+252.7, 0.0", +24.1, "+1,029.0 / +90.3", "+547.2, 0.0", +11.8, "+1,419.4 / +55.0", "0, 0", "proved", "184 + 19", 1.7
+   ``pnr-splat_fetch``, 9496503, "138,719", "58,756.5", 268, "+200.4, 0.0", +26.7, "+946.5 / +264.5", "+788.1, 0.0", +9.3, "+1,379.7 / +134.0", "0, 0", "proved, x as any value", "331 + 62", 3.4
+   ``pnr-sh``, 9496503, "228,550", "35,260.5", 36, "+224.9, 0.0", +8.9, "+1,483.5 / +55.5", "+1,009.8, 0.0", +3.7, "+1,632.8 / +38.3", "0, 0", "proved, x as any value", "301 + 93", 3.2
+   ``pnr-project``, 9496503, "342,773", "46,796.6", 4, "+141.7, 0.0", +21.4, "+1,374.2 / +39.6", "+713.9, 0.0", +6.5, "+1,581.3 / +27.6", "0, 0", "proved", "370 + 142", 4.3
+   ``pnr-sorter1024``, 9496503, "262,894", "56,038.8", 66, "+231.1, 0.0", +23.4, "+625.6 / +258.7", "+581.2, 0.0", +11.4, "+1,224.8 / +139.2", "0, 0", "proved, x as any value", "371 + 86", 4.1
+   ``pnr-tile_writer``, 9496503, "445,999", "62,354.5", 13, "+141.9, 0.0", +20.6, "+1,236.2 / +45.1", "+703.2, 0.0", +11.1, "+1,511.4 / +38.7", "0, 0", "proved, x as any value", "565 + 167", 5.5
+   ``pnr-binner_cover``, 9496503, "244,763", "39,186.2", 20, "+161.6, 0.0", +15.5, "+1,186.0 / +33.8", "+594.2, 0.0", +7.0, "+1,484.6 / +32.8", "0, 0", "proved", "419 + 99", 3.4
+   ``pnr-sorter``, 9496503, "264,301", "72,967.7", 72, "+200.7, 0.0", +19.9, "+790.8 / +361.5", "+631.4, 0.0", +12.9, "+1,292.4 / +187.4", "0, 0", "proved, x as any value", "429 + 91", 3.7
+   ``pnr-raster_row``, 9496503, "412,119", "55,927.7", 0, "+34.1, 0.0", +10.2, "+162.6 / +124.2", "+108.8, 0.0", +6.3, "+498.2 / +76.3", "0, 0", "proved", "738 + 180", 5.3
+   ``pnr-raster``, 9496503, "523,387", "2,008,105.1", 56, "-468.7, -24,277.5", +20.3, "-224.3 / +156.8", "+383.1, 0.0", +4.6, "+726.8 / +92.7", "0, 0", "proved, x as any value", "936 + 72", 8.6
+   ``pnr-binner``, 9496503, n/a, n/a, 341, n/a, n/a, n/a, n/a, n/a, n/a, "0, 15", "not run", n/a, n/a
 
-Every row comes from one ``make pnr`` call on commit c6d59d1, three runs at
-a time on 8 cores with 3 threads each, which took 59 minutes, beside ``make
-synth-top_gl`` and the gate-level runs in its first part and beside single
-top-level tests at a lower priority. All 13 runs pass. The 64-lane array
+The rows come from one ``make pnr`` call on commit 9496503, three runs at a
+time on 8 cores with 3 threads each, beside the gate-level runs and single
+top-level tests. 11 of the 13 runs pass. The 64-lane array
 (``pnr-raster64``) and the lanes alone (``pnr-raster_lane``,
 ``pnr-raster_lane64``) were not laid out.
 
-- Every run routes every net with no DRC violation, meets setup and hold at
-  both corners and is proved equal to its RTL. The array meets WC setup by
-  50.9 ps and the lane row by 52.3 ps.
-- The binner's 341 macros leave 234,976 of 2,587,136 bits unused.
+- The array (``pnr-raster``) misses setup at WC by 468.7 ps, on the path
+  from ``pix_ready_i`` through the output buffer's RAM read enables, whose
+  port the pin placement put on the left edge, about 2.1 mm from the far
+  macros. It misses recovery at WC by 224.3 ps, from ``rst_ni`` through about
+  70 buffers to the write registers of the output buffer's RAM wrappers in
+  the far corner. Every other check of the run is met.
+- The binner's run in that call was stopped when the machine ran out of
+  memory. Run again alone (``make pnr-binner``, with 4 and then with the
+  default 3 threads), detailed routing left the same 15 violations both
+  times (11 cut spacing and 1 cut short on V4, and 1 end-of-line spacing,
+  1 spacing and 1 short on M4, next to RAM macros), and the final report
+  stopped at extraction on the short, so the run has no timing, size or
+  equivalence figures.
+- A second attempt at the array (``make pnr-raster`` on commit 80fa60a)
+  released its reset through one register per row, one for the shell and
+  one for the output buffer, and placed the pixel port on the top edge. It
+  missed recovery at WC by 223.7 ps from ``rst_ni`` to those registers,
+  whose net the layout buffered as a chain of about 80 buffers, and setup at
+  WC by 194.9 ps at the token ports, and the layout's repair cloned the
+  release registers, so the equivalence check gave no answer. That RTL was
+  taken back.
 
-Every run counts its port delays from its own clock tree. The table gives
-the hold buffers that the hold repairs inserted, after the clock tree, after
-global routing and in all (the repair after detailed routing included).
-Buffers that a later repair removed are not subtracted.
+The known issues list both misses. Every run counts its port delays from
+its own clock tree. The table gives the hold buffers that the hold repairs
+inserted, after the clock tree, after global routing and in all (the repair
+after detailed routing included). Buffers that a later repair removed are
+not subtracted.
 
-.. csv-table:: Hold buffers of ``make pnr`` on commit c6d59d1
+.. csv-table:: Hold buffers of ``make pnr`` on commit 9496503
    :header: "Make target", "After the clock tree", "After global routing", "In all"
    :widths: 25, 25, 25, 25
 
    ``pnr-fetch``, "0", "78", "78"
-   ``pnr-ctrl``, "0", "509", "509"
-   ``pnr-mem_port``, "2,202", "615", "3,067"
-   ``pnr-splat_fetch``, "381", "289", "670"
-   ``pnr-sh``, "867", "3,219", "4,088"
-   ``pnr-project``, "16,742", "3,316", "20,058"
-   ``pnr-sorter1024``, "4,761", "1,227", "6,324"
-   ``pnr-tile_writer``, "36,130", "5,120", "41,250"
-   ``pnr-binner_cover``, "1,080", "2,524", "3,604"
-   ``pnr-sorter``, "3,990", "1,169", "5,179"
-   ``pnr-binner``, "4,254", "8,297", "14,603"
-   ``pnr-raster_row``, "383", "4,425", "4,808"
-   ``pnr-raster``, "65,789", "38,089", "104,436"
+   ``pnr-ctrl``, "26", "595", "621"
+   ``pnr-mem_port``, "1,951", "371", "2,476"
+   ``pnr-splat_fetch``, "308", "726", "1,034"
+   ``pnr-sh``, "231", "2,622", "2,855"
+   ``pnr-project``, "16,871", "3,812", "20,683"
+   ``pnr-sorter1024``, "3,886", "755", "4,641"
+   ``pnr-tile_writer``, "35,980", "4,828", "40,808"
+   ``pnr-binner_cover``, "1,693", "2,054", "3,747"
+   ``pnr-sorter``, "3,895", "641", "4,536"
+   ``pnr-raster_row``, "169", "2,726", "2,895"
+   ``pnr-raster``, "63,822", "48,130", "114,374"
 
-The tile writer and the projection take 41,250 and 20,058, most of them
+The tile writer and the projection take 40,808 and 20,683, most of them
 after the clock tree, where they repair hold to a margin of 15 and 10 ps
 (``PNR_HOLD_MARGIN_<run>``). Where these buffers sit was not traced.
 
@@ -666,8 +685,10 @@ unrouted net or DRC violation, proved with x as any value, 109,724 hold
 buffers, 1,974 s of layout and 164 s of equivalence, 8.2 GB. Both runs took
 the row layout of commit 5ed0d76. On commit c6d59d1, with the setup's split
 multipliers and the row synthesized at an aim of 99%, the array and its row
-meet both corners in the one ``make pnr`` call (WC +50.9 / +16.3 ps and
-+52.3 / +6.6 ps, see "Layout results"). ``make synth-raster_shell`` was run
+met both corners in the ``make pnr`` call of that commit, whose constraints
+cut the reset from timing (WC +50.9 / +16.3 ps and +52.3 / +6.6 ps). With
+the reset timed (commit 9496503) the array misses, see "Layout results".
+``make synth-raster_shell`` was run
 alone on commit 89f8c82, with the row model of ``synth-raster_row`` on the
 same commit:
 
@@ -736,18 +757,19 @@ smoke scene. ``make synth-top_gl`` joins the block around black-box rows
 on it unchanged. The simulator takes the platform's cell models with delays
 and timing checks off and the macro models of ``rtl/macros``.
 
-.. csv-table:: ``make synth-top_gl SYN_STA=0 SYN_THREADS=2`` on commit c6d59d1
+.. csv-table:: ``make synth-top_gl SYN_THREADS=3`` on commit 9496503
    :header: "Make target", "Cells", "Registers", "Area (um2)", "Setup estimate (ps)"
    :widths: 34, 16, 16, 16, 18
 
-   "``synth-top_gl_shell``, 4 rows as black boxes", "2,537,639", "549,188", "544,923", +60
+   "``synth-top_gl_shell``, 4 rows as black boxes", "2,542,002", "549,188", "545,037", +76
    ``synth-raster_row64``, "502,425", "84,233", "70,691", +25
 
-``make synth-top_gl`` took 322 s for the shell and 60 s for the row, beside
-three layout runs of ``make pnr``. The netlist timing was left out for
-memory, and the joined netlist was not timed.
+``make synth-top_gl`` took 323 s in all (218 s to synthesize the shell and
+44 s the row) beside layout runs of ``make pnr``. The netlist timing of both
+ran, and, as for every run, its setup figure is not used because wide nets
+are not buffered before layout. The joined netlist was not timed.
 
-.. csv-table:: Gate-level tests on the netlist of commit c6d59d1
+.. csv-table:: Gate-level tests on the netlist of commit 9496503
    :header: "Make target", "Start", "Checks", "Result"
    :widths: 18, 18, 40, 24
 

@@ -42,18 +42,18 @@ target in ASAP7.
 
 ## Status
 
-Release 1.0 is the RTL of commit c6d59d1 with the proof depths, mutant table
-and documents of commit da7b416, and every feature is built and runs at the
-top level in `make test`. On that RTL `make synth` meets the 2,080 ps clock by
-its estimate (+39 ps) with its fan-out check passing, `make pnr` passes as
-one call (all 13 runs routed with no DRC violation, setup and hold met at
-both corners, each proved equal to its RTL), the gate-level runs pass, and
-`.ci/run` passes on a clean clone with an empty HOME on 2 cores. On 8 cores
-it passed every step but one formal cover depth, which was raised afterwards
-and passed when rerun (see Running). The commits from c6d59d1 to da7b416
-change only documents, mutant-table line numbers and formal proof depths.
-Mutant M61 survives, awaiting a proof at 16 and 32 groups. The known issues
-list the missed targets, that mutant and the weaknesses.
+Every feature is built and runs at the top level in `make test`. Release
+1.0 was stated on commit c6d59d1, whose layout cut the reset from timing.
+With recovery and removal now timed at every asynchronously reset register,
+`make pnr` on commit 9496503 passes 11 of its 13 runs: the blend array
+misses WC setup by 468.7 ps and WC recovery by 224.3 ps, and the binner's
+routing leaves 15 DRC violations, each after two attempts. The block is
+therefore not signed off under the present constraints. On the same RTL
+`make synth` meets the 2,080 ps clock by its estimate (+44 ps) with its
+fan-out check passing, and the gate-level runs pass. Commit de823fa and
+later change only assertions, tests and documents. Mutant M61 survives,
+awaiting a proof at 16 and 32 groups. The known issues list the missed
+targets, that mutant and the weaknesses.
 
 ## Features
 
@@ -117,43 +117,47 @@ the rest.
 | RGBA8 channels within 1 LSB of the float64 model, measured scene | 100.0%, worst 1 LSB | `test-top-throughput` | 99.9%, none beyond 4 LSB |
 | FP16 channels within 2 ulps | 100.0% | `test-top-fp16-out` | 99.9% |
 | Output across lane counts, band splits and sort entries, and under random memory timing | bit-identical | `test-top-lanes-identical`, `-bands-identical`, `-long-identical`, `-random-mem` | bit-identical |
-| Blend accept rate while a tile has work, measured scene | 0.9405 (commit c6d59d1) | `test-top-throughput` | at least 0.90 |
-| Job cycles, measured scene | 192,929 against 201,409 (commit c6d59d1) | `test-top-throughput` | 1.2 x (pairs + projections) |
-| Record-gather bytes, measured scene | 1,914,208 (commit c6d59d1), the pairs bound of that run not recorded | `test-top-throughput`, line `gather_bytes_pairs` | at most pairs x 32 / 2 |
-| Blend array wait clocks at tile changes, measured scene | 774 over 511 changes (commit c6d59d1) | `test-top-throughput` | none, a measurement |
+| Blend accept rate while a tile has work, measured scene | 0.9405 (commit 5ace877) | `test-top-throughput` | at least 0.90 |
+| Job cycles, measured scene | 192,929 against 201,409 (commit 5ace877) | `test-top-throughput` | 1.2 x (pairs + projections) |
+| Record-gather bytes, measured scene | 1,914,208 against 2,045,456 (commit 5ace877) | `test-top-throughput`, line `gather_bytes_pairs` | at most pairs x 32 / 2 |
+| Blend array wait clocks at tile changes, measured scene | 774 over 511 changes (commit 5ace877) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Line and branch coverage, cover points | 99.6%, 99.2%, 73 of 74 points (commit 6c92df2) | `coverage` | 90% each, and the plan's cover points |
-| Setup slack, default build, synthesis estimate at 2,080 ps | +39 ps (block with row models +39 ps, row +44 ps, commit c6d59d1) | `synth` | 480 MHz (2,080 ps) |
-| Register nets of the blend array's shell over their limit | none; 114 multiplier operand nets of 17 to 24 loads against 32, no other register net over 16 (commit c6d59d1) | `synth` | none, by the limits of `doc/timing.rst` |
-| Setup slack of every unit synthesized alone, estimate at 2,080 ps | all met, least +44 ps (the lane row), tile writer +63 ps (commit c6d59d1) | `synth-<run>` in `pnr` | 480 MHz (2,080 ps) |
+| Setup slack, default build, synthesis estimate at 2,080 ps | +44 ps (block with row models +63 ps, row +44 ps, commit de823fa) | `synth` | 480 MHz (2,080 ps) |
+| Register nets of the blend array's shell over their limit | none; 114 multiplier operand nets of 17 to 24 loads against 32, no other register net over 16 (commit de823fa) | `synth` | none, by the limits of `doc/timing.rst` |
+| Setup slack of every unit synthesized alone, estimate at 2,080 ps | all met, least +44 ps (the lane row), binner +51 ps, tile writer and splat fetch +63 ps (commit 9496503) | `synth-<run>` in `pnr` | 480 MHz (2,080 ps) |
 
 ## Layout
 
 `make pnr` lays the block out unit by unit, because it is far past the size
 of one layout run, and the blend array as 16 hardened lane rows around its
-shell. Slacks are in picoseconds at the slow (WC) and fast (BC) corners.
-`make pnr` ran as one call on commit c6d59d1, three runs at a time on 8
-cores, and took 59 minutes. Every run routes every net with no DRC
-violation, meets setup and hold at both corners and is proved equal to its
-RTL. `doc/timing.rst` gives the areas, times, hold buffers and settings. The
-gate-level runs (`make test-gl-smoke`, `make test-gl-reset-x`) pass on a
-netlist of the 64-lane, 1,024-entry build of the same commit.
+shell. Each run times its reset input as the output of the block's reset
+synchronizer and checks recovery and removal at both corners. Slacks are in
+picoseconds at the slow (WC) and fast (BC) corners. `make pnr` ran as one
+call on commit 9496503, three runs at a time on 8 cores, and the binner was
+run again alone after the machine ran out of memory in that call. Every run
+but the binner routes every net with no DRC violation and is proved equal to
+its RTL, and every run but the array and the binner meets setup, hold,
+recovery and removal at both corners. `doc/timing.rst` gives the areas,
+times, hold buffers and settings. The gate-level runs (`make
+test-gl-smoke`, `make test-gl-reset-x`) pass on a netlist of the 64-lane,
+1,024-entry build of the same commit.
 
-| Run | WC setup / hold | BC setup / hold | Result |
-|---|---|---|---|
-| `pnr-fetch` | +207.6 / +21.0 | +838.7 / +15.4 | met |
-| `pnr-ctrl` | +591.8 / +19.1 | +1,028.3 / +13.3 | met |
-| `pnr-mem_port` | +177.0 / +31.1 | +513.8 / +12.1 | met |
-| `pnr-splat_fetch` | +252.3 / +26.2 | +855.6 / +8.9 | met |
-| `pnr-sh` | +200.8 / +9.8 | +1,054.6 / +2.3 | met |
-| `pnr-project` | +149.1 / +16.5 | +722.6 / +7.5 | met |
-| `pnr-tile_writer` | +146.6 / +19.1 | +703.9 / +3.5 | met |
-| `pnr-binner_cover` | +167.7 / +12.3 | +621.6 / +5.4 | met |
-| `pnr-binner` | +161.1 / +19.2 | +587.7 / +7.4 | met |
-| `pnr-sorter` | +225.1 / +22.9 | +623.9 / +8.1 | met |
-| `pnr-sorter1024` | +258.6 / +30.2 | +618.2 / +12.2 | met |
-| `pnr-raster_row`, lane row | +52.3 / +6.6 | +130.9 / +3.3 | met |
-| `pnr-raster`, array of 16 rows | +50.9 / +16.3 | +605.2 / +10.2 | met |
+| Run | WC setup / hold | WC recovery / removal | BC setup / hold | BC recovery / removal | Result |
+|---|---|---|---|---|---|
+| `pnr-fetch` | +210.9 / +19.4 | +1,557.1 / +62.8 | +844.7 / +14.9 | +1,673.1 / +41.9 | met |
+| `pnr-ctrl` | +588.9 / +30.1 | +1,119.5 / +147.1 | +1,003.4 / +12.7 | +1,461.5 / +82.5 | met |
+| `pnr-mem_port` | +252.7 / +24.1 | +1,029.0 / +90.3 | +547.2 / +11.8 | +1,419.4 / +55.0 | met |
+| `pnr-splat_fetch` | +200.4 / +26.7 | +946.5 / +264.5 | +788.1 / +9.3 | +1,379.7 / +134.0 | met |
+| `pnr-sh` | +224.9 / +8.9 | +1,483.5 / +55.5 | +1,009.8 / +3.7 | +1,632.8 / +38.3 | met |
+| `pnr-project` | +141.7 / +21.4 | +1,374.2 / +39.6 | +713.9 / +6.5 | +1,581.3 / +27.6 | met |
+| `pnr-tile_writer` | +141.9 / +20.6 | +1,236.2 / +45.1 | +703.2 / +11.1 | +1,511.4 / +38.7 | met |
+| `pnr-binner_cover` | +161.6 / +15.5 | +1,186.0 / +33.8 | +594.2 / +7.0 | +1,484.6 / +32.8 | met |
+| `pnr-sorter` | +200.7 / +19.9 | +790.8 / +361.5 | +631.4 / +12.9 | +1,292.4 / +187.4 | met |
+| `pnr-sorter1024` | +231.1 / +23.4 | +625.6 / +258.7 | +581.2 / +11.4 | +1,224.8 / +139.2 | met |
+| `pnr-raster_row`, lane row | +34.1 / +10.2 | +162.6 / +124.2 | +108.8 / +6.3 | +498.2 / +76.3 | met |
+| `pnr-raster`, array of 16 rows | -468.7 / +20.3 | -224.3 / +156.8 | +383.1 / +4.6 | +726.8 / +92.7 | missed |
+| `pnr-binner` | not reported | not reported | not reported | not reported | 15 DRC violations |
 
 ## Known issues
 
