@@ -87,11 +87,12 @@ Not built or not run
   combining buffer's band end (``binner_wcb_band_end``) is proved for a band
   of one tile only, and a band of two tiles reaches no band end within a
   cover run of depth 24.
-- ``.ci/run`` took 4,208 s on 2 cores (``taskset -c 0,1``) with no other job,
-  on a clean clone of commit da7b416 with an empty HOME, within the
-  120-minute limit. On 8 cores a clean clone of commit 6c92df2 (the same RTL)
-  took 1,462 s, with a formal cover depth that commit e9e352e raised, and the
-  CI run of commit da7b416 took 1,420 s. On 2 cores ``make coverage`` is the
+- ``.ci/run`` took 2,403 s on 8 cores with no other job, on a clean clone of
+  commit 96b39b6 with an empty HOME, against 1,420 s for commit da7b416,
+  with ``make coverage`` the last to end. The cause of the longer run was
+  not traced. It was not run on 2 cores on this commit. The last 2-core run
+  (``taskset -c 0,1``), of commit da7b416 with four tests fewer, took
+  4,208 s within the 120-minute limit. On 2 cores ``make coverage`` is the
   last target to end, and each top-level test added to the suite or to
   coverage lengthens that run.
 - ``make coverage`` leaves out twelve long top-level runs
