@@ -133,8 +133,8 @@ if {[info exists ::env(ROW_PORTS_NEAR)] && $::env(ROW_PORTS_NEAR) == 1} {
 set reset_port [get_ports rst_ni]
 if {[info exists ::env(UNIT_RESET_TIMED)] && $::env(UNIT_RESET_TIMED) == 1} {
   set reset_max $reg_max
-  # A row shares the clock with the array's reset tree that feeds it, so the
-  # row run leaves the array half the period to reach its pin
+  # A row's reset comes through the array's own reset tree, so the row run
+  # leaves half the period to the array for reaching the row's pin
   if {[info exists ::env(ROW_PORTS_NEAR)] && $::env(ROW_PORTS_NEAR) == 1} {
     set reset_max [expr {$clock_period / 2}]
   }
