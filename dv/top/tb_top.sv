@@ -697,6 +697,24 @@ module tb_top;
     return $sformatf("%0d", offset);
   endfunction
 
+  // No read or write issued after a post: the transfer counts at the post are still the counts
+  // the given number of clocks later
+  task automatic expect_no_transfers_since(input longint reads_at_post,
+                                           input longint writes_at_post, input int clocks,
+                                           input string post);
+    longint reads_later;
+    longint writes_later;
+    repeat (clocks) @(negedge clk);
+    tb_mem_counts(reads_later, writes_later);
+    if (reads_later != reads_at_post || writes_later != writes_at_post)
+      fail($sformatf(
+           "%0d reads and %0d writes issued after %s",
+           reads_later - reads_at_post,
+           writes_later - writes_at_post,
+           post
+           ));
+  endtask
+
   // Handshakes of a stopped job in and after the clock of its stop point, against the limits
   // of the memory port and the units that may still hold a request
   task automatic check_stop(input string what, input longint stop_edge);

@@ -120,8 +120,6 @@ task automatic test_drain_stop(input int seed, input bit by_error);
     longint stop_edge;
     longint reads_at_post;
     longint writes_at_post;
-    longint reads_later;
-    longint writes_later;
     int stop_rows;
     bit seen;
     status_t word;
@@ -168,14 +166,7 @@ task automatic test_drain_stop(input int seed, input bit by_error);
       check_stop($sformatf("%s at delay %0d", what, delay), stop_edge);
     end
     if (tb_job_check_writes(id, 0) != 0) fail("the stopped job changed bytes around its planes");
-    repeat (100) @(negedge clk);
-    tb_mem_counts(reads_later, writes_later);
-    if (reads_later != reads_at_post || writes_later != writes_at_post)
-      fail($sformatf(
-           "%0d reads and %0d writes issued after the status word",
-           reads_later - reads_at_post,
-           writes_later - writes_at_post
-           ));
+    expect_no_transfers_since(reads_at_post, writes_at_post, 100, "the status word");
     finish_batch(0);
     if (flush_seen && half_drained(flush_rows)) hits++;
     if (half_drained(stop_rows)) stop_hits++;

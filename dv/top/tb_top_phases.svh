@@ -144,8 +144,6 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
   longint waited = 0;
   longint reads_at_post;
   longint writes_at_post;
-  longint reads_later;
-  longint writes_later;
   longint planes_at_abort;
   longint stop_edge;
   int tiles_x;
@@ -208,15 +206,7 @@ task automatic test_abort_phase(input string name, input int seed, input int pha
            write_bursts[TrafficPlanes] - planes_at_abort);
 
   // no transfer after the status words, and nothing written outside the job's objects
-  repeat (200) @(negedge clk);
-  tb_mem_counts(reads_later, writes_later);
-  if (reads_later != reads_at_post || writes_later != writes_at_post) begin
-    fail($sformatf(
-         "%0d reads and %0d writes issued after the status words",
-         reads_later - reads_at_post,
-         writes_later - writes_at_post
-         ));
-  end
+  expect_no_transfers_since(reads_at_post, writes_at_post, 200, "the status words");
   if (tb_job_check_writes(ids[0], 0) != 0) fail("the aborted job changed bytes around its planes");
   finish_batch(0);
   reg_write(RegIrqStatus, IrqJobDone);
@@ -671,8 +661,6 @@ task automatic test_internal(input string name, input int seed, input int varian
   longint bound;
   longint reads_at_post;
   longint writes_at_post;
-  longint reads_later;
-  longint writes_later;
   longint waited = 0;
   bit in_window;
   logic [31:0] head;
@@ -716,13 +704,7 @@ task automatic test_internal(input string name, input int seed, input int varian
   reg_write(RegIrqStatus, IrqJobDone);
   expect_reg(RegStatHead, '1, 0, "STAT_HEAD after the pop");
   if (irq) fail("irq_o still high after IRQ_STATUS was cleared");
-  tb_mem_counts(reads_later, writes_later);
-  if (reads_later != reads_at_post || writes_later != writes_at_post)
-    fail($sformatf(
-         "%0d reads and %0d writes issued after the INTERNAL status word",
-         reads_later - reads_at_post,
-         writes_later - writes_at_post
-         ));
+  expect_no_transfers_since(reads_at_post, writes_at_post, 0, "the INTERNAL status word");
   $display("INTERNAL after the post: %s", traffic_text());
   if (tb_job_check_writes(ids[0], 0) != 0) fail("the job changed bytes around its planes");
   finish_batch(0);
@@ -789,8 +771,6 @@ task automatic test_abort_error(input int seed);
     longint error_cycle;
     longint reads_at_post;
     longint writes_at_post;
-    longint reads_later;
-    longint writes_later;
     bit seen;
     bit draining;
     logic [31:0] info;
@@ -842,14 +822,7 @@ task automatic test_abort_error(input int seed);
            MemErrorWrite[target],
            MemErrorClient[target]
            ));
-    repeat (200) @(negedge clk);
-    tb_mem_counts(reads_later, writes_later);
-    if (reads_later != reads_at_post || writes_later != writes_at_post)
-      fail($sformatf(
-           "%0d reads and %0d writes issued after the status words",
-           reads_later - reads_at_post,
-           writes_later - writes_at_post
-           ));
+    expect_no_transfers_since(reads_at_post, writes_at_post, 200, "the status words");
     for (int j = 0; j < 2; j++) begin
       if (tb_job_check_writes(ids[j], 0) != 0)
         fail($sformatf("job %0d changed bytes around its planes", ids[j]));
@@ -884,8 +857,6 @@ task automatic test_abort_start(input int seed);
     longint writes_at_abort;
     longint reads_at_post;
     longint writes_at_post;
-    longint reads_later;
-    longint writes_later;
     longint stop_edge;
     bit started;
     logic [1:0] resp;
@@ -916,14 +887,7 @@ task automatic test_abort_start(input int seed);
     stopped_job_started(id, reads_at_post - reads_before, writes_at_post - writes_before, started);
     check_stopped_keys(id, word, started);
     if (!started) unstarted++;
-    repeat (100) @(negedge clk);
-    tb_mem_counts(reads_later, writes_later);
-    if (reads_later != reads_at_post || writes_later != writes_at_post)
-      fail($sformatf(
-           "%0d reads and %0d writes issued after the status word",
-           reads_later - reads_at_post,
-           writes_later - writes_at_post
-           ));
+    expect_no_transfers_since(reads_at_post, writes_at_post, 100, "the status word");
     expect_reg(RegState, 32'hFFF, 0, "STATE after the aborted job");
     if (tb_job_check_writes(id, 0) != 0) fail("the aborted job changed bytes around its planes");
     finish_batch(0);
@@ -1023,8 +987,6 @@ task automatic test_abort_load(input int seed);
     longint writes_at_abort;
     longint reads_at_post;
     longint writes_at_post;
-    longint reads_later;
-    longint writes_later;
     longint stop_edge;
     logic [1:0] responses[2];
     bit started;
@@ -1055,14 +1017,7 @@ task automatic test_abort_load(input int seed);
     stopped_job_started(id, reads_at_post - reads_before, writes_at_post - writes_before, started);
     check_stopped_keys(id, word, started);
     if (!started) unstarted++;
-    repeat (100) @(negedge clk);
-    tb_mem_counts(reads_later, writes_later);
-    if (reads_later != reads_at_post || writes_later != writes_at_post)
-      fail($sformatf(
-           "%0d reads and %0d writes issued after the status word",
-           reads_later - reads_at_post,
-           writes_later - writes_at_post
-           ));
+    expect_no_transfers_since(reads_at_post, writes_at_post, 100, "the status word");
     expect_reg(RegState, 32'hFFF, 0, "STATE after the aborted job");
     if (tb_job_check_writes(id, 0) != 0) fail("the aborted job changed bytes around its planes");
     finish_batch(0);

@@ -256,8 +256,6 @@ task automatic test_stop_plan(input int seed);
     longint stop_edge;
     longint reads_at_post;
     longint writes_at_post;
-    longint reads_later;
-    longint writes_later;
     bit seen;
     bit between;
     logic [1:0] resp;
@@ -300,14 +298,7 @@ task automatic test_stop_plan(input int seed);
              delay, stop_edge - pass_one_edge, key_request_edge == NoEdge ? "none" :
              $sformatf("%0d clocks after it", key_request_edge - pass_one_edge), perf[PerfPass1],
              perf[PerfCycles], pass_one_cycles, between ? "between the passes" : "outside");
-    repeat (100) @(negedge clk);
-    tb_mem_counts(reads_later, writes_later);
-    if (reads_later != reads_at_post || writes_later != writes_at_post)
-      fail($sformatf(
-           "%0d reads and %0d writes issued after the status word",
-           reads_later - reads_at_post,
-           writes_later - writes_at_post
-           ));
+    expect_no_transfers_since(reads_at_post, writes_at_post, 100, "the status word");
     expect_reg(RegState, 32'hFFF, 0, "STATE after the aborted job");
     if (tb_job_check_writes(id, 0) != 0) fail("the aborted job changed bytes around its planes");
     finish_batch(0);

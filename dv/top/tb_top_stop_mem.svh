@@ -72,8 +72,6 @@ task automatic close_stopped(input int id, input int code, input int client,
                              input longint stop_edge, input string what);
   longint reads_at_post;
   longint writes_at_post;
-  longint reads_later;
-  longint writes_later;
   logic [31:0] info;
   status_t word;
   collect_status(1, tb_job_cycle_bound(id, 8));
@@ -89,15 +87,7 @@ task automatic close_stopped(input int id, input int code, input int client,
   word = statuses.pop_front();
   check_job(id, word, code, 1'b0);
   check_stopped_keys(id, word, 1'b1);
-  repeat (100) @(negedge clk);
-  tb_mem_counts(reads_later, writes_later);
-  if (reads_later != reads_at_post || writes_later != writes_at_post)
-    fail($sformatf(
-         "%s: %0d reads and %0d writes issued after the status word",
-         what,
-         reads_later - reads_at_post,
-         writes_later - writes_at_post
-         ));
+  expect_no_transfers_since(reads_at_post, writes_at_post, 100, $sformatf("the status word (%s)", what));
   if (tb_job_check_writes(id, 0) != 0) fail($sformatf("%s: bytes around the planes changed", what));
   finish_batch(0);
   reg_write(RegMemErrInfo, 32'h8000_0000);
