@@ -47,6 +47,9 @@ proc signal_pin_box {inst} {
 
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
+# Spacing of single cuts on the pin layer's cut layer, the default of the
+# platform's V4 spacing table (34 nm), in database units
+set cut_spacing [expr {round(0.034 * [$block getDbUnitsPerMicron])}]
 set core [$block getCoreArea]
 set moved 0
 
@@ -84,11 +87,19 @@ foreach inst [$block getInsts] {
   if {[$box yMin] + $shift_y < [$core yMin]} { incr shift_y $step_y }
   if {[$box yMax] + $shift_y > [$core yMax]} { incr shift_y -$step_y }
 
-  # No via on the first track inside the pin edge, whose pad would reach the straps
+  # No via on the pin or on the first track inside its edge, whose pads would
+  # reach the straps. The blockage starts one cut spacing inside the cut of
+  # the via on the first track outside the edge, whose pad overlaps the pin,
+  # so that via stays legal. The cut is as wide as the pin.
   set cut [$layer getUpperLayer]
   set pin_width [expr {[$pin_box xMax] - [$pin_box xMin]}]
   set near [expr {[$pin_box xMin] - [[$inst getBBox] xMin] < $pin_width}]
-  set inner_x [expr {$near ? [$pin_box xMax] + $shift_x : [$pin_box xMin] + $shift_x - 2 * $pin_width}]
+  set center_shifted [expr {$center_x + $shift_x}]
+  if {$near} {
+    set inner_x [expr {$center_shifted - $step_x / 2 + $pin_width / 2 + $cut_spacing}]
+  } else {
+    set inner_x [expr {$center_shifted + $step_x / 2 - $pin_width / 2 - $cut_spacing - 2 * $pin_width}]
+  }
   odb::dbObstruction_create $block $cut $inner_x [expr {[$box yMin] + $shift_y}] \
     [expr {$inner_x + 2 * $pin_width}] [expr {[$box yMax] + $shift_y}]
 
