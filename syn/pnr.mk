@@ -3,15 +3,17 @@ PNR_THREADS ?= 3
 
 # RUNS
 # Any synthesis run of syn/syn.mk with settings in syn/config.mk can be laid
-# out as pnr-<run>. make pnr takes the units below, longest first, and
-# doc/timing.rst ("Layout") says why the others are left out.
-PNR_RUNS := binner splat_fetch project sh raster_row raster binner_cover tile_writer fetch \
-  sorter mem_port sorter1024 ctrl
+# out as pnr-<run>. make pnr takes the units below: the binner first, with
+# the smaller runs beside it, then the larger ones, the lane row and the
+# array ahead. doc/timing.rst ("Layout") says why the others are left out.
+PNR_RUNS := binner splat_fetch sh binner_cover sorter mem_port ctrl fetch raster_row raster \
+  project tile_writer sorter1024
 
 # Runs of make pnr at once. The binner peaked at 11.9 GB, the array at
-# 8.5 GB and every other run at up to about 6 GB. The array and projection
-# wait for the binner (below), so that the binner's peak meets only smaller
-# runs, and three runs fit 24 GB where four do not.
+# 8.6 GB, the tile writer and the lane row at 5.5 and 5.3 GB, and every other
+# run at up to 4.3 GB. The runs of over 3.7 GB wait for the binner (below),
+# so that beside its peak two runs take at most 7.1 GB, and three runs fit
+# 24 GB where four do not.
 PNR_JOBS ?= 3
 
 # $(call pnr_results,RUN): results folder of the flow
@@ -94,7 +96,7 @@ $(PNR_JOB_TARGETS): pnr-job-%:
 	@$(if $(filter 1,$(PNR_KEEP)),true,$(call pnr_clean,$*))
 
 pnr-job-raster: pnr-job-raster_row pnr-job-binner
-pnr-job-project: pnr-job-binner
+pnr-job-project pnr-job-raster_row pnr-job-tile_writer pnr-job-sorter1024: pnr-job-binner
 
 # HARDENED ROWS
 # pnr-raster lays out the default array (synth-raster_shell) around 16 copies
