@@ -8,6 +8,7 @@ common/dgs_fifo.sv
 common/dgs_ram_1rw.sv
 common/dgs_ram_1r1w.sv
 common/dgs_rst_sync.sv
+common/dgs_rst_stage.sv
 common/dgs_delay.sv
 common/dgs_valid_delay.sv
 fp/dgs_fp_round.sv

@@ -5,3 +5,8 @@
 // the disable condition of the assertions, which Verilator counts as a
 // synchronous use of the same flop.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/dgs_rst_sync.sv"
+
+// The same holds for the release registers of a reset tree, whose outputs
+// drive the asynchronous resets and the assertions' disable conditions below
+// them.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/dgs_rst_stage.sv"

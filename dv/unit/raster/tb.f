@@ -6,6 +6,7 @@
 ../../../rtl/raster/dgs_raster_pkg.sv
 ../../../rtl/common/dgs_delay.sv
 ../../../rtl/common/dgs_valid_delay.sv
+../../../rtl/common/dgs_rst_stage.sv
 -F ../../../rtl/common/dgs_ram.f
 ../../../rtl/common/dgs_ram_1r1w.sv
 ../../../rtl/raster/dgs_exp_table.sv
