@@ -58,6 +58,21 @@ if {[llength $setup_registers] == 0} {
   error "array_die: no register of $::env(PNR_SETUP_INSTANCE)"
 }
 
+# ROW RESETS
+# The release registers of the rows' resets (g_rst_row) stay as synthesized,
+# one per row, which placement puts beside the row's pin. The buffers on
+# their nets are left to the repair.
+set release_registers 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isSequential] && [string match "g_rst_row*" [$inst getName]]} {
+    $inst setDoNotTouch 1
+    incr release_registers
+  }
+}
+if {$release_registers != $rows} {
+  error "array_die: $release_registers row reset registers, expected $rows"
+}
+
 # SETUP CELLS
 # Synthesis keeps the hierarchy in the register names only. The setup's
 # logic is the logic in front of its registers that reaches no other
@@ -170,5 +185,6 @@ $region addGroup $group
 
 puts [format "array_die: %d rows of %.1f x %.1f um, shell cells %.0f um2, strip %.1f um, band %.1f um, die %.1f x %.1f um" \
   $rows $row_width $row_height $cell_area $strip_width $band_height $die_width $die_height]
+puts "array_die: $release_registers row reset registers kept as synthesized"
 puts [format "array_die: setup %d cells of %.0f um2 (%d registers) in a region of %.1f um square at y %.1f um" \
   [llength [$group getInsts]] $setup_area [llength $setup_registers] $setup_side $setup_bottom]

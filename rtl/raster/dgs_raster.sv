@@ -31,6 +31,25 @@ module dgs_raster
   localparam int unsigned Rows = Lanes / RowLanes;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
 
+  // ROW RESETS
+  // The rows are hardened blocks, whose reset pin their timing model times as
+  // a data input. In the array the pin of the farthest row lies about 1.7 mm
+  // from the reset port, which a net from the port does not cross in the time
+  // that the row leaves it. Each row therefore takes its reset from a release
+  // register of its own (dgs_rst_stage), which placement puts beside the row's
+  // pin: it asserts the row's reset with the port and releases it one clock
+  // later. Every other register of the array takes the port itself, so the
+  // rows leave reset one clock after the shell, before any job can start.
+  logic [Rows-1:0] rst_row_n;
+
+  for (genvar r = 0; r < Rows; r++) begin : g_rst_row
+    dgs_rst_stage u_rst (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .rst_no(rst_row_n[r])
+    );
+  end
+
   // JOB FIELDS
   // The control unit holds the job from a clock before the start pulse, so
   // the port register has the new job in the pulse's clock and the copies a
@@ -369,7 +388,7 @@ module dgs_raster
         .Lanes(Lanes)
     ) u_row (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_ni       (rst_row_n[r]),
         .flush_i      (feed_flush[r]),
         .coef_i       (row_coef),
         .k2_i         (row_k2),
@@ -501,6 +520,7 @@ module dgs_raster
   `DGS_ASSERT(CentralFlushEmpties, flush |=> ##FlushLat !central_busy, clk_i, rst_ni)
   `DGS_ASSERT(ClearCovers, ClearCopies * StagesPerClear >= StAcc, clk_i, rst_ni)
   `DGS_ASSERT(IdleCentralEmpty, idle_o |-> !central_busy, clk_i, rst_ni)
+  `DGS_ASSERT(RowResetLater, rst_row_n == {Rows{$past(rst_ni)}}, clk_i, rst_ni)
 `endif
 
 endmodule
