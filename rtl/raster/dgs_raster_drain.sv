@@ -26,7 +26,7 @@ module dgs_raster_drain
     output logic busy_o,
     output logic [CountW-1:0] due_o,
     output logic [SlotW-1:0] slot_o,  // place being written
-    input logic re_i,
+    input logic [Slices-1:0] re_i,  // equal copies, one per RAM
     input logic [Slices-1:0][RamAddrW-1:0] raddr_i,  // equal copies, one per RAM
     output logic [Width-1:0] rdata_o
 );
@@ -155,7 +155,7 @@ module dgs_raster_drain
         .we_i   (write),
         .waddr_i(write_addr),
         .wdata_i(wdata_i[s*SliceW+:SliceW]),
-        .re_i   (re_i),
+        .re_i   (re_i[s]),
         .raddr_i(raddr_i[s]),
         .rdata_o(rdata_o[s*SliceW+:SliceW])
     );
@@ -168,7 +168,8 @@ module dgs_raster_drain
   `DGS_ASSERT(ShiftCopy, shift_q == busy_q, clk_i, rst_ni)
   `DGS_ASSERT(SlicesDivide, (Width % Slices) == 0, clk_i, rst_ni)
   for (genvar s = 1; s < Slices; s++) begin : g_addr_checks
-    `DGS_ASSERT(ReadAddrCopy, re_i |-> (raddr_i[s] == raddr_i[0]), clk_i, rst_ni)
+    `DGS_ASSERT(ReadAddrCopy, re_i[0] |-> (raddr_i[s] == raddr_i[0]), clk_i, rst_ni)
+    `DGS_ASSERT(ReadEnableCopy, re_i[s] == re_i[0], clk_i, rst_ni)
   end
   `DGS_ASSERT(FlushEmpties, flush_i |=> ##1 ((due_q == '0) && !busy_q && !shift_q && !write),
               clk_i, rst_ni)

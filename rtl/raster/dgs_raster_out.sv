@@ -62,6 +62,7 @@ module dgs_raster_out
   logic [SlotW-1:0] cap_slot_q;
   tile_t tile_q[OutTiles];
   logic read, read_last;
+  logic [AddrCopies-1:0] read_ram;
   logic [AddrCopies-1:0][RamAddrW-1:0] read_addr_q;
   fp32_t [TileDim-1:0] trans_rdata;
 
@@ -111,7 +112,7 @@ module dgs_raster_out
       .busy_o (trans_busy),
       .due_o  (trans_due),
       .slot_o (trans_slot),
-      .re_i   (read),
+      .re_i   (read_ram[0+:TransSlices]),
       .raddr_i(read_addr_q[0+:TransSlices]),
       .rdata_o(trans_rdata)
   );
@@ -153,58 +154,93 @@ module dgs_raster_out
       .busy_o (sum_busy),
       .due_o  (sum_due),
       .slot_o (sum_slot),
-      .re_i   (read),
+      .re_i   (read_ram[TransSlices+:SumSlices]),
       .raddr_i(read_addr_q[TransSlices+:SumSlices]),
       .rdata_o(sum_rdata)
   );
 
   // ROW READ
   // The RAM outputs hold between reads and serve as the output register.
-  logic [CountW-1:0] ready_q;
+  // Each RAM takes a read enable of its own, made from copies of the state
+  // that the enable reads, so that its gate sits beside the RAM and the
+  // port's ready reaches each gate over part of the band only.
+  logic [CountW-1:0] ready_q, ready_d;
   logic [SlotW-1:0] rd_slot_q;
   logic [3:0] rd_row_q;
-  logic valid_q;
+  logic valid_q, valid_d;
+  logic [AddrCopies-1:0] ready_copy_q, valid_copy_q, clear_copy_q;
   tile_t out_tile_q;
   logic [3:0] out_row_q;
 
   assign read = (ready_q != '0) && (!valid_q || pix_ready_i) && !hide;
   assign read_last = read && (rd_row_q == 4'd15);
 
+  for (genvar c = 0; c < AddrCopies; c++) begin : g_read
+    assign read_ram[c] = ready_copy_q[c] && (!valid_copy_q[c] || pix_ready_i) && !hide;
+  end
+
+  always_comb begin
+    ready_d = ready_q + CountW'(sum_last) - CountW'(read_last);
+    valid_d = valid_q;
+    if (read) begin
+      valid_d = 1'b1;
+    end else if (pix_ready_i) begin
+      valid_d = 1'b0;
+    end
+    if (clear_q[1]) begin
+      ready_d = '0;
+      valid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q   <= '0;
-      rd_slot_q <= '0;
-      rd_row_q  <= '0;
-      valid_q   <= 1'b0;
-    end else if (clear_q[1]) begin
-      ready_q   <= '0;
-      rd_slot_q <= '0;
-      rd_row_q  <= '0;
-      valid_q   <= 1'b0;
+      ready_q      <= '0;
+      rd_slot_q    <= '0;
+      rd_row_q     <= '0;
+      valid_q      <= 1'b0;
+      ready_copy_q <= '0;
+      valid_copy_q <= '0;
     end else begin
-      ready_q <= ready_q + CountW'(sum_last) - CountW'(read_last);
-      if (read) begin
-        rd_row_q <= rd_row_q + 1'b1;
-        valid_q  <= 1'b1;
-      end else if (pix_ready_i) begin
-        valid_q <= 1'b0;
-      end
-      if (read_last) begin
-        rd_slot_q <= next_slot(rd_slot_q);
+      ready_q      <= ready_d;
+      valid_q      <= valid_d;
+      ready_copy_q <= {AddrCopies{ready_d != '0}};
+      valid_copy_q <= {AddrCopies{valid_d}};
+      if (clear_q[1]) begin
+        rd_slot_q <= '0;
+        rd_row_q  <= '0;
+      end else begin
+        if (read) begin
+          rd_row_q <= rd_row_q + 1'b1;
+        end
+        if (read_last) begin
+          rd_slot_q <= next_slot(rd_slot_q);
+        end
       end
     end
   end
 
-  // Copies of the place and row, one per RAM, each updated as the counters are
+  // Copies of the place and row, one per RAM, each updated as the counters are,
+  // and cleared by a copy of the read state's flush register of its own
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_addr_q <= '0;
-    end else if (clear_q[1]) begin
-      read_addr_q <= '0;
-    end else if (read) begin
-      read_addr_q <= {AddrCopies{RamAddrW'({
-        read_last ? next_slot(rd_slot_q) : rd_slot_q, rd_row_q + 1'b1
-      })}};
+      clear_copy_q <= '0;
+    end else begin
+      clear_copy_q <= {AddrCopies{flush_i}};
+    end
+  end
+
+  for (genvar c = 0; c < AddrCopies; c++) begin : g_addr
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_addr_q[c] <= '0;
+      end else if (clear_copy_q[c]) begin
+        read_addr_q[c] <= '0;
+      end else if (read_ram[c]) begin
+        read_addr_q[c] <= RamAddrW'({
+          read_last ? next_slot(rd_slot_q) : rd_slot_q, rd_row_q + 1'b1
+        });
+      end
     end
   end
 
@@ -255,6 +291,8 @@ module dgs_raster_out
   `DGS_ASSERT_KNOWN(PixValidKnown, pix_valid_o, clk_i, rst_ni)
   for (genvar c = 0; c < AddrCopies; c++) begin : g_addr_checks
     `DGS_ASSERT(ReadAddrCopy, read_addr_q[c] == RamAddrW'({rd_slot_q, rd_row_q}), clk_i, rst_ni)
+    `DGS_ASSERT(ReadCopy, read_ram[c] == read, clk_i, rst_ni)
+    `DGS_ASSERT(ClearCopy, clear_copy_q[c] == clear_q[1], clk_i, rst_ni)
   end
 
 endmodule
