@@ -40,6 +40,23 @@ module dgs_raster_feed
   localparam qword_t RowOff = qword_t'(Row);
   localparam qword_t RowSq = qword_t'(Row * Row);
 
+  // A sum of two words as a carry select: the low half, and the high half for
+  // either carry, side by side, so that no carry runs the whole word in one
+  // clock. Synthesis built the whole-word sums of the rebase as ripple
+  // adders, which the feed's long strip in the array's layout stretched past
+  // the clock.
+  localparam int unsigned LoW = QW / 2;
+  localparam int unsigned HiW = QW - LoW;
+
+  function automatic qword_t select_sum(input qword_t a, input qword_t b);
+    logic [LoW:0] lo;
+    logic [HiW-1:0] hi_carry, hi_plain;
+    lo       = {1'b0, a[LoW-1:0]} + {1'b0, b[LoW-1:0]};
+    hi_plain = a[QW-1:LoW] + b[QW-1:LoW];
+    hi_carry = a[QW-1:LoW] + b[QW-1:LoW] + 1'b1;
+    return {lo[LoW] ? hi_carry : hi_plain, lo[LoW-1:0]};
+  endfunction
+
   // Splat fields and job fields, passed as one word
   typedef struct packed {
     qword_t               k2;
@@ -158,13 +175,13 @@ module dgs_raster_feed
     prod_q.c20   <= coef_b_q.c20;
     fields_m_q   <= fields_b_q;
 
-    part_q.c00   <= prod_q.c00 + prod_q.c01r;
+    part_q.c00   <= select_sum(prod_q.c00, prod_q.c01r);
     part_q.c02r2 <= prod_q.c02r2;
-    part_q.c10   <= prod_q.c10 + prod_q.c11r;
+    part_q.c10   <= select_sum(prod_q.c10, prod_q.c11r);
     part_q.c20   <= prod_q.c20;
     fields_p_q   <= fields_m_q;
 
-    coef_r_q.c00 <= part_q.c00 + part_q.c02r2;
+    coef_r_q.c00 <= select_sum(part_q.c00, part_q.c02r2);
     coef_r_q.c10 <= part_q.c10;
     coef_r_q.c20 <= part_q.c20;
     fields_r_q   <= fields_p_q;
