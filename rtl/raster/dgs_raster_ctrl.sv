@@ -398,7 +398,17 @@ module dgs_raster_ctrl
   end
 
   // CAPTURE AND TERM
-  assign capture_o = finish;
+  // The output buffer takes a place at each finish. Its copy of the finish
+  // leaves out the job start and flush at the port, which empty the output
+  // buffer two clocks later through the shell's flush register, so that the
+  // port's flush reaches the shell's registers alone in its clock and not the
+  // output buffer's counters across the band. In that clock the copy may
+  // count a place that no finish takes, and the flush clears it.
+  logic slot_held, finish_place;
+  assign slot_held = (phase_q == '0) && (hold_q == '0) && armed_q && !clear_q[1];
+  assign finish_place = slot_held && cur_active_q && (cur_end || term_pending_q) && out_space_i &&
+      (spacing_q == '0);
+  assign capture_o = finish_place;
   assign capture_tile_o = cur_tile_q;
   assign term_valid_o = term_now;
   assign term_seq_o = cur_tile_q.seq;
@@ -473,6 +483,7 @@ module dgs_raster_ctrl
   `DGS_ASSERT(HoldCoversTree, HoldClocks + 2 > FlushLat + TreeLat, clk_i, rst_ni)
   `DGS_ASSERT(HoldCoversClear, job_start_i |=> !slot [* HoldClocks + 1], clk_i, rst_ni)
   `DGS_ASSERT_NEVER(SlotInFlush, slot && (job_flush_i || job_start_i || clear_q[1]), clk_i, rst_ni)
+  `DGS_ASSERT(PlaceAtFinish, !flush |-> (finish_place == finish), clk_i, rst_ni)
   `DGS_ASSERT(
       ClearEmpties,
       clear_q[1] |=> (!cur_active_q && !nxt_valid_q && !term_pending_q && (want_seq_q == '0) && (disc_valid_q == '0)),
