@@ -163,11 +163,26 @@ export PNR_ARRAY_MARGIN = 2
 export PRE_FLOORPLAN_TCL = $(SYN_HOME)/array_die.tcl
 export MACRO_PLACEMENT_TCL = $(SYN_HOME)/array_stack.tcl
 export PDN_TCL = $(SYN_HOME)/../tools/pdn_array.tcl
+export IO_CONSTRAINTS = $(SYN_HOME)/array_pins.tcl
+# Stretch of the left edge for the splat ports, in micrometres, the pixel
+# data bits of pix_o below the tile and row fields, and the reset pin's
+# height as a share of the core's. From the middle of the left edge the far
+# end of the output buffer missed recovery at WC by 224.3 ps; at 0.97 the
+# row resets at the bottom missed by 85.4 ps and the output buffer had
+# 478.0 ps to spare.
+export PNR_SPLAT_PINS_SPAN = 120
+export PNR_PIX_DATA_BITS = 2560
+export PNR_RESET_PIN_HEIGHT = 0.82
 # Timing-driven global placement of the array around 64 lanes did not
 # settle: from its first timing round on, each round sent the overflow back
 # up from about 0.16 to 0.26, and after 800 iterations it had not reached
-# its target. Timing is repaired after it.
+# its target, so that array's timing is repaired after placement. The
+# default array places by timing: without it, its placement put the gates of
+# the rows' done flags and of the pixel port's ready far from their pins and
+# loads, and missed setup at WC by up to 882.5 ps.
+ifeq ($(PNR_RUN),raster64)
 export GPL_TIMING_DRIVEN = 0
+endif
 export ADDITIONAL_LEFS += $(PNR_BLOCK_RESULTS)/$(PNR_ARRAY_MACRO).lef
 export ADDITIONAL_GDS = $(PNR_BLOCK_RESULTS)/6_final.gds
 export WC_LIB_FILES += $(PNR_BLOCK_RESULTS)/$(PNR_ARRAY_MACRO)_WC.lib
