@@ -16,28 +16,23 @@ Missed targets
 --------------
 
 - The blend array's layout (``make pnr-raster`` in ``make pnr``, commit
-  9496503) misses WC setup by 468.7 ps (TNS -24,277.5 ps) and WC recovery by
-  224.3 ps, after two attempts. Setup fails from ``pix_ready_i``, which the
-  pin placement put on the left edge, to the output buffer's RAM read
-  enables about 2.1 mm away. Recovery fails from ``rst_ni`` through about 70
-  buffers to the output buffer's RAM wrappers in the far corner, since the
-  array is wider than a reset net crosses in one clock. Every other check of
-  the run is met and it is proved equal to its RTL. The second attempt
-  (commit 80fa60a, taken back) gave the array one reset release register per
-  row, one for the shell and one for the output buffer, and the pixel port
-  the top edge. It missed WC recovery by 223.7 ps, to those registers, and WC
-  setup by 194.9 ps at the token ports, and the layout's repair cloned the
-  release registers, so its equivalence check gave no answer. What is left:
-  a two-level release tree whose registers the layout may not clone, pin
-  places for the pixel and token ports, and a register on ``pix_ready_i``.
-- The binner's layout (``make pnr-binner``, commit 9496503) leaves 15 router
-  DRC violations next to RAM macros (11 cut spacing and 1 cut short on V4,
-  and 1 end-of-line spacing, 1 spacing and 1 short on M4), after two
-  attempts (4 and 3 threads, the same 15 both times), and its final report
-  stops at extraction on the short, so it has no timing or equivalence
-  figures. The layout of commit c6d59d1, whose reset input was cut from
-  timing, had none. Its first run in the ``make pnr`` call was stopped when
-  the machine ran out of memory.
+  1133734) misses WC setup by 109.5 ps (TNS -9,794.6 ps) and WC recovery by
+  94.9 ps, so ``make pnr`` fails on it; the other 12 runs pass. Setup fails
+  inside the feeds, from the broadcast copy ``coef_b_q`` into the constant
+  row products ``prod_q``, and inside the setup, from ``rebase1_q`` into
+  ``inner01_q``. Recovery fails from ``rst_ni`` through about 55 buffers to
+  the feed registers of row 8. Hold, removal, every check at BC, routing and
+  DRC are met, and it is proved equal to its RTL. On commit 9496503 it missed
+  by 468.7 and 224.3 ps. Of the four layouts (``make pnr-raster``) tried
+  with parts of the changes since then (pin places, release registers for
+  the rows' resets, placement by timing, the output buffer's read enable
+  copies), none of them committed alone, the best missed WC setup by 36.8 ps
+  and met recovery by 14.2 ps; each layout missed by other paths, so
+  the array's margins are smaller than the spread between its layouts. A
+  reset tree for the whole array met recovery, but cannot be proved equal
+  (see Weaknesses). What is left: pipelining the feeds' row products and the
+  setup's rebase, and a layout of the reset that does not rest on the
+  repair's buffer chains.
 - Scatter at full size in random storage order: 0.22 keys per clock, for an
   estimated stereo job of about 33 million cycles against the 6.67 million
   of 72 Hz per eye (``make perf-binner-full``). Morton order gives 5.73 keys
@@ -59,7 +54,7 @@ Not built or not run
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units and the array around its
   16 hardened rows.
-- The gate-level runs pass on a netlist of the 64-lane, 1,024-entry build
+- The gate-level runs passed on a netlist of the 64-lane, 1,024-entry build
   of commit 9496503, joined from two synthesis runs (``make
   synth-top_gl``), not on the default build: ``make test-gl-smoke`` renders
   the smoke scene with 100% of RGBA8 channels within 1 LSB in 5,926 cycles,
@@ -131,7 +126,25 @@ Weaknesses
 - The view of ``fakeregfile_128x64`` leaves 24 nm between each M4 pin and
   the macro's own supply straps. Without the macro snap and V4 blockage of
   ``syn/macro_snap.tcl`` the router left violations at these pins in every
-  run.
+  run, and with the blockage one cut spacing closer to the via outside the
+  pin edge the binner kept 15. The blockage's place rests on the platform's
+  34 nm V4 cut spacing, written into the script.
+- The equivalence check, as the layout runs call it (``tools/``), gives no
+  answer for any register that drives an asynchronous clear: its guard
+  against pulses on clears finds no partner of that register in the RTL
+  reference. It did so for a tree of reset release registers in the blend
+  array and, on a 20-line design written to try it, for a two-stage reset
+  synchronizer and for a plain register. No unit may therefore release a reset through a
+  register, and the array's shell and output buffer, about 1.6 mm across,
+  take their reset from the port in one clock. Only the rows, whose reset
+  pins are data pins of black boxes to the check, take release registers.
+- The rows of the blend array leave reset one clock after its shell. No job
+  can reach the array that early, and no test starts one within a clock of
+  reset.
+- In the clock of a job start or flush at the blend array's port, the
+  output buffer may count a tile place that the controller's finish does
+  not take, and the shell's flush register clears it two clocks later. Which
+  top-level tests reach that clock was not traced.
 - A terminated tile still evaluates up to 1 + floor(46 x Lanes/256) splats
   after the one that terminated its last pixel (47 at 256 lanes), as the
   interface note states. The window is the 45-clock path from the
@@ -170,14 +183,14 @@ Weaknesses
   memory port, splat fetch, the sorter, the tile writer and the binner,
   where the router took back up to 17 ps.
 - The lane row meets setup at WC with 34.1 ps to spare (``make pnr``,
-  commit 9496503), the least of the runs that pass, and recovery with
+  commit 1133734), the least of the runs that pass, and recovery with
   162.6 ps. The row gave 52.3 ps on commit c6d59d1, 38.8 ps on commit
   5ed0d76 and 5.2 ps on commit 92f845b.
 - Every layout run counts its port delays from its own clock tree
   (``PNR_IO_TREE``), which assumes that the far register's clock arrives with
   the same latency as the reference pin, within the 50 ps of setup and 20 ps
   of hold uncertainty. No layout of the whole block has checked that. In the
-  call of ``make pnr`` on commit 9496503 the tile writer took 40,808 hold
+  call of ``make pnr`` on commit 1133734 the tile writer took 40,808 hold
   buffers and the projection 20,683, most of them after the clock tree.
   Where they sit was not traced.
 - Each layout run times its reset input as the reset synchronizer's output

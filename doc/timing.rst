@@ -164,7 +164,7 @@ Blend array
    ``synth-raster_lane``, 9d8bf10, "22,783", "3,057", "3,185", +31, +8.2, "lane of the 256-lane build; a forward select copy into an accumulator"
    ``synth-raster_lane64``, 9d8bf10, "30,078", "5,068", "4,222", +13, +8.2, "lane of the 64-lane build; ``alpha_term_q`` into the weight multiplier"
    ``synth-raster_setup``, 078c3aa, "42,310", "9,570", "6,189", +53, n/a, "``rebase1_q`` to ``rebase2_q``, a 44-bit subtract of three operands; netlist not timed"
-   ``synth-raster_shell``, c6d59d1, "226,225", "58,497", "43,358", +81, -22.2, "16 rows as black boxes, in ``make synth`` and ``make pnr``; the block run holds the same shell"
+   ``synth-raster_shell``, 1133734, "225,332", "58,528", "43,284", +75, -22.2, "16 rows as black boxes, in ``make synth`` and ``make pnr``; the block run holds the same shell; a feed's ``coef_b_q`` into its row products ``prod_q``"
    ``synth-raster64_shell``, d7e96e9, "168,348", "27,931", "33,310", -29, -20.8, "4 rows as black boxes; ``u_setup.ctl_q`` through the pixel-group select to a feed's ``coef_b_q``"
 
 The row runs, both shells and the block runs keep registers that equal
@@ -230,17 +230,17 @@ port arcs, setup and hold checks and pin loads. The block run
 the block, those across the row boundary included, is timed in one run. The
 model ignores the ``Lanes`` parameter, so it serves the 256-lane build only.
 
-.. csv-table:: Default build at 256 lanes, ``make synth`` on commit de823fa
+.. csv-table:: Default build at 256 lanes, ``make synth`` on commit 1133734
    :header: "Figure", "Value", "Make target"
    :widths: 30, 40, 30
 
-   "Worst setup slack, estimate of layout at 2,080 ps", "+44 ps (block with row models +63, row alone +44)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
-   Cells, "2,568,469 with 16 row cells, and 16 x 382,769 in the rows", "``synth-top_shell``, ``synth-raster_row``"
-   "Cell area, macros and rows included", "1,419,045 um2 (16 x 53,165 in the rows)", ``synth-top_shell``
-   Registers, "1,407,091 (the block 574,211 and 16 x 52,055)", "``synth-top_shell``, ``synth-raster_row``"
+   "Worst setup slack, estimate of layout at 2,080 ps", "+44 ps (block with row models +74, row alone +44)", "``synth-top_shell``, ``synth-raster_row`` (``make synth`` prints the lesser)"
+   Cells, "2,566,094 with 16 row cells, and 16 x 382,769 in the rows", "``synth-top_shell``, ``synth-raster_row``"
+   "Cell area, macros and rows included", "1,418,733 um2 (16 x 53,165 in the rows)", ``synth-top_shell``
+   Registers, "1,407,122 (the block 574,242 and 16 x 52,055)", "``synth-top_shell``, ``synth-raster_row``"
    "RAM macros", 843, "``synth-top_shell`` (``make synth`` prints it)"
    "Worst hold slack on the netlist, fast corner, ideal clocks", "-22.2 ps (block), +8.2 ps (row)", "``synth-top_shell``, ``synth-raster_row``"
-   "Register nets of the array shell over 16 loads", "none, and 114 multiplier operand nets of 17 to 24 loads against their limit of 32 (2,076 gate nets, not held to a limit)", "``synth-raster_shell``, see Array fan-out"
+   "Register nets of the array shell over 16 loads", "none, and 121 multiplier operand nets of 17 to 24 loads against their limit of 32 (2,052 gate nets, not held to a limit)", "``synth-raster_shell``, see Array fan-out"
 
 Synthesis trades all spare time for area, so that its estimate lands within
 a few tens of picoseconds of whatever it aims at, on either side. We let it
@@ -256,15 +256,15 @@ the same path times.
 
 ``make synth`` fails when the block or the row misses the clock by its
 estimate, after it has printed the figures and run the fan-out check. On
-commit de823fa, whose synthesized RTL is that of commit 9496503, it passes in
-264 s. The ten latest paths of the block's estimate are
+commit 1133734 it passes in 465 s, beside single top-level tests. The ten
+latest paths of the block's estimate are
 listed below, at the full period. Synthesis builds modules that repeat
 (operators, FIFOs) apart from the block, and times their paths from ports
 with its own estimate of the ports' arrival. The row's latest paths, in its
-operators, are +18.1 to +40.6 ps. The block's summary gives +63 ps while
+operators, are +18.1 to +40.6 ps. The block's summary gives +74 ps while
 its latest listed path, in the sorter's merger built apart, has +58.1 ps.
 
-.. csv-table:: Latest paths of ``synth-top_shell`` on commit de823fa
+.. csv-table:: Latest paths of ``synth-top_shell`` on commit 1133734
    :header: "Slack (ps)", "Module", "From", "To"
    :widths: 10, 20, 35, 35
 
@@ -274,10 +274,10 @@ its latest listed path, in the sorter's merger built apart, has +58.1 ps.
    +62.9, reciprocal square root, ``seed_q2``, ``error_q``
    +63.1, adder, ``sum_q``, ``y_q``
    +63.1, adder, ``sum_q``, ``y_q``
-   +63.1, block, ``u_binner.u_cover.g_lane[2].u_row.c6_q``, ``u_binner.u_cover.g_lane[2].u_row.rd_r_part_q``
    +63.2, adder, ``sum_q``, ``y_q``
    +63.2, reciprocal square root, ``seed_q1``, ``root_q``
    +63.8, binner square root, ``en_i`` (port), ``rem_q``
+   +64.0, binner square root, ``en_i`` (port), ``rem_q``
 
 On the way to commit c6d59d1 the kinds of path that sat at the clock were
 taken out of the RTL, each with the run that named it:
@@ -450,10 +450,14 @@ yet.
 Layout
 ------
 
-Layout takes one run at a time. The default block is far past the size that
-the stock flow lays out on one shared machine (the block around black-box
-lanes alone is about 2 million cells), so ``make pnr`` lays out the units
-below from ``syn/config.mk`` and ``syn/dgs_top.sdc``. ``PNR_RUNS`` holds
+The default block is far past the 40,000 cells above which the requirements
+let a block be laid out unit by unit (the block around its black-box rows
+alone is about 2.6 million cells), so ``make pnr`` lays out the units below,
+each as a run of its own from ``syn/config.mk`` and ``syn/dgs_top.sdc``,
+three at a time (``PNR_JOBS``). The binner starts first, and the runs of over
+3.7 GB (the projection, the lane row, the array, the tile writer and the
+1,024-entry sorter) wait for it, so that its peak of about 12 GB meets at most
+7.1 GB of other runs. ``PNR_RUNS`` holds
 fetch, the control unit, the memory port, splat fetch, SH, the projection,
 the tile writer, the binner and the sorter at their default sizes, the lane
 row of the 256-lane build (``raster_row``), the sorter at 1,024 entries
@@ -504,10 +508,12 @@ breaks the spacing, end-of-line and keep-out rules against the strap or
 shorts to it. ``syn/macro_snap.tcl`` therefore runs after macro placement
 (``POST_MACRO_PLACE_TCL``). It shifts each macro by less than one track pitch,
 so that its pins lie on M4 tracks and halfway between two M5 tracks, and it
-blocks V4 over a 48 nm strip just inside each pin edge. With the 5 um halo,
-which keeps every pin edge at least 5 um from the next macro, the memory port
-routes with no violation. Without the snap and the V4 blockage the router
-left violations at these pins in every run.
+blocks V4 over a 48 nm strip inside each pin edge. The strip begins one cut
+spacing (34 nm) inside the cut of the via on the first M5 track outside the
+edge, whose pad overlaps the pin, so that via stays legal and no via lands
+on the pin or on the first track inside. Without the snap and the blockage
+the router left violations at these pins in every run, and with the strip
+begun at the pin's inner end, 24 nm from that via, the binner kept 15.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -524,55 +530,43 @@ the proof takes it as any value of the netlist.
    :header: "Make target", "Commit", "Cells", "Area", "Macros", "Setup WC", "Hold WC", "Recovery / removal WC", "Setup BC", "Hold BC", "Recovery / removal BC", "Unrouted nets, DRC", "Equivalence", "Time (s)", "Peak (GB)"
    :widths: 10, 6, 6, 7, 4, 8, 5, 9, 7, 5, 9, 6, 9, 7, 4
 
-   ``pnr-fetch``, 9496503, "29,261", "3,824.3", 0, "+210.9, 0.0", +19.4, "+1,557.1 / +62.8", "+844.7, 0.0", +14.9, "+1,673.1 / +41.9", "0, 0", "proved", "81 + 6", 0.6
-   ``pnr-ctrl``, 9496503, "55,182", "9,688.7", 20, "+588.9, 0.0", +30.1, "+1,119.5 / +147.1", "+1,003.4, 0.0", +12.7, "+1,461.5 / +82.5", "0, 0", "proved, x as any value", "117 + 57", 1.1
-   ``pnr-mem_port``, 9496503, "82,780", "24,531.8", 49, "+252.7, 0.0", +24.1, "+1,029.0 / +90.3", "+547.2, 0.0", +11.8, "+1,419.4 / +55.0", "0, 0", "proved", "184 + 19", 1.7
-   ``pnr-splat_fetch``, 9496503, "138,719", "58,756.5", 268, "+200.4, 0.0", +26.7, "+946.5 / +264.5", "+788.1, 0.0", +9.3, "+1,379.7 / +134.0", "0, 0", "proved, x as any value", "331 + 62", 3.4
-   ``pnr-sh``, 9496503, "228,550", "35,260.5", 36, "+224.9, 0.0", +8.9, "+1,483.5 / +55.5", "+1,009.8, 0.0", +3.7, "+1,632.8 / +38.3", "0, 0", "proved, x as any value", "301 + 93", 3.2
-   ``pnr-project``, 9496503, "342,773", "46,796.6", 4, "+141.7, 0.0", +21.4, "+1,374.2 / +39.6", "+713.9, 0.0", +6.5, "+1,581.3 / +27.6", "0, 0", "proved", "370 + 142", 4.3
-   ``pnr-sorter1024``, 9496503, "262,894", "56,038.8", 66, "+231.1, 0.0", +23.4, "+625.6 / +258.7", "+581.2, 0.0", +11.4, "+1,224.8 / +139.2", "0, 0", "proved, x as any value", "371 + 86", 4.1
-   ``pnr-tile_writer``, 9496503, "445,999", "62,354.5", 13, "+141.9, 0.0", +20.6, "+1,236.2 / +45.1", "+703.2, 0.0", +11.1, "+1,511.4 / +38.7", "0, 0", "proved, x as any value", "565 + 167", 5.5
-   ``pnr-binner_cover``, 9496503, "244,763", "39,186.2", 20, "+161.6, 0.0", +15.5, "+1,186.0 / +33.8", "+594.2, 0.0", +7.0, "+1,484.6 / +32.8", "0, 0", "proved", "419 + 99", 3.4
-   ``pnr-sorter``, 9496503, "264,301", "72,967.7", 72, "+200.7, 0.0", +19.9, "+790.8 / +361.5", "+631.4, 0.0", +12.9, "+1,292.4 / +187.4", "0, 0", "proved, x as any value", "429 + 91", 3.7
-   ``pnr-raster_row``, 9496503, "412,119", "55,927.7", 0, "+34.1, 0.0", +10.2, "+162.6 / +124.2", "+108.8, 0.0", +6.3, "+498.2 / +76.3", "0, 0", "proved", "738 + 180", 5.3
-   ``pnr-raster``, 9496503, "523,387", "2,008,105.1", 56, "-468.7, -24,277.5", +20.3, "-224.3 / +156.8", "+383.1, 0.0", +4.6, "+726.8 / +92.7", "0, 0", "proved, x as any value", "936 + 72", 8.6
-   ``pnr-binner``, 9496503, n/a, n/a, 341, n/a, n/a, n/a, n/a, n/a, n/a, "0, 15", "not run", n/a, n/a
+   ``pnr-fetch``, 1133734, "29,261", "3,824.3", 0, "+210.9, 0.0", +19.4, "+1,557.1 / +62.8", "+844.7, 0.0", +14.9, "+1,673.1 / +41.9", "0, 0", "proved", "76 + 8", 0.6
+   ``pnr-ctrl``, 1133734, "55,182", "9,688.7", 20, "+593.8, 0.0", +30.0, "+1,118.9 / +146.6", "+1,005.0, 0.0", +12.6, "+1,461.4 / +82.2", "0, 0", "proved, x as any value", "129 + 67", 1.1
+   ``pnr-mem_port``, 1133734, "82,780", "24,531.8", 49, "+252.7, 0.0", +25.1, "+1,029.2 / +90.3", "+547.2, 0.0", +11.4, "+1,419.4 / +55.0", "0, 0", "proved", "202 + 22", 1.8
+   ``pnr-splat_fetch``, 1133734, "138,719", "58,756.5", 268, "+200.9, 0.0", +26.1, "+950.8 / +264.2", "+783.0, 0.0", +9.3, "+1,381.6 / +134.1", "0, 0", "proved, x as any value", "464 + 81", 3.4
+   ``pnr-sh``, 1133734, "228,550", "35,260.5", 36, "+224.8, 0.0", +8.8, "+1,483.4 / +55.7", "+1,009.8, 0.0", +3.6, "+1,632.7 / +38.5", "0, 0", "proved, x as any value", "403 + 127", 3.2
+   ``pnr-project``, 1133734, "342,773", "46,796.6", 4, "+141.7, 0.0", +21.4, "+1,374.2 / +39.7", "+713.9, 0.0", +6.5, "+1,581.4 / +27.6", "0, 0", "proved", "535 + 189", 4.3
+   ``pnr-sorter1024``, 1133734, "262,894", "56,038.8", 66, "+231.1, 0.0", +23.5, "+627.5 / +257.5", "+581.2, 0.0", +11.4, "+1,225.5 / +138.8", "0, 0", "proved, x as any value", "415 + 90", 4.1
+   ``pnr-tile_writer``, 1133734, "445,999", "62,354.5", 13, "+141.9, 0.0", +20.6, "+1,236.5 / +45.1", "+703.2, 0.0", +11.1, "+1,511.6 / +38.7", "0, 0", "proved, x as any value", "665 + 177", 5.5
+   ``pnr-binner_cover``, 1133734, "244,763", "39,186.2", 20, "+162.1, 0.0", +14.8, "+1,186.4 / +34.0", "+594.5, 0.0", +6.7, "+1,484.8 / +32.8", "0, 0", "proved", "406 + 127", 3.4
+   ``pnr-sorter``, 1133734, "264,301", "72,967.7", 72, "+200.7, 0.0", +19.9, "+791.3 / +361.6", "+631.3, 0.0", +13.5, "+1,292.8 / +187.4", "0, 0", "proved, x as any value", "550 + 106", 3.7
+   ``pnr-raster_row``, 1133734, "412,119", "55,927.7", 0, "+34.1, 0.0", +10.2, "+162.6 / +124.2", "+108.8, 0.0", +6.3, "+498.2 / +76.3", "0, 0", "proved", "797 + 185", 5.3
+   ``pnr-raster``, 1133734, "531,475", "2,008,407.3", 56, "-109.5, -9,794.6", +23.4, "-94.9 / +354.8", "+466.3, 0.0", +6.8, "+793.0 / +205.6", "0, 0", "proved, x as any value", "1,225 + 108", 8.6
+   ``pnr-binner``, 1133734, "849,196", "212,153.7", 341, "+141.7, 0.0", +19.1, "+264.7 / +171.3", "+524.0, 0.0", +7.6, "+1,001.6 / +100.4", "0, 0", "proved, x as any value", "2,057 + 434", 11.4
 
-The rows come from one ``make pnr`` call on commit 9496503, three runs at a
-time on 8 cores with 3 threads each, beside the gate-level runs and single
-top-level tests. 11 of the 13 runs pass. The 64-lane array
-(``pnr-raster64``) and the lanes alone (``pnr-raster_lane``,
-``pnr-raster_lane64``) were not laid out.
+The rows come from one plain ``make pnr`` call on commit 1133734, after
+``make synth`` on the same commit, three runs at a time on 8 cores with 3
+threads each, beside single top-level tests at first. It took 5,217 s, and 12
+of the 13 runs pass. The 64-lane array (``pnr-raster64``) and the lanes
+alone (``pnr-raster_lane``, ``pnr-raster_lane64``) were not laid out.
 
-- The array (``pnr-raster``) misses setup at WC by 468.7 ps, on the path
-  from ``pix_ready_i`` through the output buffer's RAM read enables, whose
-  port the pin placement put on the left edge, about 2.1 mm from the far
-  macros. It misses recovery at WC by 224.3 ps, from ``rst_ni`` through about
-  70 buffers to the write registers of the output buffer's RAM wrappers in
-  the far corner. Every other check of the run is met.
-- The binner's run in that call was stopped when the machine ran out of
-  memory. Run again alone (``make pnr-binner``, with 4 and then with the
-  default 3 threads), detailed routing left the same 15 violations both
-  times (11 cut spacing and 1 cut short on V4, and 1 end-of-line spacing,
-  1 spacing and 1 short on M4, next to RAM macros), and the final report
-  stopped at extraction on the short, so the run has no timing, size or
-  equivalence figures.
-- A second attempt at the array (``make pnr-raster`` on commit 80fa60a)
-  released its reset through one register per row, one for the shell and
-  one for the output buffer, and placed the pixel port on the top edge. It
-  missed recovery at WC by 223.7 ps from ``rst_ni`` to those registers,
-  whose net the layout buffered as a chain of about 80 buffers, and setup at
-  WC by 194.9 ps at the token ports, and the layout's repair cloned the
-  release registers, so the equivalence check gave no answer. That RTL was
-  taken back.
+The array (``pnr-raster``) misses setup at WC by 109.5 ps (TNS -9,794.6 ps)
+and recovery at WC by 94.9 ps. The setup misses run inside the feeds, from
+the broadcast copy ``coef_b_q`` into the constant row products ``prod_q``
+(-109.5 to -83.8 ps), and inside the setup, from ``rebase1_q`` into
+``inner01_q`` (-83.1 ps). The recovery misses run from ``rst_ni`` to the
+flag registers of the feed of row 8, in the middle of the stack (-94.9 ps),
+through a chain of about 55 buffers. Hold, removal and every check at BC
+are met, and the run is proved equal to its RTL. Four layouts of the array
+on the way to this commit, each with one part of its changes, missed by
+different paths each time, by 36.8 to 882.5 ps, so its margins are smaller
+than the spread between layouts; the known issues list the miss.
 
-The known issues list both misses. Every run counts its port delays from
-its own clock tree. The table gives the hold buffers that the hold repairs
-inserted, after the clock tree, after global routing and in all (the repair
-after detailed routing included). Buffers that a later repair removed are
-not subtracted.
+The table gives the hold buffers that the hold repairs inserted, after the
+clock tree, after global routing and in all (the repair after detailed
+routing included). Buffers that a later repair removed are not subtracted.
 
-.. csv-table:: Hold buffers of ``make pnr`` on commit 9496503
+.. csv-table:: Hold buffers of ``make pnr`` on commit 1133734
    :header: "Make target", "After the clock tree", "After global routing", "In all"
    :widths: 25, 25, 25, 25
 
@@ -587,7 +581,8 @@ not subtracted.
    ``pnr-binner_cover``, "1,693", "2,054", "3,747"
    ``pnr-sorter``, "3,895", "641", "4,536"
    ``pnr-raster_row``, "169", "2,726", "2,895"
-   ``pnr-raster``, "63,822", "48,130", "114,374"
+   ``pnr-raster``, "65,169", "43,786", "109,437"
+   ``pnr-binner``, "1,468", "8,646", "11,752"
 
 The tile writer and the projection take 40,808 and 20,683, most of them
 after the clock tree, where they repair hold to a margin of 15 and 10 ps
@@ -626,71 +621,23 @@ run's 40% utilization, and the placer keeps them inside it and every other
 cell out of it. The feeds, the controller and the rest of the shell take a
 strip between the region and the rows' input edge, and the room above and
 below the region. The grid of ``tools/pdn_array.tcl`` drops M7 straps onto
-the rows' M6 straps. Placement runs without timing rounds
-(``GPL_TIMING_DRIVEN``), and the port delays count from the clock tree. Hold
+the rows' M6 straps. ``syn/array_pins.tcl`` puts the pixel port on the top
+edge above the band, its ready, valid, tile and row pins in the middle of
+it; the splat ports on the left edge just above the setup's region, since
+the buffers of a port net beside the region may not stand in it; and the
+reset port on the left edge at 0.82 of the core's height
+(``PNR_RESET_PIN_HEIGHT``), between the far end of the band and the bottom
+rows. Every register of the shell and the output buffer takes its reset
+from the port, and each row from a release register beside its pin. The
+array places by timing, unlike the 64-lane array (``GPL_TIMING_DRIVEN``),
+and the port delays count from the clock tree. Hold
 is repaired to a margin of 15 ps before routing and of 5 ps on the routed
 design (``PNR_HOLD_MARGIN_raster``, ``PNR_ROUTE_HOLD_MARGIN_raster``),
 because at BC the rows' clock pins and their hold times at the row inputs ask
 for more than the feeds' last registers give.
 
-In the ``make pnr`` call on commit 92f845b the array missed WC setup by
-894.7 ps (TNS -41,322.5 ps), on every failing path from a token port
-(``splat_tok_i``) through the token select into a register of the setup
-(``u_setup.r_q``). The shell's stream selects now have a copy per slice of
-the token, so the token select before the setup reaches no other register,
-and the region rule pulled it into the setup's region. The ports were then
-placed on the region's edge at the die's left side, where no other cell may
-stand, and the buffers of each port net stood above and below the region, in
-chains of about 70 buffers. On commit 9e35925 the rule leaves out every cell
-that an input port drives, and ``make pnr-raster`` alone (the row's layout
-of the call above, 3 threads) gave::
-
-    pnr-raster
-      cells 478569, area 1999369.1 um2, macros 56
-      WC: WNS 0.0 ps, TNS 0.0 ps, worst setup 7.3 ps, worst hold 15.8 ps
-      BC: WNS 0.0 ps, TNS 0.0 ps, worst setup 496.6 ps, worst hold 5.1 ps
-      unrouted nets 0, DRC 0, equivalence proved (x of the RTL taken as any value)
-      hold buffers: 58196 after the clock tree, 40506 after global route, 101542 in all
-      time: layout 1571 s, equivalence 82 s, peak memory 8.7 GB (5_2_route)
-      pass
-
-Its worst WC path ran inside the setup, from a register of the pivot offset
-(``vb_q``) into the first stage of the ``y0`` adder.
-
-In the ``make pnr`` call on commit 5ed0d76, with the rule of commit 9e35925,
-the array misses WC setup by 670.0 ps (TNS -63,114.7 ps). Its worst paths
-run from a token port (``splat_tok_i[55]``) through about 25 buffers, about
-700 ps, to the token select and then through the pivot logic into
-``u_setup.pivot_y_q`` (-670.0 ps), and from a feed's coefficient register
-``coef_b_q`` into its rebase product ``part_q`` (-627.8 ps, 2,633 ps of
-logic and wire, which the synthesis estimate put near 2,000 ps). The
-pivot is computed from the token in the clock that the select takes it, so
-on that commit the port, the select and the pivot logic shared one clock.
-The lane row of the same call meets WC setup by 38.8 ps.
-
-Both token streams now enter through a register stage (``dgs_raster_port``),
-so a port net loads two registers and the fetch position logic, and the
-select and pivot logic start from a register. The setup's record select waits only for the current head's
-kind. Each feed has a register between its constant products and their sum,
-so each of its three stages holds either the products or one 44-bit add.
-The feed register adds a clock to the termination window, and the port stage
-adds a clock between the port's handshake and the controller. ``make
-pnr-raster`` alone on commit 89f8c82 missed WC setup by 287.8 ps (TNS
--11,554.4 ps), from the job field ``k_sigma_q`` into the first stage of the
-setup's square ``u_k_sq`` and from the ``job_i`` port into ``k_sigma_q``.
-Commit b04f580 registers the array's job fields at the port before their
-copies, and ``make pnr-raster`` alone on that commit meets both corners:
-516,055 cells, 2,010,484.1 um2, WC +43.3 / +32.7 ps, BC +539.4 / +5.0 ps, no
-unrouted net or DRC violation, proved with x as any value, 109,724 hold
-buffers, 1,974 s of layout and 164 s of equivalence, 8.2 GB. Both runs took
-the row layout of commit 5ed0d76. On commit c6d59d1, with the setup's split
-multipliers and the row synthesized at an aim of 99%, the array and its row
-met both corners in the ``make pnr`` call of that commit, whose constraints
-cut the reset from timing (WC +50.9 / +16.3 ps and +52.3 / +6.6 ps). With
-the reset timed (commit 9496503) the array misses, see "Layout results".
-``make synth-raster_shell`` was run
-alone on commit 89f8c82, with the row model of ``synth-raster_row`` on the
-same commit:
+``make synth-raster_shell`` in ``make synth`` on commit 1133734, with the
+row model of ``synth-raster_row`` on the same commit:
 
 .. list-table::
    :header-rows: 1
@@ -698,26 +645,17 @@ same commit:
    * - Figure
      - Result
    * - cells (registers), area
-     - 224,477 (57,731), 43,130.5 um2
+     - 225,332 (58,528), 43,284.0 um2
    * - setup, layout estimate
-     - -4 ps, worst path in the setup's ``u_gw`` multiplier
+     - +75 ps, latest path from a feed's ``coef_b_q`` into its row products
    * - netlist setup at WC, hold at BC before repair
-     - +42.5 ps, -22.2 ps
+     - +217.6 ps, -22.2 ps
    * - register nets over 16 loads
      - none
    * - operand nets over 16 loads
-     - 118, largest 26, none over 32
+     - 121, largest 24, none over 32
    * - gate nets over 16 loads, for information
-     - 2,015, largest 300
-
-The four largest gate nets (282 to 300 loads) are the load enables of the
-two port stages' head registers. The feeds' product registers appear in the
-longer-wire list of the estimate at about -150 ps, among setup and output
-buffer paths of the same size, and no port stage or controller path is in
-its 50 worst ends. A first run of that target on commit 777d3c2 put the
-port stages' ready copies at 25 loads each, because synthesis builds each
-skid load enable from a gate that takes the flag on two pins. Each copy
-now enables 6 bits.
+     - 2,052, largest 305
 
 The rows' inputs take most of the array's hold buffers. Clock tree synthesis
 in the router balances the shell's tree against the rows' own insertion
@@ -733,10 +671,6 @@ repair fills the remaining 60 to 100 ps of each input bit with buffers. No
 other clock tree setting was tried. On today's RTL the array takes about
 101,500 hold buffers against about 73,000 on commit bef9bf9, more of them
 after global routing, for a reason not traced.
-
-Before the flush was registered, with the same settings on the RTL of commit
-51a3875, the array missed WC setup by 480.8 ps, from the ``job_flush_i`` port
-into the output buffer.
 
 ``pnr-raster64`` lays out the 64-lane array (``synth-raster64_shell``)
 around 4 rows of the 64-lane build (``pnr-raster_row64``) with the same

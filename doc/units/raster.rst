@@ -353,9 +353,10 @@ second copy, and each drain keeps a copy of its busy flag as the shift. Every
 row sees every event on the same clock. The package names the depth
 ``TreeLat`` = 5. The constant products have a register of their own, and
 their sum takes two more, so that no clock holds a product and a 44-bit add
-together. With the products and the first sum in one clock, the path from
-``coef_b_q`` into ``part_q`` missed WC setup by 627.8 ps in the array's layout
-of commit 5ed0d76.
+together. Each of those sums is written as a carry select, the low half
+beside the high half for either carry, because synthesis built the whole-word
+sums as ripple adders that the feed's strip in the array's layout stretched
+past the clock.
 
 With fewer than 256 lanes, pixel group ``g`` of a slot covers the pixel rows
 from ``j0 = g*Rows``. The shell shifts the polynomial by ``j0`` rows ahead of
@@ -392,6 +393,26 @@ The shell keeps one central copy of the slot control for the drain. Since
 the rows run ``TreeLat`` clocks behind the setup output, an event that must
 reach the rows at stage ``s`` is raised from the slot ``s`` clocks after the
 setup output, and then travels the tree like the slot.
+
+Reset
+~~~~~
+
+Every register of the shell and the output buffer takes ``rst_ni`` from the
+port. The rows are hardened blocks whose timing model times their reset pin
+as a data input, and the farthest rows lie about 1.6 mm from the reset port
+in the layout, more than a net from the port crosses in the part of the
+clock that the row leaves the array. Each row therefore takes its reset from
+a release register of its own (``g_rst_row``, ``dgs_rst_stage``), which
+placement puts beside the row's pin: it asserts the row's reset with the
+port and releases it one clock later, which the assertion ``RowResetLater``
+checks. The rows thus leave reset one clock after the shell. No splat can
+reach the array that early, because a job needs its register writes and its
+submit first.
+
+A tree of such registers for the whole array, released together, met
+recovery in layout, but the equivalence check answers no for a register
+that drives an asynchronous clear (the known issues), so the shell and the
+output buffer keep the port.
 
 Flush
 ~~~~~
@@ -439,8 +460,12 @@ capture.
      - the output buffer's and the drains' copies and the valid mask
    * - ``clear_q`` of the output buffer, 2 copies
      - 2
-     - 7, 11 (48 flops in the RTL)
-     - tile places, row read, the five read address copies and valid
+     - 16 or fewer (fan-out check of ``make synth``)
+     - tile places, row read and valid
+   * - ``clear_copy_q`` of the output buffer, 5 copies
+     - 5
+     - 16 or fewer (fan-out check of ``make synth``)
+     - one read address copy each
    * - ``clear_q`` of each drain, 2 copies
      - 2
      - 13, 5 or 7
@@ -733,7 +758,16 @@ macros each, with ``OutTiles`` = 8 tile places of 16 rows. Each is read
 through its own copy of the read address, so that the drain's write register
 and every address copy drive eight macros only. The output buffer loads the
 five copies with the next place and row on every read, and an assertion
-checks each copy against the read counters.
+checks each copy against the read counters. Each RAM also takes a read
+enable of its own, made from copies of the ready count and valid flag, so
+that the gate that takes the pixel port's ready sits beside its RAM rather
+than driving the whole band; assertions check every copy against the
+central enable. The output buffer counts a tile place from the controller's
+finish without the job start and flush at the port (``capture_o``), so that
+the port's flush reaches no counter of the band in its clock. In that clock
+it may count a place that no finish takes, which the shell's flush register
+clears with the rest of the output buffer two clocks later; outside a flush
+the two agree (assertion ``PlaceAtFinish``).
 
 .. list-table::
    :header-rows: 1

@@ -44,16 +44,15 @@ target in ASAP7.
 
 Every feature is built and runs at the top level in `make test`. Release
 1.0 was stated on commit c6d59d1, whose layout cut the reset from timing.
-With recovery and removal now timed at every asynchronously reset register,
-`make pnr` on commit 9496503 passes 11 of its 13 runs: the blend array
-misses WC setup by 468.7 ps and WC recovery by 224.3 ps, and the binner's
-routing leaves 15 DRC violations, each after two attempts. The block is
-therefore not signed off under the present constraints. On the same RTL
-`make synth` meets the 2,080 ps clock by its estimate (+44 ps) with its
-fan-out check passing, and the gate-level runs pass. Commit de823fa and
-later change only assertions, tests and documents. Mutant M61 survives,
-awaiting a proof at 16 and 32 groups. The known issues list the missed
-targets, that mutant and the weaknesses.
+With recovery and removal timed at every asynchronously reset register, on
+commit 1133734 plain `make synth` passes (+44 ps by its estimate, fan-out
+check passing) and plain `make pnr` passes 12 of its 13 runs: the blend
+array misses WC setup by 109.5 ps and WC recovery by 94.9 ps, and the
+target fails on it. The block is therefore not signed off under the present
+constraints. The gate-level runs last passed on the netlist of commit
+9496503; the array's RTL has changed since. Mutant M61 survives, awaiting a
+proof at 16 and 32 groups. The known issues list the missed targets, that
+mutant and the weaknesses.
 
 ## Features
 
@@ -121,41 +120,42 @@ the rest.
 | Blend array wait clocks at tile changes, measured scene | 774 over 511 changes (commit 5ace877) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
 | Line and branch coverage, cover points | 99.6%, 99.2%, 73 of 74 points (commit 96b39b6) | `coverage` | 90% each, and the plan's cover points |
-| Setup slack, default build, synthesis estimate at 2,080 ps | +44 ps (block with row models +63 ps, row +44 ps, commit de823fa) | `synth` | 480 MHz (2,080 ps) |
-| Register nets of the blend array's shell over their limit | none; 114 multiplier operand nets of 17 to 24 loads against 32, no other register net over 16 (commit de823fa) | `synth` | none, by the limits of `doc/timing.rst` |
-| Setup slack of every unit synthesized alone, estimate at 2,080 ps | all met, least +44 ps (the lane row), binner +51 ps, tile writer and splat fetch +63 ps (commit 9496503) | `synth-<run>` in `pnr` | 480 MHz (2,080 ps) |
+| Setup slack, default build, synthesis estimate at 2,080 ps | +44 ps (block with row models +74 ps, row +44 ps, commit 1133734) | `synth` | 480 MHz (2,080 ps) |
+| Register nets of the blend array's shell over their limit | none; 121 multiplier operand nets of 17 to 24 loads against 32, no other register net over 16 (commit 1133734) | `synth` | none, by the limits of `doc/timing.rst` |
+| Setup slack of every unit synthesized alone, estimate at 2,080 ps | all met, least +44 ps (the lane row), binner +51 ps, tile writer and splat fetch +63 ps (commit 1133734) | `synth-<run>` in `pnr` | 480 MHz (2,080 ps) |
 
 ## Layout
 
-`make pnr` lays the block out unit by unit, because it is far past the size
-of one layout run, and the blend array as 16 hardened lane rows around its
-shell. Each run times its reset input as the output of the block's reset
-synchronizer and checks recovery and removal at both corners. Slacks are in
-picoseconds at the slow (WC) and fast (BC) corners. `make pnr` ran as one
-call on commit 9496503, three runs at a time on 8 cores, and the binner was
-run again alone after the machine ran out of memory in that call. Every run
-but the binner routes every net with no DRC violation and is proved equal to
-its RTL, and every run but the array and the binner meets setup, hold,
+`make pnr` lays the block out unit by unit, as the requirements allow past
+40,000 cells (the block around its black-box rows alone is about 2.6
+million): each of the ten units at its default size, the sorter also at
+1,024 entries, the binner's coverage block, and the blend array as 16
+hardened lane rows (`pnr-raster_row`) around its shell (`pnr-raster`). Every
+run takes `syn/config.mk` and `syn/dgs_top.sdc`, times its reset input as
+the output of the block's reset synchronizer, and checks recovery and
+removal at both corners; the target fails if any run misses. Slacks are in
+picoseconds at the slow (WC) and fast (BC) corners, from one plain `make
+pnr` call on commit 1133734 after `make synth`, three runs at a time on 8
+cores (5,217 s). Every run routes every net with no DRC violation and is
+proved equal to its RTL, and every run but the array meets setup, hold,
 recovery and removal at both corners. `doc/timing.rst` gives the areas,
-times, hold buffers and settings. The gate-level runs (`make
-test-gl-smoke`, `make test-gl-reset-x`) pass on a netlist of the 64-lane,
-1,024-entry build of the same commit.
+times, hold buffers and settings.
 
 | Run | WC setup / hold | WC recovery / removal | BC setup / hold | BC recovery / removal | Result |
 |---|---|---|---|---|---|
 | `pnr-fetch` | +210.9 / +19.4 | +1,557.1 / +62.8 | +844.7 / +14.9 | +1,673.1 / +41.9 | met |
-| `pnr-ctrl` | +588.9 / +30.1 | +1,119.5 / +147.1 | +1,003.4 / +12.7 | +1,461.5 / +82.5 | met |
-| `pnr-mem_port` | +252.7 / +24.1 | +1,029.0 / +90.3 | +547.2 / +11.8 | +1,419.4 / +55.0 | met |
-| `pnr-splat_fetch` | +200.4 / +26.7 | +946.5 / +264.5 | +788.1 / +9.3 | +1,379.7 / +134.0 | met |
-| `pnr-sh` | +224.9 / +8.9 | +1,483.5 / +55.5 | +1,009.8 / +3.7 | +1,632.8 / +38.3 | met |
-| `pnr-project` | +141.7 / +21.4 | +1,374.2 / +39.6 | +713.9 / +6.5 | +1,581.3 / +27.6 | met |
-| `pnr-tile_writer` | +141.9 / +20.6 | +1,236.2 / +45.1 | +703.2 / +11.1 | +1,511.4 / +38.7 | met |
-| `pnr-binner_cover` | +161.6 / +15.5 | +1,186.0 / +33.8 | +594.2 / +7.0 | +1,484.6 / +32.8 | met |
-| `pnr-sorter` | +200.7 / +19.9 | +790.8 / +361.5 | +631.4 / +12.9 | +1,292.4 / +187.4 | met |
-| `pnr-sorter1024` | +231.1 / +23.4 | +625.6 / +258.7 | +581.2 / +11.4 | +1,224.8 / +139.2 | met |
+| `pnr-ctrl` | +593.8 / +30.0 | +1,118.9 / +146.6 | +1,005.0 / +12.6 | +1,461.4 / +82.2 | met |
+| `pnr-mem_port` | +252.7 / +25.1 | +1,029.2 / +90.3 | +547.2 / +11.4 | +1,419.4 / +55.0 | met |
+| `pnr-splat_fetch` | +200.9 / +26.1 | +950.8 / +264.2 | +783.0 / +9.3 | +1,381.6 / +134.1 | met |
+| `pnr-sh` | +224.8 / +8.8 | +1,483.4 / +55.7 | +1,009.8 / +3.6 | +1,632.7 / +38.5 | met |
+| `pnr-project` | +141.7 / +21.4 | +1,374.2 / +39.7 | +713.9 / +6.5 | +1,581.4 / +27.6 | met |
+| `pnr-tile_writer` | +141.9 / +20.6 | +1,236.5 / +45.1 | +703.2 / +11.1 | +1,511.6 / +38.7 | met |
+| `pnr-binner_cover` | +162.1 / +14.8 | +1,186.4 / +34.0 | +594.5 / +6.7 | +1,484.8 / +32.8 | met |
+| `pnr-sorter` | +200.7 / +19.9 | +791.3 / +361.6 | +631.3 / +13.5 | +1,292.8 / +187.4 | met |
+| `pnr-sorter1024` | +231.1 / +23.5 | +627.5 / +257.5 | +581.2 / +11.4 | +1,225.5 / +138.8 | met |
 | `pnr-raster_row`, lane row | +34.1 / +10.2 | +162.6 / +124.2 | +108.8 / +6.3 | +498.2 / +76.3 | met |
-| `pnr-raster`, array of 16 rows | -468.7 / +20.3 | -224.3 / +156.8 | +383.1 / +4.6 | +726.8 / +92.7 | missed |
-| `pnr-binner` | not reported | not reported | not reported | not reported | 15 DRC violations |
+| `pnr-raster`, array of 16 rows | -109.5 / +23.4 | -94.9 / +354.8 | +466.3 / +6.8 | +793.0 / +205.6 | missed |
+| `pnr-binner` | +141.7 / +19.1 | +264.7 / +171.3 | +524.0 / +7.6 | +1,001.6 / +100.4 | met |
 
 ## Known issues
 
