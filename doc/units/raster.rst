@@ -399,7 +399,7 @@ Reset
 
 Every register of the shell and the output buffer takes ``rst_ni`` from the
 port. The rows are hardened blocks whose timing model times their reset pin
-as a data input, and the farthest rows lie about 1.6 mm from the reset port
+as a data input, and the farthest rows lie about 1.5 mm from the reset port
 in the layout, more than a net from the port crosses in the part of the
 clock that the row leaves the array. Each row therefore takes its reset from
 a release register of its own (``g_rst_row``, ``dgs_rst_stage``), which

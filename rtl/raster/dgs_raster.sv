@@ -33,7 +33,7 @@ module dgs_raster
 
   // ROW RESETS
   // The rows are hardened blocks, whose reset pin their timing model times as
-  // a data input. In the array the pin of the farthest row lies about 1.7 mm
+  // a data input. In the array the pin of the farthest row lies about 1.5 mm
   // from the reset port, which a net from the port does not cross in the time
   // that the row leaves it. Each row therefore takes its reset from a release
   // register of its own (dgs_rst_stage), which placement puts beside the row's
