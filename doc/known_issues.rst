@@ -54,8 +54,8 @@ Not built or not run
 - The sorter is laid out at 1,024 and 4,096 entries, not at 2,048. The
   whole block is laid out only through its units and the array around its
   16 hardened rows.
-- The gate-level runs passed on a netlist of the 64-lane, 1,024-entry build
-  of commit 9496503, joined from two synthesis runs (``make
+- The gate-level runs pass on a netlist of the 64-lane, 1,024-entry build
+  of commit 1133734, joined from two synthesis runs (``make
   synth-top_gl``), not on the default build: ``make test-gl-smoke`` renders
   the smoke scene with 100% of RGBA8 channels within 1 LSB in 5,926 cycles,
   and ``make test-gl-reset-x`` leaves reset with no control output unknown.

@@ -547,7 +547,8 @@ the proof takes it as any value of the netlist.
 The rows come from one plain ``make pnr`` call on commit 1133734, after
 ``make synth`` on the same commit, three runs at a time on 8 cores with 3
 threads each, beside single top-level tests at first. It took 5,217 s, and 12
-of the 13 runs pass. The 64-lane array (``pnr-raster64``) and the lanes
+of the 13 runs pass. Later commits change only comments, a mutant row and
+documents, and no layout was run after them. The 64-lane array (``pnr-raster64``) and the lanes
 alone (``pnr-raster_lane``, ``pnr-raster_lane64``) were not laid out.
 
 The array (``pnr-raster``) misses setup at WC by 109.5 ps (TNS -9,794.6 ps)
@@ -691,19 +692,19 @@ smoke scene. ``make synth-top_gl`` joins the block around black-box rows
 on it unchanged. The simulator takes the platform's cell models with delays
 and timing checks off and the macro models of ``rtl/macros``.
 
-.. csv-table:: ``make synth-top_gl SYN_THREADS=3`` on commit 9496503
+.. csv-table:: ``make synth-top_gl SYN_THREADS=4`` on commit 1133734
    :header: "Make target", "Cells", "Registers", "Area (um2)", "Setup estimate (ps)"
    :widths: 34, 16, 16, 16, 18
 
-   "``synth-top_gl_shell``, 4 rows as black boxes", "2,542,002", "549,188", "545,037", +76
+   "``synth-top_gl_shell``, 4 rows as black boxes", "2,540,290", "549,207", "544,982", +70
    ``synth-raster_row64``, "502,425", "84,233", "70,691", +25
 
-``make synth-top_gl`` took 323 s in all (218 s to synthesize the shell and
-44 s the row) beside layout runs of ``make pnr``. The netlist timing of both
+``make synth-top_gl`` took 349 s in all (238 s to synthesize the shell and
+45 s the row), after ``make synth`` and ``make pnr`` on the same commit. The netlist timing of both
 ran, and, as for every run, its setup figure is not used because wide nets
 are not buffered before layout. The joined netlist was not timed.
 
-.. csv-table:: Gate-level tests on the netlist of commit 9496503
+.. csv-table:: Gate-level tests on the netlist of commit 1133734
    :header: "Make target", "Start", "Checks", "Result"
    :widths: 18, 18, 40, 24
 

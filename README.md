@@ -49,8 +49,10 @@ commit 1133734 plain `make synth` passes (+44 ps by its estimate, fan-out
 check passing) and plain `make pnr` passes 12 of its 13 runs: the blend
 array misses WC setup by 109.5 ps and WC recovery by 94.9 ps, and the
 target fails on it. The block is therefore not signed off under the present
-constraints. The gate-level runs last passed on the netlist of commit
-9496503; the array's RTL has changed since. Mutant M61 survives, awaiting a
+constraints. The gate-level runs (`make test-gl-smoke`, `make
+test-gl-reset-x`) pass on a netlist of the 64-lane, 1,024-entry build of the
+same commit. Later commits change only comments, a mutant row's line number
+and documents, so no layout was run after them. Mutant M61 survives, awaiting a
 proof at 16 and 32 groups. The known issues list the missed targets, that
 mutant and the weaknesses.
 
