@@ -10,3 +10,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/dgs_rst_sync.sv"
 // drive the asynchronous resets and the assertions' disable conditions below
 // them.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/dgs_rst_stage.sv"
+
+// A lane row takes its reset from a release register of the array, whose
+// simulation model masks the register with the port's reset (see
+// rtl/common/dgs_rst_stage.sv), so the row's reset input is logic there and
+// its assertions' disable condition counts as its synchronous use.
+lint_off -rule SYNCASYNCNET -file "*rtl/raster/dgs_raster_row.sv" -match "*rst_ni*"
