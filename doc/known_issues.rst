@@ -82,14 +82,16 @@ Not built or not run
   combining buffer's band end (``binner_wcb_band_end``) is proved for a band
   of one tile only, and a band of two tiles reaches no band end within a
   cover run of depth 24.
-- ``.ci/run`` took 2,403 s on 8 cores with no other job, on a clean clone of
-  commit 96b39b6 with an empty HOME, against 1,420 s for commit da7b416,
-  with ``make coverage`` the last to end. The cause of the longer run was
-  not traced. It was not run on 2 cores on this commit. The last 2-core run
-  (``taskset -c 0,1``), of commit da7b416 with four tests fewer, took
-  4,208 s within the 120-minute limit. On 2 cores ``make coverage`` is the
-  last target to end, and each top-level test added to the suite or to
-  coverage lengthens that run.
+- ``.ci/run`` took 3,364 s on 8 cores with no other job, on a clean clone of
+  commit 9e71d9f with an empty HOME, against 2,403 s for commit 96b39b6. The
+  longest part was one compile of the top-level coverage model, a single
+  C++ file of about 17 MB that compiled for over 30 minutes on one core;
+  why it grew was not traced. It was not run on 2 cores on this commit. The
+  last 2-core run (``taskset -c 0,1``), of commit da7b416 with four tests
+  fewer, took 4,208 s within the 120-minute limit, so a 2-core run of this
+  commit may come near that limit. On 2 cores ``make coverage`` is the last
+  target to end, and each top-level test added to the suite or to coverage
+  lengthens that run.
 - ``make coverage`` leaves out twelve long top-level runs
   (``COV_LEFT_OUT``) whose points the other runs reached on commit 4b11741.
   That choice is not checked by the target, so a change of the RTL or of the
@@ -141,6 +143,16 @@ Weaknesses
 - The rows of the blend array leave reset one clock after its shell. No job
   can reach the array that early, and no test starts one within a clock of
   reset.
+- The release register's simulation model (``dgs_rst_stage``) masks the
+  register with its reset input, which synthesis leaves out: in a two-state
+  simulation a reset that is low from the first instant gives the register
+  no falling edge, so without the mask it kept a random start value until
+  the first clock, and 26 runs of ``make coverage`` stopped on a lane
+  assertion in their first clock. The cell's clear holds the register low at
+  once, and the gate-level reset run, which starts from unknown values,
+  takes the netlist without the mask. The mask makes the rows' reset input
+  logic in simulation, and Verilator's SYNCASYNCNET warning on it is waived
+  (``rtl/lint/verilator.vlt``).
 - In the clock of a job start or flush at the blend array's port, the
   output buffer may count a tile place that the controller's finish does
   not take, and the shell's flush register clears it two clocks later. Which

@@ -547,8 +547,10 @@ the proof takes it as any value of the netlist.
 The rows come from one plain ``make pnr`` call on commit 1133734, after
 ``make synth`` on the same commit, three runs at a time on 8 cores with 3
 threads each, beside single top-level tests at first. It took 5,217 s, and 12
-of the 13 runs pass. Later commits change only comments, a mutant row and
-documents, and no layout was run after them. The 64-lane array (``pnr-raster64``) and the lanes
+of the 13 runs pass. Later commits change comments, a mutant row,
+documents, a lint waiver and the release register's simulation model, which
+synthesis leaves out (``make synth-raster_shell`` gives the same netlist
+byte for byte), and no layout was run after them. The 64-lane array (``pnr-raster64``) and the lanes
 alone (``pnr-raster_lane``, ``pnr-raster_lane64``) were not laid out.
 
 The array (``pnr-raster``) misses setup at WC by 109.5 ps (TNS -9,794.6 ps)

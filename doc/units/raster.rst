@@ -407,7 +407,8 @@ placement puts beside the row's pin: it asserts the row's reset with the
 port and releases it one clock later, which the assertion ``RowResetLater``
 checks. The rows thus leave reset one clock after the shell. No splat can
 reach the array that early, because a job needs its register writes and its
-submit first.
+submit first. Outside synthesis the register's model is masked with the
+port's reset, as the cell's clear holds it (the known issues say why).
 
 A tree of such registers for the whole array, released together, met
 recovery in layout, but the equivalence check answers no for a register

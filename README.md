@@ -51,8 +51,10 @@ array misses WC setup by 109.5 ps and WC recovery by 94.9 ps, and the
 target fails on it. The block is therefore not signed off under the present
 constraints. The gate-level runs (`make test-gl-smoke`, `make
 test-gl-reset-x`) pass on a netlist of the 64-lane, 1,024-entry build of the
-same commit. Later commits change only comments, a mutant row's line number
-and documents, so no layout was run after them. Mutant M61 survives, awaiting a
+same commit. Later commits change comments, a mutant row's line number,
+documents, a lint waiver and the release register's simulation model, which
+synthesis leaves out (`make synth-raster_shell` gives the same netlist byte
+for byte), so no layout was run after them. Mutant M61 survives, awaiting a
 proof at 16 and 32 groups. The known issues list the missed targets, that
 mutant and the weaknesses.
 
@@ -93,14 +95,15 @@ The test command is `make test`. `.ci/run` installs its packages and the
 Python environment (`make venv`), runs `make lint`, `make test` and `make
 elab`, then `make formal` beside `make mutants`, with `make coverage` in the
 background at a lower priority. Every job count follows `nproc` and the
-memory. On a clean clone of commit 96b39b6 with an empty HOME, on 8 cores
-with no other job, it passed in 2,403 s: lint, 98 tests (2,824 s of
+memory. On a clean clone of commit 9e71d9f with an empty HOME, on 8 cores
+with no other job, it passed in 3,364 s: lint, 98 tests (5,266 s of
 processor time), elab, 42 of 42 proofs, 45 of 67 mutant rows killed and the
 rest line-gone, not building, proved equivalent, waived or awaiting a proof
 as the known issues list, and 99.6% of lines, 99.2% of branches and 73 of 74
-cover points, with `make coverage` the last to end. The last run on 2 cores
-(`taskset -c 0,1`), of commit da7b416 with four tests fewer, took 4,208 s
-against the 120-minute limit.
+cover points, with `make coverage` the last to end. Later commits change
+documents only. It was not run on 2 cores on this commit. The last run on 2
+cores (`taskset -c 0,1`), of commit da7b416 with four tests fewer, took
+4,208 s against the 120-minute limit.
 
 `make synth` and `make pnr` run outside CI. The tool commands and versions
 are in `tools/`, and `tools/README.rst` says which tool runs each step.
@@ -121,7 +124,7 @@ the rest.
 | Record-gather bytes, measured scene | 1,914,208 against 2,045,456 (commit 5ace877) | `test-top-throughput`, line `gather_bytes_pairs` | at most pairs x 32 / 2 |
 | Blend array wait clocks at tile changes, measured scene | 774 over 511 changes (commit 5ace877) | `test-top-throughput` | none, a measurement |
 | Scatter at 1440 x 1440, 524,288 Gaussians | 5.73 keys per clock in Morton order, 0.22 in random order | `perf-binner-full` | stereo job within 6.67 million cycles (met in Morton order only) |
-| Line and branch coverage, cover points | 99.6%, 99.2%, 73 of 74 points (commit 96b39b6) | `coverage` | 90% each, and the plan's cover points |
+| Line and branch coverage, cover points | 99.6%, 99.2%, 73 of 74 points (commit 9e71d9f) | `coverage` | 90% each, and the plan's cover points |
 | Setup slack, default build, synthesis estimate at 2,080 ps | +44 ps (block with row models +74 ps, row +44 ps, commit 1133734) | `synth` | 480 MHz (2,080 ps) |
 | Register nets of the blend array's shell over their limit | none; 121 multiplier operand nets of 17 to 24 loads against 32, no other register net over 16 (commit 1133734) | `synth` | none, by the limits of `doc/timing.rst` |
 | Setup slack of every unit synthesized alone, estimate at 2,080 ps | all met, least +44 ps (the lane row), binner +51 ps, tile writer and splat fetch +63 ps (commit 1133734) | `synth-<run>` in `pnr` | 480 MHz (2,080 ps) |
