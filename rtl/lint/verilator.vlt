@@ -6,11 +6,6 @@
 // synchronous use of the same flop.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/dgs_rst_sync.sv"
 
-// The same holds for the release registers of a reset tree, whose outputs
-// drive the asynchronous resets and the assertions' disable conditions below
-// them.
-lint_off -rule SYNCASYNCNET -file "*rtl/common/dgs_rst_stage.sv"
-
 // A lane row takes its reset from a release register of the array, whose
 // simulation model masks the register with the port's reset (see
 // rtl/common/dgs_rst_stage.sv), so the row's reset input is logic there and
